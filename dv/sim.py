@@ -57,7 +57,7 @@ def main():
             "-Wno-style",
             "--x-assign", "unique",
             "--x-initial", "unique",
-            "-j", str(os.cpu_count() or 2),
+            "-j", os.environ.get("SIM_JOBS", "2"),
         ],
         timescale=("1ns", "1ps"),
         waves=args.waves,

@@ -1,5 +1,5 @@
 // ============================================================================
-// chb_clock_gate.sv : latch-based clock gate behavioural model
+// chb_clock_gate.sv : clock gate wrapper with latch-and-AND model
 // ============================================================================
 
 module chb_clock_gate (
@@ -8,6 +8,17 @@ module chb_clock_gate (
   input  logic test_en_i,
   output logic clk_o
 );
+
+`ifdef CHB_CLOCK_GATE_CELL
+
+  // Library integrated clock gate, supplied by the synthesis flow
+  OPENROAD_CLKGATE u_cell (
+    .CK (clk),
+    .E  (en_i | test_en_i),
+    .GCK(clk_o)
+  );
+
+`else
 
   logic en_latched;
 
@@ -19,5 +30,7 @@ module chb_clock_gate (
   end
 
   assign clk_o = clk && en_latched;
+
+`endif
 
 endmodule

@@ -1,0 +1,67 @@
+# ============================================================================
+# Makefile : lint, test, elab, synth and layout of Chambal-PCU
+# ============================================================================
+
+PYTHON    ?= python3
+TOP       := chb_top
+FILELIST  := rtl/chb.f
+BUILD     := build
+TEST_DIR  := $(BUILD)/test
+SIM       := SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py
+SIM_JOBS  ?= 4
+export TMPDIR := /tmp
+
+PKG       := rtl/chb_pkg.sv
+
+# ============================================================================
+# Unit and top-level testbenches
+# ============================================================================
+UNIT_BENCHES :=
+TOP_TESTS    :=
+
+.PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILELIST)
+	verilator --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint.vlt -f $(FILELIST)
+	slang --quiet --top $(TOP) -f $(FILELIST)
+	slang --quiet --top $(TOP) -DSYNTHESIS -f $(FILELIST)
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+# ============================================================================
+# Tests
+# ============================================================================
+test:
+	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
+	-$(MAKE) --no-print-directory -k -j3 $(UNIT_BENCHES) test-top
+	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt
+
+tables:
+	$(PYTHON) rtl/gen/table_bits.py
+
+# ============================================================================
+# Synthesis and layout (outside CI)
+# ============================================================================
+FLOW_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             CHB_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/flow
+
+synth:
+	$(FLOW_MAKE) synth
+	$(PYTHON) syn/synth_report.py $(BUILD)/flow
+
+pnr:
+	$(FLOW_MAKE)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,298 @@
+=====================================
+Chambal-PCU Interface Specification
+=====================================
+
+.. sectnum::
+   :depth: 3
+
+Design
+======
+
+Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
+eight clusters of four cores. It sits in the always-on power-management island and runs on one
+320 MHz clock (``clk``, 3.125 ns) with one active-low asynchronous reset (``rst_n``).
+
+The block has two paths. The fast path compares the margin code of every core against its
+cluster's thresholds each cycle. An emergency forces clock stretch and issue-throttle code 7 on the
+next clock edge, and the droop response sequencer then owns every release, one step at a time and
+one cluster per release slot. The epoch path runs once per epoch of 320 cycles (1 us). Event counts
+are weighted into per-core activities, the power model turns them into per-core, per-cluster and die
+power, and the limit controller compares the power against two running-average limits and a current
+limit and moves each cluster's frequency target. The DVFS sequencer carries the targets to the
+cluster voltage regulators and PLLs in a safe order.
+
+All power arithmetic uses one 17-bit logarithmic number format and one shared pipelined LNS
+arithmetic unit. The power model and the limit controller are two stages of a software pipeline
+that share this unit.
+
+The following figure shows the units and their main connections.
+
+::
+
+   margin codes --> [margin aggregator] --emergency, warning--> [droop sequencer] --> issue throttle,
+                          | droop records                         ^    ^               clock stretch
+   thermal codes --> [thermal and external throttle] --critical, ext, stuck fault
+   ext throttle in -->    | hot, critical, ext, temperature
+                          v
+   event incs --> [activity accumulator] --> [log conv] --> [power sequencer] <--> [LNS unit]
+                                                                 | powers              ^
+                                                                 v                     |
+                                                          [limit controller] ----------+
+                                                                 | targets  <--> [antilog conv]
+                                                                 v
+   APB4 <--> [register block]                             [DVFS sequencer] --> voltage and PLL requests
+
+Ports
+=====
+
+All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``freq_lock`` and
+``volt_done``. Per-core and per-cluster ports are packed arrays. Core ``n`` belongs to cluster
+``n / 4`` and thermal sensor ``s`` to cluster ``s``. The ports are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Port
+     - Width
+     - Dir
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - 320 MHz clock
+   * - ``rst_n``
+     - 1
+     - in
+     - Active-low reset, asserted asynchronously, released through a two-flop reset synchronizer
+   * - ``paddr``
+     - 12
+     - in
+     - APB4 address (byte address, word aligned)
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1 each
+     - in
+     - APB4 control
+   * - ``pwdata``
+     - 32
+     - in
+     - APB4 write data
+   * - ``pstrb``
+     - 4
+     - in
+     - APB4 write strobes
+   * - ``pprot``
+     - 3
+     - in
+     - APB4 protection type (ignored)
+   * - ``pready``
+     - 1
+     - out
+     - APB4 ready, low while the block is in reset and high otherwise
+   * - ``prdata``
+     - 32
+     - out
+     - APB4 read data
+   * - ``pslverr``
+     - 1
+     - out
+     - APB4 slave error
+   * - ``margin_code``
+     - 32 x 6
+     - in
+     - Timing-margin code per core, already synchronized. A lower code means less margin.
+   * - ``event_inc``
+     - 32 x 8 x 3
+     - in
+     - Eight event-increment fields per core, already synchronized. Field ``[n][e]`` is the number of
+       events of type ``e`` on core ``n`` in this cycle (0 to 7).
+   * - ``issue_throttle``
+     - 32 x 3
+     - out
+     - Issue-throttle code per core. Code 0 is full issue rate and code 7 is one eighth.
+   * - ``clock_stretch``
+     - 8
+     - out
+     - Clock-stretch request per cluster
+   * - ``freq_ratio``
+     - 8 x 8
+     - out
+     - Frequency ratio per cluster, stable while ``freq_req`` is high
+   * - ``freq_req``
+     - 8
+     - out
+     - PLL request per cluster (four-phase handshake)
+   * - ``freq_lock``
+     - 8
+     - in
+     - PLL lock acknowledge per cluster, asynchronous
+   * - ``volt_target``
+     - 8 x 8
+     - out
+     - Voltage target code per cluster, stable while ``volt_req`` is high
+   * - ``volt_slew``
+     - 8 x 3
+     - out
+     - Voltage slew setting per cluster, stable while ``volt_req`` is high
+   * - ``volt_req``
+     - 8
+     - out
+     - Voltage request per cluster (four-phase handshake)
+   * - ``volt_done``
+     - 8
+     - in
+     - Regulator done acknowledge per cluster, asynchronous
+   * - ``thermal_code``
+     - 8 x 10
+     - in
+     - Thermal sensor code, synchronous to ``clk``
+   * - ``thermal_valid``
+     - 8
+     - in
+     - Thermal code valid
+   * - ``ext_throttle_in``
+     - 1
+     - in
+     - External throttle request, asynchronous
+   * - ``ext_throttle_out``
+     - 1
+     - out
+     - External throttle output
+   * - ``irq``
+     - 1
+     - out
+     - Interrupt, active-high level
+
+Asynchronous inputs
+-------------------
+
+``ext_throttle_in``, every ``freq_lock`` bit and every ``volt_done`` bit pass through their own
+two-flop synchronizer, so the logic behind them sees a change two or three cycles after it occurs
+at the port. The platform must drive each acknowledge glitch-free and hold it high until the request
+falls. The synchronizer delay is part of every latency given below for these inputs.
+
+Regulator and PLL handshake
+---------------------------
+
+Each cluster has one voltage rail and one PLL, each with a four-phase handshake. The request rises
+with a stable payload, the acknowledge rises when the target is reached, the request falls, and the
+acknowledge falls. The payload never changes while the request is high. A new request is raised
+only while the synchronized acknowledge is low, so a late acknowledge can never complete the wrong
+request. The platform holds every regulator and PLL at the boot point (ratio 16, voltage code 64)
+while the block is in reset.
+
+Clock, reset and timing base
+============================
+
+Reset
+-----
+
+``rst_n`` asserts asynchronously and every flop of the block takes its reset value at once. The
+release is synchronized by two flops, so the first cycle out of reset begins at the second rising
+edge of ``clk`` after ``rst_n`` rises. The block has one clock domain, so a reset of the block is a reset of every
+unit together. While in reset ``pready`` is low and no APB transfer is accepted. All requests to
+regulators and PLLs are low in reset, all issue-throttle codes are 0 and clock stretch is low.
+
+Epoch counter and timestamp
+---------------------------
+
+The epoch counter counts cycles 0 to 319 and wraps, starting at 0 in the first cycle out of reset.
+Cycle 319 is the last cycle of an epoch, and the rising edge that ends it is called the boundary.
+Everything this specification describes as happening at the boundary takes place on that edge.
+The timestamp is a 32-bit cycle counter that is 0 in the first cycle out of reset and wraps.
+
+Release slots
+-------------
+
+The droop sequencer releases in eight rotating slots, one per cluster. A slot lasts ``SLOT_LEN``
+cycles (a length of 0 acts as 1). Slot 0 starts in the first cycle out of reset, and slot ``c + 1``
+(modulo 8) starts in the cycle after slot ``c`` ends. A new ``SLOT_LEN`` takes effect at once, and a
+length smaller than the cycles already spent in the current slot ends that slot in the cycle it is
+written. Cluster ``c`` may take a release step only in the first cycle of slot ``c``.
+
+Data formats
+============
+
+LNS word
+--------
+
+Power and every other quantity of the power arithmetic is held as one 17-bit LNS word. The fields
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - Field
+     - Bits
+     - Meaning
+   * - zero
+     - 16
+     - The value is exactly zero, and the other fields are ignored
+   * - sign
+     - 15
+     - 1 for a negative value
+   * - log
+     - 14:0
+     - Two's-complement log2 of the magnitude, 5 integer and 10 fraction bits (Q5.10),
+       from -16 to 16 - 2^-10
+
+The value of a word is 0 when zero is set and (-1)^sign x 2^(log / 1024) otherwise. Powers are in
+watts. The ulp of the format is 2^-10 in the log domain. The running averages of the limit
+controller carry 6 more fraction bits (Q5.16). Registers hold an LNS word in bits 16:0.
+
+Epoch pipeline
+==============
+
+The epoch path is a software pipeline with three stages. The activity window of epoch ``n`` closes
+during epoch ``n``, the power model of that window runs in epoch ``n + 1`` and publishes its results
+at the boundary that ends epoch ``n + 1``, and the limit controller runs on those results in epoch
+``n + 2``. Frequency targets reach the DVFS sequencer when the limit stage ends. A change of the
+activity at the ports therefore reaches the frequency targets in the third epoch after it. Every
+stage reads the active settings of the epoch it runs in, and settings change only at a boundary.
+
+A stage still running at the boundary that should end it has overrun. Its status bit and interrupt
+are set, the late stage completes and publishes at the next boundary, and the stage due to start is
+skipped for that epoch.
+
+Shared resources
+================
+
+Requests can meet on one resource at the places listed in the following table, which gives the
+outcome of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Resource
+     - Outcome
+   * - LNS unit, power and limit stages
+     - Fixed priority. A power-stage request is always accepted. A limit-stage request is accepted
+       only in a cycle without a power-stage request and waits otherwise. Both stages depend only
+       on results returning in order within 8 cycles.
+   * - Antilog converter, limit stage and telemetry
+     - Fixed priority, the limit stage first. Telemetry is not built, so the limit stage always
+       has the converter.
+   * - Computation settings, APB write and boundary
+     - A write changes only the programming copy. The active copy changes only at a boundary at
+       which a commit is pending (section on the register block).
+   * - Fast-path settings, APB write and a running unit
+     - The new value is used from the cycle after the write.
+   * - Status bit, set and write-one-to-clear in one cycle
+     - The set wins and the bit stays set.
+
+Units
+=====
+
+The units are specified in turn below, in the order of the data flow, after the register block
+through which firmware reaches all of them.
+
+.. include:: interface/registers.rst
+.. include:: interface/fast_path.rst
+.. include:: interface/activity.rst
+.. include:: interface/converters.rst
+.. include:: interface/lns.rst
+.. include:: interface/power.rst
+.. include:: interface/limit.rst
+.. include:: interface/dvfs.rst

@@ -1,0 +1,46 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py : totals of all cocotb result files, known failures apart
+# ============================================================================
+"""Usage: summary.py BUILD_DIR KNOWN_FAILURES_FILE"""
+
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+
+def main():
+    build, known_file = Path(sys.argv[1]), Path(sys.argv[2])
+    known = {}
+    for line in known_file.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+
+    passed, failed, unexpected = [], [], []
+    for results in sorted(build.rglob("results.xml")):
+        for case in ElementTree.parse(results).iter("testcase"):
+            name = f"{case.get('classname')}.{case.get('name')}"
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed.append(name)
+                if name not in known:
+                    unexpected.append(name)
+            else:
+                passed.append(name)
+
+    for name in failed:
+        tag = "known issue" if name in known else "FAILED"
+        print(f"  {tag}: {name}")
+    for name in known:
+        if name in passed:
+            print(f"  known issue now passes, remove it from the list: {name}")
+    if not passed and not failed:
+        print("no test ran")
+        return 1
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

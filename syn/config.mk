@@ -1,0 +1,27 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for chb_top on ASAP7
+# ============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = chb_top
+export DESIGN_NICKNAME     = chambal
+
+export VERILOG_FILES       = $(addprefix $(CHB_ROOT)/,$(shell grep -v '^\s*$$' $(CHB_ROOT)/rtl/chb.f))
+export VERILOG_DEFINES     = -D CHB_CLOCK_GATE_CELL -D OPENROAD_CLKGATE
+export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      :=
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 50
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60

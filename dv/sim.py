@@ -53,6 +53,7 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
 
     test_dirs = sorted({str(root / Path(t).parent) for t in tests})
     python_path = os.pathsep.join(test_dirs + [str(root / "dv"), os.environ.get("PYTHONPATH", "")])
+    sys.path[:0] = test_dirs + [str(root / "dv")]
     results = runner.test(
         test_module=[Path(t).stem for t in tests],
         hdl_toplevel=top,

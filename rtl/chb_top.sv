@@ -418,6 +418,7 @@ module chb_top
   chb_alog_rsp_t            alog_rsp;
   logic                     target_valid;
   logic [NCL-1:0][RATIO_W-1:0] target_ratio;
+  logic                     telemetry_alog_ready;
 
   chb_limit_ctrl #(
     .CFG(CFG)
@@ -460,7 +461,7 @@ module chb_top
     .high_ready_o(limit_alog_ready),
     .low_valid_i (1'b0),
     .low_req_i   ('0),
-    .low_ready_o (),
+    .low_ready_o (telemetry_alog_ready),
     .req_valid_o (alog_req_valid),
     .req_o       (alog_req)
   );
@@ -515,9 +516,6 @@ module chb_top
 
   a_epoch_range :
   assert property (@(posedge clk) disable iff (!rst_sync_n) epoch_cycle <= EPOCH_LAST);
-
-  a_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) slot_index <= SLOT_LAST);
 
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)

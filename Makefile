@@ -16,10 +16,17 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES :=
+UNIT_BENCHES := bench-regs
 TOP_TESTS    :=
 
 .PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
+
+REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_settings.sv \
+            rtl/chb_regs_events.sv rtl/chb_regs.sv
+
+bench-regs:
+	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
+	  --tests dv/unit/regs/test_regs.py --build $(TEST_DIR)/regs
 
 all: lint test elab
 
@@ -27,6 +34,7 @@ all: lint test elab
 # Lint
 # ============================================================================
 lint:
+	$(PYTHON) sw/gen_chb_regs.py --check
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILELIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint.vlt -f $(FILELIST)
 	slang --quiet --top $(TOP) -f $(FILELIST)

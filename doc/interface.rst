@@ -88,7 +88,7 @@ All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``fr
    * - ``pready``
      - 1
      - out
-     - APB4 ready, low while the block is in reset and high otherwise
+     - APB4 ready, low while the block is in reset and in the first cycle after it, high otherwise
    * - ``prdata``
      - 32
      - out
@@ -190,7 +190,8 @@ Reset
 ``rst_n`` asserts asynchronously and every flop of the block takes its reset value at once. The
 release is synchronized by two flops, so the first cycle out of reset begins at the second rising
 edge of ``clk`` after ``rst_n`` rises. The block has one clock domain, so a reset of the block is a reset of every
-unit together. While in reset ``pready`` is low and no APB transfer is accepted. All requests to
+unit together. While in reset and in the first cycle after it ``pready`` is low and no APB transfer
+completes. All requests to
 regulators and PLLs are low in reset, all issue-throttle codes are 0 and clock stretch is low.
 
 Epoch counter and timestamp

@@ -1,0 +1,421 @@
+Register block
+--------------
+
+Firmware reaches every setting, status bit and counter of the block through one APB4 slave. The
+register space is 4 KiB (``paddr[11:0]``) of 32-bit registers at word-aligned offsets, grouped by
+unit with room left for growth. Bits that a register does not define read as 0 and ignore writes.
+An LNS word is held in bits 16:0 in the format of the data formats section, and a log field
+without zero and sign flags (a ``LOG`` field) is a Q5.10 two's-complement value in bits 14:0.
+Signed fields are two's complement and read back exactly as written.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Every transfer completes without wait states. ``pready`` is driven by a flop that is cleared by
+reset, so it is low while the block is in reset and in the first cycle out of reset, and high from
+the second cycle out of reset onward. A transfer whose access phase falls in the first cycle out
+of reset therefore sees one wait state, and nothing is written or read before ``pready`` is high.
+
+A write takes effect on the clock edge that ends its access phase, so the new value is seen by the
+units and by a following read from the next cycle. The read data of a transfer is sampled on the
+clock edge that ends its setup phase, so a read returns the contents of the register during the
+setup phase. ``prdata`` is defined only in the access phase of a read.
+
+The following table gives the outcome of each kind of transfer. ``pprot`` is ignored, and
+``pstrb`` is ignored on reads.
+
+=========================================== ========= ========= ================================
+Transfer                                    PSLVERR   Effect    Read data
+=========================================== ========= ========= ================================
+Read of a defined register                  0         none      register contents
+Write of a writable register, pstrb = 1111  0         applied
+Write with pstrb other than 1111            1         none
+Write of a read-only register               1         none
+Read or write of an undefined offset        1         none      0
+=========================================== ========= ========= ================================
+
+An undefined offset is any offset not listed in the register map, including the offsets with
+``paddr[1:0]`` other than 0 and the reserved telemetry range 0xC00 to 0xCFF. Telemetry (energy
+counters, droop log pop and droop log drop counter) is not built, and every access to its range
+returns PSLVERR until it is.
+
+Unit ports
+~~~~~~~~~~
+
+The APB4 pins end in ``chb_apb_slave``, which passes each access phase to ``chb_regs`` as a
+one-cycle read or write strobe on an internal register bus. The ports of ``chb_regs`` towards the
+other units are listed in the following table.
+
+========================== ====== ===================================================================
+Port                       Dir    Description
+========================== ====== ===================================================================
+``epoch_last_i``           in     High in cycle 319, selects the boundary edge for a commit
+``timestamp_i``            in     Cycle timestamp, read through ``TIMESTAMP``
+``margin_cfg_o``           out    Margin settings, single copy
+``droop_cfg_o``            out    Droop settings, single copy
+``thermal_cfg_o``          out    Thermal settings, single copy
+``act_cfg_o``              out    Activity settings, active copy
+``power_cfg_o``            out    Power model settings, active copy
+``limit_cfg_o``            out    Limit controller settings, active copy
+``dvfs_cfg_o``             out    DVFS settings, active copy
+``sensor_clear_o``         out    One-cycle clear of the invalid state per sensor
+``fault_clear_o``          out    One-cycle clear of the fault per cluster
+``*_status_i``             in     Unit status, read through the status registers and counted
+``core_power_i``           in     Core powers, read through ``CORE_POWER0-31``
+``irq_o``                  out    Interrupt, drives ``irq``
+========================== ====== ===================================================================
+
+Access types
+~~~~~~~~~~~~
+
+The access types used in the register tables are listed in the following table.
+
+====== ====================================================================================
+Type   Behaviour
+====== ====================================================================================
+RO     Read-only. A write returns PSLVERR.
+RW     Read and write.
+RWS    Read and write, shadowed. A write changes the programming copy, a read returns the
+       programming copy, and the units see the active copy.
+W1S    A write of 1 sets the bit and a write of 0 has no effect.
+W1C    A write of 1 clears the bit and a write of 0 has no effect.
+W1P    A read returns the state of the unit. A write of 1 gives a one-cycle clear pulse to the
+       unit and a write of 0 has no effect.
+WC     A write of any value clears the field.
+====== ====================================================================================
+
+Register map
+~~~~~~~~~~~~
+
+The registers are listed in the following table. Offsets are in bytes. Where a row covers several
+registers, register ``n`` is at the base offset plus ``4 n``. Reset values are those of the
+product configuration (boot ratio 16, boot voltage code 64). Every shadowed register resets its
+programming and its active copy to the same value.
+
+=========== ============================ ====== =========== ========================================
+Offset      Name                         Access Reset       Description
+=========== ============================ ====== =========== ========================================
+0x000       ``ID``                       RO     0x43484201  Block identifier
+0x004       ``CTRL``                     W1S    0x00000000  Settings commit
+0x008       ``TIMESTAMP``                RO     0x00000000  Cycle timestamp, low 32 bits
+0x010       ``IRQ_STATUS``               W1C    0x00000000  Interrupt status
+0x014       ``IRQ_ENABLE``               RW     0x00000000  Interrupt enable
+0x018       ``LNS_STATUS``               W1C    0x00000000  LNS overflow and underflow, sticky
+0x040-0x05C ``DROOP_COUNT0-7``           WC     0x00000000  Droop events per cluster
+0x060       ``DVFS_TIMEOUT_COUNT``       WC     0x00000000  DVFS request timeouts
+0x064       ``POWER_OVERRUN_COUNT``      WC     0x00000000  Power stage overruns
+0x068       ``LIMIT_OVERRUN_COUNT``      WC     0x00000000  Limit stage overruns
+0x100       ``MARGIN_DEBOUNCE``          RW     0x00000004  Warning debounce
+0x120-0x13C ``MARGIN_THRESHOLD0-7``      RW     0x00000000  Margin thresholds per cluster
+0x140       ``DROOP_LEVEL``              RW     0x00000000  Throttle levels of the droop sources
+0x144       ``DROOP_TIMING``             RW     0x00200040  Release hold and dwell
+0x148       ``DROOP_SLOT``               RW     0x00000008  Release slot length
+0x180       ``THERMAL_CTRL``             RW     0x00040003  Filter, invalid limit, external pin
+0x184       ``THERMAL_HOT``              RW     0x03FE03FE  Hot thresholds
+0x188       ``THERMAL_CRIT``             RW     0x03FE03FE  Critical thresholds
+0x200       ``ACT_MANTISSA``             RWS    0x00000000  Event weight mantissas
+0x204       ``ACT_SHIFT``                RWS    0x00000000  Event weight shifts
+0x300       ``POWER_SCALE``              RWS    0x00000000  Activity and voltage conversion
+0x304       ``POWER_LEAK``               RWS    0x00000000  Leakage temperature and voltage terms
+0x320-0x33C ``POWER_LOG_C0-7``           RWS    0x00010000  Switched capacitance per cluster (LNS)
+0x340-0x35C ``POWER_LEAK_A0-7``          RWS    0x00010000  Leakage constant per cluster (LNS)
+0x400       ``LIMIT_CTRL``               RWS    0x00000000  Limit controller enable
+0x404       ``LIMIT_SHORT``              RWS    0x00010000  Short-window power limit (LNS)
+0x408       ``LIMIT_LONG``               RWS    0x00010000  Long-window power limit (LNS)
+0x40C       ``ALPHA_SHORT``              RWS    0x00010000  Short-window alpha (LNS)
+0x410       ``ALPHA_LONG``               RWS    0x00010000  Long-window alpha (LNS)
+0x414       ``KEEP_SHORT``               RWS    0x00000000  Short-window 1 - alpha (LNS)
+0x418       ``KEEP_LONG``                RWS    0x00000000  Long-window 1 - alpha (LNS)
+0x41C       ``CURRENT_MAX``              RWS    0x00010000  Current limit per cluster (LNS)
+0x420       ``LIMIT_GAIN``               RWS    0x00000000  Frequency law gain
+0x424       ``LOG_F_HOT``                RWS    0x00001000  Hot frequency cap (LOG)
+0x428       ``LOG_F_EXT``                RWS    0x00001000  External throttle frequency cap (LOG)
+0x42C       ``LOG_F_SAFE``               RWS    0x00001000  Safe frequency (LOG)
+0x440-0x45C ``WEIGHT0-7``                RWS    0x00000000  Budget weight per cluster (LNS)
+0x460-0x47C ``LOG_F_MIN0-7``             RWS    0x00000000  Minimum log frequency per cluster
+0x480-0x49C ``LOG_F_MAX0-7``             RWS    0x00002000  Maximum log frequency per cluster
+0x500       ``DVFS_CTRL``                RWS    0x00000000  Manual mode and voltage slew
+0x504       ``DVFS_TIMEOUT``             RWS    0x04000400  Voltage and PLL timeouts
+0x508       ``DVFS_DRAIN``               RWS    0x00000400  Acknowledge drain time
+0x50C       ``DVFS_CAP_RATIO``           RWS    0x00101010  Safe, hot and external ratios
+0x510       ``MANUAL_RATIO_LO``          RWS    0x10101010  Manual ratios of clusters 0 to 3
+0x514       ``MANUAL_RATIO_HI``          RWS    0x10101010  Manual ratios of clusters 4 to 7
+0x540-0x57C ``OP_POINT0-15``             RWS    0x000040FF  Operating-point table
+0x600       ``MARGIN_STATE``             RO     0x00000000  Warning, emergency and event end
+0x620-0x63C ``MARGIN_LAST_EVENT0-7``     RO     0x00000000  Last droop event per cluster
+0x640       ``DROOP_LEVEL_STATE``        RO     0x00000000  Droop level per cluster
+0x644       ``DROOP_STRETCH``            RO     0x00000000  Clock stretch per cluster
+0x680-0x69C ``THERMAL_TEMP0-7``          RO     0x00000000  Filtered temperature per sensor
+0x6A0       ``THERMAL_STATE``            RO     0x00000000  Hot, critical, invalid, external
+0x6A4       ``SENSOR_INVALID``           W1P    0x00000000  Invalid sensors and their clear
+0x700-0x71C ``CLUSTER_POWER0-7``         RO     0x00010000  Cluster power (LNS)
+0x720       ``DIE_POWER``                RO     0x00010000  Die power (LNS)
+0x724       ``POWER_STATE``              RO     0x00000000  Power stage finish cycle and overrun
+0x780-0x7FC ``CORE_POWER0-31``           RO     0x00010000  Core power (LNS)
+0x800       ``AVERAGE_SHORT``            RO     0x00400000  Short-window average
+0x804       ``AVERAGE_LONG``             RO     0x00400000  Long-window average
+0x808       ``HEADROOM_SHORT``           RO     0x00010000  Short-window headroom (LNS)
+0x80C       ``HEADROOM_LONG``            RO     0x00010000  Long-window headroom (LNS)
+0x810       ``LIMIT_STATE``              RO     0x00000000  Limit flags per window and cluster
+0x814       ``LIMIT_FINISH``             RO     0x00000000  Limit stage finish cycle
+0x820-0x83C ``LOG_F0-7``                 RO     0x00001000  Log frequency state per cluster
+0x900       ``DVFS_RATIO_LO``            RO     0x10101010  Applied ratios of clusters 0 to 3
+0x904       ``DVFS_RATIO_HI``            RO     0x10101010  Applied ratios of clusters 4 to 7
+0x908       ``DVFS_VCODE_LO``            RO     0x40404040  Applied voltage codes of clusters 0 to 3
+0x90C       ``DVFS_VCODE_HI``            RO     0x40404040  Applied voltage codes of clusters 4 to 7
+0x910       ``DVFS_STATE``               RO     0x00000000  Busy, fault and stuck per cluster
+0x914       ``DVFS_FAULT``               W1P    0x00000000  Faulted clusters and their clear
+0xC00-0xCFF Telemetry                    none               Reserved, returns PSLVERR
+=========== ============================ ====== =========== ========================================
+
+A status register (offsets 0x600 to 0x9FF) shows what its unit presents, so its reset value is the
+reset state of that unit. The table repeats those values for the product configuration. The power
+words and headrooms reset to the zero word, the averages to the zero word with a zero extension,
+the log frequencies to 4.0 and the applied ratios and voltage codes to the boot point.
+``TIMESTAMP`` is 0 in the first cycle out of reset and follows the timestamp of the timing base.
+
+Settings commit
+~~~~~~~~~~~~~~~
+
+Fast-path settings (margin, droop and thermal registers at 0x100 to 0x1FF) have one copy each, and
+a write is seen by the units from the cycle after its access phase. Computation settings (activity,
+power, limit and DVFS registers at 0x200 to 0x5FF, access RWS) have a programming copy and an
+active copy. Firmware writes the programming copies and then writes 1 to ``CTRL.COMMIT``.
+
+``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. At the first
+boundary with ``COMMIT`` set, every active copy loads its programming copy on the boundary edge and
+``COMMIT`` clears on that same edge, so the units see all new values from cycle 0 of the next
+epoch. The following rules apply to writes in the boundary cycle (cycle 319):
+
+* A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320
+  cycles later. If a commit was already pending, that commit still happens on the boundary edge
+  and ``COMMIT`` reads 1 again from cycle 0.
+* A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
+  edge. It joins the next commit.
+
+Interrupts
+~~~~~~~~~~
+
+Each interrupt source sets one bit of ``IRQ_STATUS`` on the clock edge that ends a cycle in which
+the source is high. ``irq`` is a flop that is set while any bit of ``IRQ_STATUS`` and the same bit
+of ``IRQ_ENABLE`` are both 1. A source that is high in cycle ``t`` is seen in ``IRQ_STATUS`` from
+cycle ``t + 1`` and raises ``irq`` in cycle ``t + 2`` if enabled. A write of 1 to a status bit
+clears it on the edge that ends the access phase, and ``irq`` falls one cycle later. The sources
+are listed in the following table.
+
+===== ======================== ==========================================================================
+Bit   Field                    Source
+===== ======================== ==========================================================================
+0     ``DROOP_END``            A droop event ends in any cluster (margin aggregator event end)
+1     ``EMERGENCY``            The emergency of any cluster rises (0 in one cycle, 1 in the next)
+2     ``HOT``                  A thermal sensor rises to hot
+3     ``CRITICAL``             A thermal sensor rises to critical
+4     ``SENSOR_INVALID``       A thermal sensor becomes invalid
+5     ``POWER_OVERRUN``        The power stage overruns
+6     ``LIMIT_OVERRUN``        The limit stage overruns
+7     ``LIMIT_EXCEEDED``       A window average rises above its limit
+8     ``DVFS_FAULT``           A cluster is faulted by the DVFS sequencer
+9     ``DVFS_TIMEOUT``         A DVFS request times out
+10    ``LNS_OVERFLOW``         An LNS unit result overflows
+11    ``LNS_UNDERFLOW``        An LNS unit result underflows
+===== ======================== ==========================================================================
+
+The emergency edge is taken by the register block from the emergency status of each cluster,
+whose previous value is 0 after reset. Every other source is a one-cycle pulse from its unit.
+
+Counters
+~~~~~~~~
+
+Each event counter is 16 bits in bits 15:0 of its register. It is incremented on the edge that
+ends every cycle in which its source is high, and holds at 0xFFFF. A write of any value clears it
+on the edge that ends the access phase. The sources are listed in the following table.
+
+=========================== =================================================================
+Counter                     Source
+=========================== =================================================================
+``DROOP_COUNT0-7``          Droop event end of cluster ``n``
+``DVFS_TIMEOUT_COUNT``      DVFS request timeout (any cluster)
+``POWER_OVERRUN_COUNT``     Power stage overrun
+``LIMIT_OVERRUN_COUNT``     Limit stage overrun
+=========================== =================================================================
+
+Collisions
+~~~~~~~~~~
+
+The outcome of an APB write that meets a hardware update in the same cycle is given in the
+following table.
+
+=============================================== =========================================================
+Collision in one cycle                          Outcome
+=============================================== =========================================================
+W1C of an ``IRQ_STATUS`` bit and its source     The bit stays set
+W1C of a ``LNS_STATUS`` bit and its source      The bit stays set
+Clear of a counter and its source               The counter is 0, and the event is not counted
+Write of ``COMMIT`` in cycle 319                As given in the settings commit rules
+Write of a programming copy in cycle 319        As given in the settings commit rules
+=============================================== =========================================================
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+The fields of the global registers are listed in the following table.
+
+==================== ====== ============== ====== ========== ===============================================
+Register             Bits   Field          Access Reset      Meaning
+==================== ====== ============== ====== ========== ===============================================
+``ID``               31:0   ``ID``         RO     0x43484201 Constant
+``CTRL``             0      ``COMMIT``     W1S    0          Commit pending
+``TIMESTAMP``        31:0   ``TIMESTAMP``  RO     0          Cycles since reset
+``IRQ_STATUS``       11:0   see above      W1C    0          Interrupt status
+``IRQ_ENABLE``       11:0   see above      RW     0          Interrupt enable, same bit order
+``LNS_STATUS``       0      ``OVERFLOW``   W1C    0          An LNS result has overflowed since last clear
+``LNS_STATUS``       1      ``UNDERFLOW``  W1C    0          An LNS result has underflowed since last clear
+``DROOP_COUNT0-7``   15:0   ``COUNT``      WC     0          Event count, saturating
+other counters       15:0   ``COUNT``      WC     0          Event count, saturating
+==================== ====== ============== ====== ========== ===============================================
+
+Fast-path settings
+~~~~~~~~~~~~~~~~~~
+
+The fields of the margin, droop and thermal settings are listed in the following table. Their
+meaning is given in the sections of those units.
+
+========================== ====== ==================== ====== ======== =================================
+Register                   Bits   Field                Access Reset    Setting
+========================== ====== ==================== ====== ======== =================================
+``MARGIN_DEBOUNCE``        7:0    ``DEBOUNCE``         RW     4        ``margin_cfg.debounce``
+``MARGIN_THRESHOLDn``      5:0    ``WARN``             RW     0        ``margin_cfg.warn_threshold[n]``
+``MARGIN_THRESHOLDn``      13:8   ``EMERG``            RW     0        ``margin_cfg.emerg_threshold[n]``
+``DROOP_LEVEL``            2:0    ``WARN_LEVEL``       RW     0        ``droop_cfg.warn_level``
+``DROOP_LEVEL``            6:4    ``CRIT_LEVEL``       RW     0        ``droop_cfg.crit_level``
+``DROOP_LEVEL``            10:8   ``EXT_LEVEL``        RW     0        ``droop_cfg.ext_level``
+``DROOP_TIMING``           15:0   ``HOLD``             RW     64       ``droop_cfg.hold``
+``DROOP_TIMING``           31:16  ``DWELL``            RW     32       ``droop_cfg.dwell``
+``DROOP_SLOT``             7:0    ``SLOT_LEN``         RW     8        ``droop_cfg.slot_len``
+``THERMAL_CTRL``           2:0    ``FILTER_SHIFT``     RW     3        ``thermal_cfg.filter_shift``
+``THERMAL_CTRL``           4      ``EXT_IN_ENABLE``    RW     0        ``thermal_cfg.ext_in_enable``
+``THERMAL_CTRL``           11:8   ``EXT_OUT_SELECT``   RW     0        ``thermal_cfg.ext_out_select``
+``THERMAL_CTRL``           23:16  ``INVALID_LIMIT``    RW     4        ``thermal_cfg.invalid_limit``
+``THERMAL_HOT``            9:0    ``SET``              RW     1022     ``thermal_cfg.hot_set``
+``THERMAL_HOT``            25:16  ``CLEAR``            RW     1022     ``thermal_cfg.hot_clear``
+``THERMAL_CRIT``           9:0    ``SET``              RW     1022     ``thermal_cfg.crit_set``
+``THERMAL_CRIT``           25:16  ``CLEAR``            RW     1022     ``thermal_cfg.crit_clear``
+========================== ====== ==================== ====== ======== =================================
+
+Computation settings
+~~~~~~~~~~~~~~~~~~~~
+
+The fields of the shadowed settings are listed in the following table. Index ``n`` is the cluster
+for per-cluster registers, ``e`` the event and ``i`` the operating point. Their meaning is given in
+the sections of the activity accumulator, power sequencer, limit controller and DVFS sequencer.
+
+========================== ============== ==================== ====== ======== ===================================
+Register                   Bits           Field                Access Reset    Setting
+========================== ============== ==================== ====== ======== ===================================
+``ACT_MANTISSA``           4e+3:4e        ``MANTISSA_e``       RWS    0        ``act_cfg.mantissa[e]``
+``ACT_SHIFT``              4e+2:4e        ``SHIFT_e``          RWS    0        ``act_cfg.shift[e]``
+``POWER_SCALE``            5:0            ``ACT_EXPONENT``     RWS    0        ``power_cfg.act_exponent`` (signed)
+``POWER_SCALE``            13:8           ``VOLT_EXPONENT``    RWS    0        ``power_cfg.volt_exponent`` (signed)
+``POWER_SCALE``            23:16          ``VOLT_OFFSET``      RWS    0        ``power_cfg.volt_offset``
+``POWER_LEAK``             7:0            ``B_COEF``           RWS    0        ``power_cfg.leak_b_coef`` (signed)
+``POWER_LEAK``             11:8           ``B_SHIFT``          RWS    0        ``power_cfg.leak_b_shift``
+``POWER_LEAK``             23:16          ``C_COEF``           RWS    0        ``power_cfg.leak_c_coef`` (signed)
+``POWER_LEAK``             27:24          ``C_SHIFT``          RWS    0        ``power_cfg.leak_c_shift``
+``POWER_LOG_Cn``           16:0           ``LNS``              RWS    zero     ``power_cfg.log_c[n]``
+``POWER_LEAK_An``          16:0           ``LNS``              RWS    zero     ``power_cfg.leak_a[n]``
+``LIMIT_CTRL``             0              ``ENABLE``           RWS    0        ``limit_cfg.enable``
+``LIMIT_SHORT``            16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[0]``
+``LIMIT_LONG``             16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[1]``
+``ALPHA_SHORT``            16:0           ``LNS``              RWS    zero     ``limit_cfg.log_alpha[0]``
+``ALPHA_LONG``             16:0           ``LNS``              RWS    zero     ``limit_cfg.log_alpha[1]``
+``KEEP_SHORT``             16:0           ``LNS``              RWS    1.0      ``limit_cfg.log_keep[0]``
+``KEEP_LONG``              16:0           ``LNS``              RWS    1.0      ``limit_cfg.log_keep[1]``
+``CURRENT_MAX``            16:0           ``LNS``              RWS    zero     ``limit_cfg.current_max``
+``LIMIT_GAIN``             7:0            ``COEF``             RWS    0        ``limit_cfg.gain_coef`` (signed)
+``LIMIT_GAIN``             11:8           ``SHIFT``            RWS    0        ``limit_cfg.gain_shift``
+``LOG_F_HOT``              14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_hot``
+``LOG_F_EXT``              14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_ext``
+``LOG_F_SAFE``             14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_safe``
+``WEIGHTn``                16:0           ``LNS``              RWS    1.0      ``limit_cfg.weight[n]``
+``LOG_F_MINn``             14:0           ``LOG``              RWS    0.0      ``limit_cfg.log_f_min[n]``
+``LOG_F_MAXn``             14:0           ``LOG``              RWS    8.0      ``limit_cfg.log_f_max[n]``
+``DVFS_CTRL``              0              ``MANUAL_ENABLE``    RWS    0        ``dvfs_cfg.manual_enable``
+``DVFS_CTRL``              6:4            ``VOLT_SLEW``        RWS    0        ``dvfs_cfg.volt_slew``
+``DVFS_TIMEOUT``           15:0           ``VOLT``             RWS    1024     ``dvfs_cfg.volt_timeout``
+``DVFS_TIMEOUT``           31:16          ``PLL``              RWS    1024     ``dvfs_cfg.pll_timeout``
+``DVFS_DRAIN``             15:0           ``DRAIN_TIME``       RWS    1024     ``dvfs_cfg.drain_time``
+``DVFS_CAP_RATIO``         7:0            ``SAFE``             RWS    16       ``dvfs_cfg.safe_ratio``
+``DVFS_CAP_RATIO``         15:8           ``HOT``              RWS    16       ``dvfs_cfg.hot_ratio``
+``DVFS_CAP_RATIO``         23:16          ``EXT``              RWS    16       ``dvfs_cfg.ext_ratio``
+``MANUAL_RATIO_LO``        8n+7:8n        ``RATIO_n``          RWS    16       ``dvfs_cfg.manual_ratio[n]``
+``MANUAL_RATIO_HI``        8n-25:8n-32    ``RATIO_n``          RWS    16       ``dvfs_cfg.manual_ratio[n]``, n = 4 to 7
+``OP_POINTi``              7:0            ``RATIO``            RWS    255      ``dvfs_cfg.op_ratio[i]``
+``OP_POINTi``              15:8           ``VCODE``            RWS    64       ``dvfs_cfg.op_vcode[i]``
+========================== ============== ==================== ====== ======== ===================================
+
+An LNS reset value of zero is the word 0x10000 (zero flag set) and 1.0 is 0x00000. A ``LOG`` reset
+value of 4.0 is 0x1000 and 8.0 is 0x2000. The ratio and voltage code resets are the boot ratio and
+boot voltage code of the configuration, 16 and 64 in the product. The resets leave the block inert.
+The limit controller and manual mode are off, every margin threshold is 0, the thermal thresholds
+are 1022, which a valid code never exceeds, and every operating point asks for ratio 255 at the
+boot voltage.
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+The status registers show the status outputs of the units as they are in the setup phase of the
+read. Their fields are listed in the following table, and their meaning is given in the sections of
+the units.
+
+========================== ============== ==================== ====== ===========================================
+Register                   Bits           Field                Access Status
+========================== ============== ==================== ====== ===========================================
+``MARGIN_STATE``           7:0            ``WARNING``          RO     ``margin_status.warning``
+``MARGIN_STATE``           15:8           ``EMERGENCY``        RO     ``margin_status.emergency``
+``MARGIN_STATE``           23:16          ``EVENT_END``        RO     ``margin_status.event_end``
+``MARGIN_LAST_EVENTn``     5:0            ``MIN_CODE``         RO     ``margin_status.last_event[n]``, minimum code
+``MARGIN_LAST_EVENTn``     28:6           ``TIMESTAMP``        RO     ``margin_status.last_event[n]``, start time
+``DROOP_LEVEL_STATE``      4n+2:4n        ``LEVEL_n``          RO     ``droop_status.level[n]``
+``DROOP_STRETCH``          7:0            ``STRETCH``          RO     ``droop_status.stretch``
+``THERMAL_TEMPn``          9:0            ``TEMPERATURE``      RO     ``thermal_status.temperature[n]``
+``THERMAL_STATE``          7:0            ``HOT``              RO     ``thermal_status.hot``
+``THERMAL_STATE``          15:8           ``CRITICAL``         RO     ``thermal_status.critical``
+``THERMAL_STATE``          23:16          ``INVALID``          RO     ``thermal_status.invalid``
+``THERMAL_STATE``          24             ``EXT_ACTIVE``       RO     ``thermal_status.ext_active``
+``THERMAL_STATE``          25             ``HOT_RISE``         RO     ``thermal_status.hot_rise``
+``THERMAL_STATE``          26             ``CRIT_RISE``        RO     ``thermal_status.crit_rise``
+``THERMAL_STATE``          27             ``INVALID_RISE``     RO     ``thermal_status.invalid_rise``
+``SENSOR_INVALID``         7:0            ``INVALID``          W1P    ``thermal_status.invalid``, clear pulse
+``CLUSTER_POWERn``         16:0           ``LNS``              RO     ``power_status.cluster_power[n]``
+``DIE_POWER``              16:0           ``LNS``              RO     ``power_status.die_power``
+``POWER_STATE``            8:0            ``FINISH_CYCLE``     RO     ``power_status.finish_cycle``
+``POWER_STATE``            16             ``OVERRUN``          RO     ``power_status.overrun``
+``CORE_POWERn``            16:0           ``LNS``              RO     core power of core ``n``
+``AVERAGE_SHORT``          22:0           ``AVERAGE``          RO     ``limit_status.average[0]``
+``AVERAGE_LONG``           22:0           ``AVERAGE``          RO     ``limit_status.average[1]``
+``HEADROOM_SHORT``         16:0           ``LNS``              RO     ``limit_status.headroom[0]``
+``HEADROOM_LONG``          16:0           ``LNS``              RO     ``limit_status.headroom[1]``
+``LIMIT_STATE``            1:0            ``EXCEEDED``         RO     ``limit_status.exceeded``, bit 0 short
+``LIMIT_STATE``            2              ``EXCEEDED_RISE``    RO     ``limit_status.exceeded_rise``
+``LIMIT_STATE``            3              ``OVERRUN``          RO     ``limit_status.overrun``
+``LIMIT_STATE``            15:8           ``CLAMPED``          RO     ``limit_status.clamped``
+``LIMIT_STATE``            23:16          ``CURRENT_LIMITED``  RO     ``limit_status.current_limited``
+``LIMIT_FINISH``           8:0            ``FINISH_CYCLE``     RO     ``limit_status.finish_cycle``
+``LOG_Fn``                 14:0           ``LOG``              RO     ``limit_status.log_f[n]``
+``DVFS_RATIO_LO``          8n+7:8n        ``RATIO_n``          RO     ``dvfs_status.ratio[n]``, n = 0 to 3
+``DVFS_RATIO_HI``          8n-25:8n-32    ``RATIO_n``          RO     ``dvfs_status.ratio[n]``, n = 4 to 7
+``DVFS_VCODE_LO``          8n+7:8n        ``VCODE_n``          RO     ``dvfs_status.vcode[n]``, n = 0 to 3
+``DVFS_VCODE_HI``          8n-25:8n-32    ``VCODE_n``          RO     ``dvfs_status.vcode[n]``, n = 4 to 7
+``DVFS_STATE``             7:0            ``BUSY``             RO     ``dvfs_status.busy``
+``DVFS_STATE``             15:8           ``FAULT``            RO     ``dvfs_status.fault``
+``DVFS_STATE``             23:16          ``STUCK``            RO     ``dvfs_status.stuck``
+``DVFS_STATE``             24             ``TIMEOUT``          RO     ``dvfs_status.timeout_pulse``
+``DVFS_STATE``             25             ``FAULT_RISE``       RO     ``dvfs_status.fault_rise``
+``DVFS_FAULT``             7:0            ``FAULT``            W1P    ``dvfs_status.fault``, clear pulse
+========================== ============== ==================== ====== ===========================================
+
+The averages are in the extended format of the limit controller. Bit 22 is the zero flag, bit 21
+the sign and bits 20:0 the Q5.16 log. A write of 1 to bit ``n`` of ``SENSOR_INVALID`` drives
+``sensor_clear[n]`` high for the one cycle after the access phase, and the thermal unit then clears
+the invalid state of sensor ``n``. ``DVFS_FAULT`` drives ``fault_clear[n]`` to the DVFS sequencer
+in the same way. Either bit reads 1 until the unit has cleared its state.

@@ -1,0 +1,296 @@
+// ============================================================================
+// chb_regs.sv : register block, status read mux and access checks
+// ============================================================================
+
+module chb_regs
+  import chb_pkg::*;
+#(
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+) (
+  input  logic                                    clk,
+  // The assertion samplers read rst_n as data
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                    rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                                    epoch_last_i,
+  input  logic [TIMESTAMP_W-1:0]                  timestamp_i,
+
+  input  logic                                    bus_write_i,
+  input  logic                                    bus_read_i,
+  input  logic [APB_ADDR_W-1:0]                   bus_addr_i,
+  input  logic [APB_DATA_W-1:0]                   bus_wdata_i,
+  input  logic [APB_DATA_W/8-1:0]                 bus_wstrb_i,
+  output logic [APB_DATA_W-1:0]                   bus_rdata_o,
+  output logic                                    bus_error_o,
+
+  output chb_margin_cfg_t                         margin_cfg_o,
+  output chb_droop_cfg_t                          droop_cfg_o,
+  output chb_thermal_cfg_t                        thermal_cfg_o,
+  output chb_act_cfg_t                            act_cfg_o,
+  output chb_power_cfg_t                          power_cfg_o,
+  output chb_limit_cfg_t                          limit_cfg_o,
+  output chb_dvfs_cfg_t                           dvfs_cfg_o,
+  output logic [CFG.num_sensors-1:0]              sensor_clear_o,
+  output logic [CFG.num_clusters-1:0]             fault_clear_o,
+
+  input  chb_margin_status_t                      margin_status_i,
+  input  chb_droop_status_t                       droop_status_i,
+  input  chb_thermal_status_t                     thermal_status_i,
+  input  chb_power_status_t                       power_status_i,
+  input  logic [CFG.num_cores-1:0][LNS_W-1:0]     core_power_i,
+  input  chb_limit_status_t                       limit_status_i,
+  input  chb_dvfs_status_t                        dvfs_status_i,
+  input  chb_lns_status_t                         lns_status_i,
+  output logic                                    irq_o
+);
+
+  localparam int unsigned NC  = CFG.num_cores;
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned NS  = CFG.num_sensors;
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] data_t;
+
+  localparam data_t ID_VALUE = 32'h4348_4201;
+
+  // ==========================================================================
+  // Read-only word layout
+  // ==========================================================================
+  localparam int unsigned S_ID            = 0;
+  localparam int unsigned S_TIMESTAMP     = 1;
+  localparam int unsigned S_MARGIN_STATE  = 2;
+  localparam int unsigned S_LAST_EVENT    = 3;
+  localparam int unsigned S_DROOP_LEVEL   = S_LAST_EVENT + NUM_CLUSTERS;
+  localparam int unsigned S_STRETCH       = S_DROOP_LEVEL + 1;
+  localparam int unsigned S_TEMPERATURE   = S_STRETCH + 1;
+  localparam int unsigned S_THERMAL_STATE = S_TEMPERATURE + NUM_SENSORS;
+  localparam int unsigned S_CLUSTER_POWER = S_THERMAL_STATE + 1;
+  localparam int unsigned S_DIE_POWER     = S_CLUSTER_POWER + NUM_CLUSTERS;
+  localparam int unsigned S_POWER_STATE   = S_DIE_POWER + 1;
+  localparam int unsigned S_CORE_POWER    = S_POWER_STATE + 1;
+  localparam int unsigned S_AVERAGE       = S_CORE_POWER + NC;
+  localparam int unsigned S_HEADROOM      = S_AVERAGE + 2;
+  localparam int unsigned S_LIMIT_STATE   = S_HEADROOM + 2;
+  localparam int unsigned S_LIMIT_FINISH  = S_LIMIT_STATE + 1;
+  localparam int unsigned S_LOG_F         = S_LIMIT_FINISH + 1;
+  localparam int unsigned S_DVFS_RATIO    = S_LOG_F + NUM_CLUSTERS;
+  localparam int unsigned S_DVFS_VCODE    = S_DVFS_RATIO + 2;
+  localparam int unsigned S_DVFS_STATE    = S_DVFS_VCODE + 2;
+  localparam int unsigned NUM_STATUS      = S_DVFS_STATE + 1;
+
+  localparam int unsigned BYTES_PER_WORD  = APB_DATA_W / RATIO_W;
+
+  function automatic addr_t [NUM_STATUS-1:0] status_addresses();
+    addr_t [NUM_STATUS-1:0] address;
+    address[S_ID]            = 12'h000;
+    address[S_TIMESTAMP]     = 12'h008;
+    address[S_MARGIN_STATE]  = 12'h600;
+    address[S_DROOP_LEVEL]   = 12'h640;
+    address[S_STRETCH]       = 12'h644;
+    address[S_THERMAL_STATE] = 12'h6A0;
+    address[S_DIE_POWER]     = 12'h720;
+    address[S_POWER_STATE]   = 12'h724;
+    address[S_LIMIT_STATE]   = 12'h810;
+    address[S_LIMIT_FINISH]  = 12'h814;
+    address[S_DVFS_STATE]    = 12'h910;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      address[S_LAST_EVENT+c]    = 12'h620 + addr_t'(4 * c);
+      address[S_CLUSTER_POWER+c] = 12'h700 + addr_t'(4 * c);
+      address[S_LOG_F+c]         = 12'h820 + addr_t'(4 * c);
+    end
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      address[S_TEMPERATURE+s]   = 12'h680 + addr_t'(4 * s);
+    end
+    for (int n = 0; n < NC; n++) begin
+      address[S_CORE_POWER+n]    = 12'h780 + addr_t'(4 * n);
+    end
+    for (int w = 0; w < 2; w++) begin
+      address[S_AVERAGE+w]       = 12'h800 + addr_t'(4 * w);
+      address[S_HEADROOM+w]      = 12'h808 + addr_t'(4 * w);
+      address[S_DVFS_RATIO+w]    = 12'h900 + addr_t'(4 * w);
+      address[S_DVFS_VCODE+w]    = 12'h908 + addr_t'(4 * w);
+    end
+    return address;
+  endfunction
+
+  localparam addr_t [NUM_STATUS-1:0] STATUS_ADDR = status_addresses();
+
+  logic                   full_strobe;
+  logic                   write_accept;
+  logic                   settings_hit;
+  logic                   events_hit;
+  logic                   status_hit;
+  data_t                  settings_rdata;
+  data_t                  events_rdata;
+  data_t                  status_rdata;
+  logic  [NUM_STATUS-1:0] status_select;
+  data_t [NUM_STATUS-1:0] status_value;
+
+  // ==========================================================================
+  // Access checks
+  // ==========================================================================
+  assign full_strobe  = &bus_wstrb_i;
+  assign write_accept = bus_write_i && full_strobe;
+
+  assign bus_error_o = (bus_write_i && !(full_strobe && (settings_hit || events_hit)))
+                    || (bus_read_i && !(settings_hit || events_hit || status_hit));
+
+  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  chb_regs_settings #(
+    .CFG(CFG)
+  ) u_settings (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .epoch_last_i (epoch_last_i),
+    .write_i      (write_accept),
+    .addr_i       (bus_addr_i),
+    .wdata_i      (bus_wdata_i),
+    .rdata_o      (settings_rdata),
+    .hit_o        (settings_hit),
+    .margin_cfg_o (margin_cfg_o),
+    .droop_cfg_o  (droop_cfg_o),
+    .thermal_cfg_o(thermal_cfg_o),
+    .act_cfg_o    (act_cfg_o),
+    .power_cfg_o  (power_cfg_o),
+    .limit_cfg_o  (limit_cfg_o),
+    .dvfs_cfg_o   (dvfs_cfg_o)
+  );
+
+  // ==========================================================================
+  // Interrupts, counters and clear pulses
+  // ==========================================================================
+  chb_regs_events #(
+    .CFG(CFG)
+  ) u_events (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .write_i              (write_accept),
+    .addr_i               (bus_addr_i),
+    .wdata_i              (bus_wdata_i),
+    .rdata_o              (events_rdata),
+    .hit_o                (events_hit),
+    .droop_end_i          (margin_status_i.event_end),
+    .emergency_i          (margin_status_i.emergency),
+    .hot_rise_i           (thermal_status_i.hot_rise),
+    .crit_rise_i          (thermal_status_i.crit_rise),
+    .invalid_rise_i       (thermal_status_i.invalid_rise),
+    .sensor_invalid_i     (thermal_status_i.invalid[NS-1:0]),
+    .power_overrun_i      (power_status_i.overrun),
+    .limit_overrun_i      (limit_status_i.overrun),
+    .limit_exceeded_rise_i(limit_status_i.exceeded_rise),
+    .dvfs_fault_i         (dvfs_status_i.fault[NCL-1:0]),
+    .dvfs_fault_rise_i    (dvfs_status_i.fault_rise),
+    .dvfs_timeout_i       (dvfs_status_i.timeout_pulse),
+    .lns_overflow_i       (lns_status_i.overflow),
+    .lns_underflow_i      (lns_status_i.underflow),
+    .sensor_clear_o       (sensor_clear_o),
+    .fault_clear_o        (fault_clear_o),
+    .irq_o                (irq_o)
+  );
+
+  // ==========================================================================
+  // Read-only words
+  // ==========================================================================
+  always_comb begin
+    status_value = '0;
+
+    // Global
+    status_value[S_ID]        = ID_VALUE;
+    status_value[S_TIMESTAMP] = timestamp_i;
+
+    // Margin and droop
+    status_value[S_MARGIN_STATE][7:0]   = margin_status_i.warning;
+    status_value[S_MARGIN_STATE][15:8]  = margin_status_i.emergency;
+    status_value[S_MARGIN_STATE][23:16] = margin_status_i.event_end;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      status_value[S_LAST_EVENT+c][DROOP_TIME_W+MARGIN_W-1:0] = margin_status_i.last_event[c];
+      status_value[S_DROOP_LEVEL][4*c+:THROTTLE_W]            = droop_status_i.level[c];
+    end
+    status_value[S_STRETCH][NUM_CLUSTERS-1:0] = droop_status_i.stretch;
+
+    // Thermal
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      status_value[S_TEMPERATURE+s][THERMAL_W-1:0] = thermal_status_i.temperature[s];
+    end
+    status_value[S_THERMAL_STATE][7:0]   = thermal_status_i.hot;
+    status_value[S_THERMAL_STATE][15:8]  = thermal_status_i.critical;
+    status_value[S_THERMAL_STATE][23:16] = thermal_status_i.invalid;
+    status_value[S_THERMAL_STATE][24]    = thermal_status_i.ext_active;
+    status_value[S_THERMAL_STATE][25]    = thermal_status_i.hot_rise;
+    status_value[S_THERMAL_STATE][26]    = thermal_status_i.crit_rise;
+    status_value[S_THERMAL_STATE][27]    = thermal_status_i.invalid_rise;
+
+    // Power model
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      status_value[S_CLUSTER_POWER+c][LNS_W-1:0] = power_status_i.cluster_power[c];
+    end
+    status_value[S_DIE_POWER][LNS_W-1:0]           = power_status_i.die_power;
+    status_value[S_POWER_STATE][EPOCH_CYCLE_W-1:0] = power_status_i.finish_cycle;
+    status_value[S_POWER_STATE][16]                = power_status_i.overrun;
+    for (int n = 0; n < NC; n++) begin
+      status_value[S_CORE_POWER+n][LNS_W-1:0] = core_power_i[n];
+    end
+
+    // Limit controller
+    for (int w = 0; w < 2; w++) begin
+      status_value[S_AVERAGE+w][LNS_W+LNS_EXT_W-1:0] = limit_status_i.average[w];
+      status_value[S_HEADROOM+w][LNS_W-1:0]          = limit_status_i.headroom[w];
+    end
+    status_value[S_LIMIT_STATE][1:0]                = limit_status_i.exceeded;
+    status_value[S_LIMIT_STATE][2]                  = limit_status_i.exceeded_rise;
+    status_value[S_LIMIT_STATE][3]                  = limit_status_i.overrun;
+    status_value[S_LIMIT_STATE][15:8]               = limit_status_i.clamped;
+    status_value[S_LIMIT_STATE][23:16]              = limit_status_i.current_limited;
+    status_value[S_LIMIT_FINISH][EPOCH_CYCLE_W-1:0] = limit_status_i.finish_cycle;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      status_value[S_LOG_F+c][LNS_LOG_W-1:0] = limit_status_i.log_f[c];
+    end
+
+    // DVFS
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      status_value[S_DVFS_RATIO+c/BYTES_PER_WORD][RATIO_W*(c%BYTES_PER_WORD)+:RATIO_W] =
+        dvfs_status_i.ratio[c];
+      status_value[S_DVFS_VCODE+c/BYTES_PER_WORD][VCODE_W*(c%BYTES_PER_WORD)+:VCODE_W] =
+        dvfs_status_i.vcode[c];
+    end
+    status_value[S_DVFS_STATE][7:0]   = dvfs_status_i.busy;
+    status_value[S_DVFS_STATE][15:8]  = dvfs_status_i.fault;
+    status_value[S_DVFS_STATE][23:16] = dvfs_status_i.stuck;
+    status_value[S_DVFS_STATE][24]    = dvfs_status_i.timeout_pulse;
+    status_value[S_DVFS_STATE][25]    = dvfs_status_i.fault_rise;
+  end
+
+  for (genvar k = 0; k < NUM_STATUS; k++) begin : g_status_select
+    assign status_select[k] = (bus_addr_i == STATUS_ADDR[k]);
+  end
+
+  assign status_hit = |status_select;
+
+  always_comb begin
+    status_rdata = '0;
+    for (int k = 0; k < NUM_STATUS; k++) begin
+      status_rdata |= {APB_DATA_W{status_select[k]}} & status_value[k];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bus_write_i && bus_read_i));
+
+  a_one_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({settings_hit, events_hit, status_hit}));
+
+  a_refused_write_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bus_write_i && !full_strobe |-> bus_error_o);
+`endif
+
+endmodule

@@ -60,8 +60,8 @@ module chb_regs_settings
   localparam int unsigned C_POWER_SCALE   = 2;
   localparam int unsigned C_POWER_LEAK    = 3;
   localparam int unsigned C_LOG_C         = 4;
-  localparam int unsigned C_LEAK_A        = C_LOG_C + NUM_CLUSTERS;
-  localparam int unsigned C_LIMIT_CTRL    = C_LEAK_A + NUM_CLUSTERS;
+  localparam int unsigned C_LEAK_A        = C_LOG_C + 1;
+  localparam int unsigned C_LIMIT_CTRL    = C_LEAK_A + 1;
   localparam int unsigned C_LIMIT         = C_LIMIT_CTRL + 1;
   localparam int unsigned C_ALPHA         = C_LIMIT + 2;
   localparam int unsigned C_KEEP          = C_ALPHA + 2;
@@ -72,8 +72,8 @@ module chb_regs_settings
   localparam int unsigned C_LOG_F_SAFE    = C_LOG_F_EXT + 1;
   localparam int unsigned C_WEIGHT        = C_LOG_F_SAFE + 1;
   localparam int unsigned C_LOG_F_MIN     = C_WEIGHT + NUM_CLUSTERS;
-  localparam int unsigned C_LOG_F_MAX     = C_LOG_F_MIN + NUM_CLUSTERS;
-  localparam int unsigned C_DVFS_CTRL     = C_LOG_F_MAX + NUM_CLUSTERS;
+  localparam int unsigned C_LOG_F_MAX     = C_LOG_F_MIN + 1;
+  localparam int unsigned C_DVFS_CTRL     = C_LOG_F_MAX + 1;
   localparam int unsigned C_DVFS_TIMEOUT  = C_DVFS_CTRL + 1;
   localparam int unsigned C_DVFS_DRAIN    = C_DVFS_TIMEOUT + 1;
   localparam int unsigned C_CAP_RATIO     = C_DVFS_DRAIN + 1;
@@ -122,10 +122,8 @@ module chb_regs_settings
     words[C_ACT_SHIFT]    = '{addr: 12'h204, mask: 32'h7777_7777, reset: '0};
     words[C_POWER_SCALE]  = '{addr: 12'h300, mask: 32'h00FF_3F3F, reset: '0};
     words[C_POWER_LEAK]   = '{addr: 12'h304, mask: 32'h0FFF_0FFF, reset: '0};
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      words[C_LOG_C+c]     = '{addr: 12'h320 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ZERO_W};
-      words[C_LEAK_A+c]    = '{addr: 12'h340 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ZERO_W};
-    end
+    words[C_LOG_C]        = '{addr: 12'h320, mask: LNS_MASK, reset: LNS_ZERO_W};
+    words[C_LEAK_A]       = '{addr: 12'h340, mask: LNS_MASK, reset: LNS_ZERO_W};
     words[C_LIMIT_CTRL]   = '{addr: 12'h400, mask: 32'h0000_0001, reset: '0};
     for (int w = 0; w < 2; w++) begin
       words[C_LIMIT+w]     = '{addr: 12'h404 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
@@ -139,9 +137,9 @@ module chb_regs_settings
     words[C_LOG_F_SAFE]   = '{addr: 12'h42C, mask: LOG_MASK, reset: LOG_F_BOOT};
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       words[C_WEIGHT+c]    = '{addr: 12'h440 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ONE_W};
-      words[C_LOG_F_MIN+c] = '{addr: 12'h460 + addr_t'(4 * c), mask: LOG_MASK, reset: '0};
-      words[C_LOG_F_MAX+c] = '{addr: 12'h480 + addr_t'(4 * c), mask: LOG_MASK, reset: LOG_F_TOP};
     end
+    words[C_LOG_F_MIN]    = '{addr: 12'h460, mask: LOG_MASK, reset: '0};
+    words[C_LOG_F_MAX]    = '{addr: 12'h480, mask: LOG_MASK, reset: LOG_F_TOP};
     words[C_DVFS_CTRL]    = '{addr: 12'h500, mask: 32'h0000_0071, reset: '0};
     words[C_DVFS_TIMEOUT] = '{addr: 12'h504, mask: 32'hFFFF_FFFF, reset: 32'h0400_0400};
     words[C_DVFS_DRAIN]   = '{addr: 12'h508, mask: 32'h0000_FFFF, reset: 32'h0000_0400};
@@ -330,10 +328,8 @@ module chb_regs_settings
     power_cfg_o.leak_b_shift  = active_value[C_POWER_LEAK][11:8];
     power_cfg_o.leak_c_coef   = active_value[C_POWER_LEAK][23:16];
     power_cfg_o.leak_c_shift  = active_value[C_POWER_LEAK][27:24];
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      power_cfg_o.log_c[c]  = active_value[C_LOG_C+c][LNS_W-1:0];
-      power_cfg_o.leak_a[c] = active_value[C_LEAK_A+c][LNS_W-1:0];
-    end
+    power_cfg_o.log_c         = active_value[C_LOG_C][LNS_W-1:0];
+    power_cfg_o.leak_a        = active_value[C_LEAK_A][LNS_W-1:0];
   end
 
   always_comb begin
@@ -349,10 +345,10 @@ module chb_regs_settings
     limit_cfg_o.log_f_hot   = active_value[C_LOG_F_HOT][LNS_LOG_W-1:0];
     limit_cfg_o.log_f_ext   = active_value[C_LOG_F_EXT][LNS_LOG_W-1:0];
     limit_cfg_o.log_f_safe  = active_value[C_LOG_F_SAFE][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_min   = active_value[C_LOG_F_MIN][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_max   = active_value[C_LOG_F_MAX][LNS_LOG_W-1:0];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      limit_cfg_o.weight[c]    = active_value[C_WEIGHT+c][LNS_W-1:0];
-      limit_cfg_o.log_f_min[c] = active_value[C_LOG_F_MIN+c][LNS_LOG_W-1:0];
-      limit_cfg_o.log_f_max[c] = active_value[C_LOG_F_MAX+c][LNS_LOG_W-1:0];
+      limit_cfg_o.weight[c] = active_value[C_WEIGHT+c][LNS_W-1:0];
     end
   end
 

@@ -224,14 +224,12 @@
 #define CHB_POWER_LEAK_C_SHIFT_SHIFT          24u
 #define CHB_POWER_LEAK_C_SHIFT_MASK           0x0F000000u
 
-#define CHB_POWER_LOG_C_COUNT                 8u
-#define CHB_POWER_LOG_C(n)                    (0x320u + 4u * (n))
+#define CHB_POWER_LOG_C                       0x320u
 #define CHB_POWER_LOG_C_RESET                 0x00010000u
 #define CHB_POWER_LOG_C_LNS_SHIFT             0u
 #define CHB_POWER_LOG_C_LNS_MASK              0x0001FFFFu
 
-#define CHB_POWER_LEAK_A_COUNT                8u
-#define CHB_POWER_LEAK_A(n)                   (0x340u + 4u * (n))
+#define CHB_POWER_LEAK_A                      0x340u
 #define CHB_POWER_LEAK_A_RESET                0x00010000u
 #define CHB_POWER_LEAK_A_LNS_SHIFT            0u
 #define CHB_POWER_LEAK_A_LNS_MASK             0x0001FFFFu
@@ -304,14 +302,12 @@
 #define CHB_WEIGHT_LNS_SHIFT                  0u
 #define CHB_WEIGHT_LNS_MASK                   0x0001FFFFu
 
-#define CHB_LOG_F_MIN_COUNT                   8u
-#define CHB_LOG_F_MIN(n)                      (0x460u + 4u * (n))
+#define CHB_LOG_F_MIN                         0x460u
 #define CHB_LOG_F_MIN_RESET                   0x00000000u
 #define CHB_LOG_F_MIN_LOG_SHIFT               0u
 #define CHB_LOG_F_MIN_LOG_MASK                0x00007FFFu
 
-#define CHB_LOG_F_MAX_COUNT                   8u
-#define CHB_LOG_F_MAX(n)                      (0x480u + 4u * (n))
+#define CHB_LOG_F_MAX                         0x480u
 #define CHB_LOG_F_MAX_RESET                   0x00002000u
 #define CHB_LOG_F_MAX_LOG_SHIFT               0u
 #define CHB_LOG_F_MAX_LOG_MASK                0x00007FFFu

@@ -121,8 +121,8 @@ REGISTERS = [
     Register("POWER_LEAK", 0x304, "RWS",
              [Field("B_COEF", 0, 8), Field("B_SHIFT", 8, 4), Field("C_COEF", 16, 8),
               Field("C_SHIFT", 24, 4)]),
-    Register("POWER_LOG_C", 0x320, "RWS", lns(), count=8),
-    Register("POWER_LEAK_A", 0x340, "RWS", lns(), count=8),
+    Register("POWER_LOG_C", 0x320, "RWS", lns()),
+    Register("POWER_LEAK_A", 0x340, "RWS", lns()),
 
     # Limit controller settings
     Register("LIMIT_CTRL", 0x400, "RWS", [Field("ENABLE", 0, 1)]),
@@ -138,8 +138,8 @@ REGISTERS = [
     Register("LOG_F_EXT", 0x428, "RWS", log(4 * LOG_ONE)),
     Register("LOG_F_SAFE", 0x42C, "RWS", log(4 * LOG_ONE)),
     Register("WEIGHT", 0x440, "RWS", lns(reset=LNS_ONE), count=8),
-    Register("LOG_F_MIN", 0x460, "RWS", log(0), count=8),
-    Register("LOG_F_MAX", 0x480, "RWS", log(8 * LOG_ONE), count=8),
+    Register("LOG_F_MIN", 0x460, "RWS", log(0)),
+    Register("LOG_F_MAX", 0x480, "RWS", log(8 * LOG_ONE)),
 
     # DVFS settings
     Register("DVFS_CTRL", 0x500, "RWS", [Field("MANUAL_ENABLE", 0, 1), Field("VOLT_SLEW", 4, 3)]),

@@ -117,8 +117,8 @@ Offset      Name                         Access Reset       Description
 0x204       ``ACT_SHIFT``                RWS    0x00000000  Event weight shifts
 0x300       ``POWER_SCALE``              RWS    0x00000000  Activity and voltage conversion
 0x304       ``POWER_LEAK``               RWS    0x00000000  Leakage temperature and voltage terms
-0x320-0x33C ``POWER_LOG_C0-7``           RWS    0x00010000  Switched capacitance per cluster (LNS)
-0x340-0x35C ``POWER_LEAK_A0-7``          RWS    0x00010000  Leakage constant per cluster (LNS)
+0x320       ``POWER_LOG_C``              RWS    0x00010000  Switched capacitance per core (LNS)
+0x340       ``POWER_LEAK_A``             RWS    0x00010000  Leakage constant of a cluster (LNS)
 0x400       ``LIMIT_CTRL``               RWS    0x00000000  Limit controller enable
 0x404       ``LIMIT_SHORT``              RWS    0x00010000  Short-window power limit (LNS)
 0x408       ``LIMIT_LONG``               RWS    0x00010000  Long-window power limit (LNS)
@@ -132,8 +132,8 @@ Offset      Name                         Access Reset       Description
 0x428       ``LOG_F_EXT``                RWS    0x00001000  External throttle frequency cap (LOG)
 0x42C       ``LOG_F_SAFE``               RWS    0x00001000  Safe frequency (LOG)
 0x440-0x45C ``WEIGHT0-7``                RWS    0x00000000  Budget weight per cluster (LNS)
-0x460-0x47C ``LOG_F_MIN0-7``             RWS    0x00000000  Minimum log frequency per cluster
-0x480-0x49C ``LOG_F_MAX0-7``             RWS    0x00002000  Maximum log frequency per cluster
+0x460       ``LOG_F_MIN``                RWS    0x00000000  Minimum log frequency, every cluster
+0x480       ``LOG_F_MAX``                RWS    0x00002000  Maximum log frequency, every cluster
 0x500       ``DVFS_CTRL``                RWS    0x00000000  Manual mode and voltage slew
 0x504       ``DVFS_TIMEOUT``             RWS    0x04000400  Voltage and PLL timeouts
 0x508       ``DVFS_DRAIN``               RWS    0x00000400  Acknowledge drain time
@@ -321,8 +321,8 @@ Register                   Bits           Field                Access Reset    S
 ``POWER_LEAK``             11:8           ``B_SHIFT``          RWS    0        ``power_cfg.leak_b_shift``
 ``POWER_LEAK``             23:16          ``C_COEF``           RWS    0        ``power_cfg.leak_c_coef`` (signed)
 ``POWER_LEAK``             27:24          ``C_SHIFT``          RWS    0        ``power_cfg.leak_c_shift``
-``POWER_LOG_Cn``           16:0           ``LNS``              RWS    zero     ``power_cfg.log_c[n]``
-``POWER_LEAK_An``          16:0           ``LNS``              RWS    zero     ``power_cfg.leak_a[n]``
+``POWER_LOG_C``            16:0           ``LNS``              RWS    zero     ``power_cfg.log_c``
+``POWER_LEAK_A``           16:0           ``LNS``              RWS    zero     ``power_cfg.leak_a``
 ``LIMIT_CTRL``             0              ``ENABLE``           RWS    0        ``limit_cfg.enable``
 ``LIMIT_SHORT``            16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[0]``
 ``LIMIT_LONG``             16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[1]``
@@ -337,8 +337,8 @@ Register                   Bits           Field                Access Reset    S
 ``LOG_F_EXT``              14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_ext``
 ``LOG_F_SAFE``             14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_safe``
 ``WEIGHTn``                16:0           ``LNS``              RWS    1.0      ``limit_cfg.weight[n]``
-``LOG_F_MINn``             14:0           ``LOG``              RWS    0.0      ``limit_cfg.log_f_min[n]``
-``LOG_F_MAXn``             14:0           ``LOG``              RWS    8.0      ``limit_cfg.log_f_max[n]``
+``LOG_F_MIN``              14:0           ``LOG``              RWS    0.0      ``limit_cfg.log_f_min``
+``LOG_F_MAX``              14:0           ``LOG``              RWS    8.0      ``limit_cfg.log_f_max``
 ``DVFS_CTRL``              0              ``MANUAL_ENABLE``    RWS    0        ``dvfs_cfg.manual_enable``
 ``DVFS_CTRL``              6:4            ``VOLT_SLEW``        RWS    0        ``dvfs_cfg.volt_slew``
 ``DVFS_TIMEOUT``           15:0           ``VOLT``             RWS    1024     ``dvfs_cfg.volt_timeout``

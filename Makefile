@@ -7,7 +7,7 @@ TOP       := chb_top
 FILELIST  := rtl/chb.f
 BUILD     := build
 TEST_DIR  := $(BUILD)/test
-SIM       := SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py
+SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE))
 SIM_JOBS  ?= 4
 export TMPDIR := /tmp
 
@@ -16,13 +16,29 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs
+UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch
 TOP_TESTS    :=
 
 .PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_settings.sv \
             rtl/chb_regs_events.sv rtl/chb_regs.sv
+
+ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
+             rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
+
+bench-power:
+	$(SIM) --top chb_power_seq --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_power_seq.sv \
+	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
+
+bench-limit:
+	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_limit_ctrl.sv \
+	  --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
+
+bench-epoch:
+	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
+	  rtl/chb_power_seq.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
+	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \

@@ -1,0 +1,427 @@
+Limit controller
+----------------
+
+The limit controller (``chb_limit_ctrl``) keeps the die power under two running-average limits
+and every cluster under a current limit by moving a log-frequency state per cluster. Once per
+epoch it updates the short and long averages, derives a die budget from the window that binds,
+splits the budget over the clusters by firmware weights, returns the unused share of clamped
+clusters to the others, and applies a multiplicative frequency law. The new state of every
+cluster goes through the antilog converter and is posted to the DVFS sequencer as a ratio.
+
+The controller issues its operations in a fixed order on the low-priority port of the LNS
+arbiter, so a request waits while the power stage presents one. Its own state is listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 22 46
+
+   * - State
+     - Bits
+     - Reset value
+     - Meaning
+   * - ``avg_w``
+     - 23 each
+     - zero word, extension 0
+     - Average of window w in the extended format (Q5.16 log)
+   * - ``log_f_c``
+     - 15 each
+     - ``log2(CFG.boot_ratio)``, 4096 in the product
+     - Log-frequency state of cluster c, Q5.10
+   * - ``target_ratio_o[c]``
+     - 8 each
+     - ``CFG.boot_ratio``
+     - Last posted ratio of cluster c
+   * - ``loaded``
+     - 1
+     - 0
+     - The averages hold a value since the controller was last enabled
+
+``log2(CFG.boot_ratio)`` is truncated to 10 fraction bits, which is exact for a power of two.
+
+Ports
+~~~~~
+
+The ports of the unit are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 8 48
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - 1 each
+     - in
+     - Clock and synchronized active-low reset
+   * - ``cfg_i``
+     - ``chb_limit_cfg_t``
+     - in
+     - Active limit settings
+   * - ``manual_i``
+     - 1
+     - in
+     - Manual DVFS mode (``dvfs_cfg.manual_enable``)
+   * - ``epoch_cycle_i``, ``epoch_last_i``
+     - 9, 1
+     - in
+     - Epoch cycle and last-cycle flag
+   * - ``power_valid_i``
+     - 1
+     - in
+     - ``result_valid_o`` of the power sequencer
+   * - ``cluster_power_i``, ``die_power_i``, ``cluster_log_v_i``
+     - 8 x 17, 17, 8 x 17
+     - in
+     - Published powers ``P_c``, ``P_die`` and voltage logs ``V_c``
+   * - ``hot_i``, ``critical_i``, ``fault_i``
+     - 8 each
+     - in
+     - Per-cluster hot, critical and DVFS fault
+   * - ``ext_active_i``
+     - 1
+     - in
+     - External throttle active
+   * - ``lns_req_valid_o``, ``lns_req_ready_i``, ``lns_req_o``
+     - 1, 1, ``chb_lns_req_t``
+     - out, in, out
+     - LNS request on the low-priority arbiter port, held until ready
+   * - ``lns_rsp_valid_i``, ``lns_rsp_i``
+     - 1, ``chb_lns_rsp_t``
+     - in
+     - LNS response, taken only when ``rsp.src`` is ``LNS_SRC_LIMIT``
+   * - ``alog_req_valid_o``, ``alog_req_ready_i``, ``alog_req_o``
+     - 1, 1, ``chb_alog_req_t``
+     - out, in, out
+     - Antilog request, held until ready
+   * - ``alog_rsp_valid_i``, ``alog_rsp_i``
+     - 1, ``chb_alog_rsp_t``
+     - in
+     - Antilog response, taken only when ``rsp.src`` is ``ALOG_SRC_LIMIT``
+   * - ``target_valid_o``
+     - 1
+     - out
+     - One-cycle pulse when a run posts its ratios
+   * - ``target_ratio_o``
+     - 8 x 8
+     - out
+     - Frequency ratio per cluster
+   * - ``status_o``
+     - ``chb_limit_status_t``
+     - out
+     - Averages, headroom, flags, log-frequency states, finish cycle and pulses
+
+Run start and inputs
+~~~~~~~~~~~~~~~~~~~~
+
+``power_valid_i`` is sampled in cycle 319. A run starts in cycle 0 of the next epoch when that
+sample was high, ``ENABLE`` is set in cycle 0 and no run is active. ``hot_i``, ``critical_i``,
+``fault_i``, ``ext_active_i`` and ``manual_i`` are sampled in cycle 0 and used for the whole run.
+``cluster_power_i``, ``die_power_i`` and ``cluster_log_v_i`` are read when a request is formed,
+one cycle before it is presented, and when a result that uses them arrives. They change only at a
+boundary.
+
+While ``ENABLE`` is low no run starts, ``loaded`` is cleared, and ``log_f_c``, the averages and the
+ratios hold. The first run after reset or after ``ENABLE`` rises therefore loads the averages from
+``P_die``.
+
+Clamps
+~~~~~~
+
+The lower clamp of cluster c is ``lo_c = LOG_F_MIN``. The upper clamp ``hi_c`` is the smallest
+of ``LOG_F_MAX``, ``LOG_F_HOT`` when ``hot_i[c]`` is set, ``LOG_F_EXT`` when ``ext_active_i`` is
+set and ``LOG_F_SAFE`` when ``critical_i[c]`` or ``fault_i[c]`` is set. Both are compared as signed
+Q5.10 values. Clamping a value x gives ``min(max(x, lo_c), hi_c)``, so the upper clamp wins when the
+two cross.
+
+Operations
+~~~~~~~~~~
+
+The run is a list of items in the order of the following table. An item with a gap g first waits
+g cycles with no request. Each operation is then presented until it is accepted, and the next
+item begins in the cycle after the acceptance. The first item of a run begins in cycle 2. Every
+request has ``ext = 0`` and ``a_ext = 0`` unless the table gives ``ext``, and ``coef`` and
+``shift`` are 0 except for SCALE. Operand B of SCALE is the zero word. In the table,
+``round(avg_w)`` is the 17-bit word of ``avg_w`` with its log rounded half up at 2^-10
+(saturating at ``LNS_LOG_MAX``), and ``w'_c`` is the zero word when cluster c is clamped and
+``WEIGHT[c]`` otherwise. The index c runs over clusters 0 to 7 in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 6 9 25 22 26
+
+   * - Item
+     - Gap
+     - Op
+     - A
+     - B
+     - Result
+   * - 1
+     - 0
+     - MUL ext
+     - ``avg_S``
+     - ``KEEP_SHORT``
+     - ``m_S``
+   * - 2
+     - 0
+     - MUL
+     - ``ALPHA_SHORT``
+     - ``P_die``
+     - ``n_S``
+   * - 3
+     - 0
+     - MUL ext
+     - ``avg_L``
+     - ``KEEP_LONG``
+     - ``m_L``
+   * - 4
+     - 0
+     - MUL
+     - ``ALPHA_LONG``
+     - ``P_die``
+     - ``n_L``
+   * - 5 to 12
+     - 0
+     - MUL
+     - ``CURRENT_MAX``
+     - ``V_c``
+     - cap ``I_c``
+   * - 13, 14
+     - 0
+     - ADD ext
+     - ``m_w`` (w = S, L)
+     - ``n_w``
+     - ``avg_w``
+   * - 15, 16
+     - 8, 0
+     - DIV
+     - ``LIMIT_w`` (w = S, L)
+     - ``round(avg_w)``
+     - error ``e_w``
+   * - 17, 18
+     - 0
+     - SUB
+     - ``LIMIT_w`` (w = S, L)
+     - ``round(avg_w)``
+     - ``headroom[w]``
+   * - 19
+     - 7
+     - MUL
+     - ``P_die``
+     - ``e``
+     - die budget ``B``
+   * - 20 to 27
+     - 9, then 0
+     - MUL
+     - ``WEIGHT[c]``
+     - ``B``
+     - share ``s_c``
+   * - 28 to 35
+     - 2, then 0
+     - SUB
+     - ``s_c``
+     - ``P_c``
+     - term ``t_c``
+   * - 36 to 39
+     - 0
+     - ADD
+     - ``w'_2j`` (j = 0 to 3)
+     - ``w'_2j+1``
+     - ``W1_j``
+   * - 40 to 43
+     - 4, then 0
+     - ADD
+     - ``t_2j`` (j = 0 to 3)
+     - ``t_2j+1``
+     - ``u_j``
+   * - 44, 45
+     - 0
+     - ADD
+     - ``W1_2j`` (j = 0, 1)
+     - ``W1_2j+1``
+     - ``W2_j``
+   * - 46, 47
+     - 7, 0
+     - ADD
+     - ``u_2j`` (j = 0, 1)
+     - ``u_2j+1``
+     - ``v_j``
+   * - 48
+     - 0
+     - ADD
+     - ``W2_0``
+     - ``W2_1``
+     - unclamped weight ``W_u``
+   * - 49
+     - 8
+     - ADD
+     - ``v_0``
+     - ``v_1``
+     - pool ``R``
+   * - 50
+     - 9
+     - DIV
+     - ``R``
+     - ``W_u``
+     - pool per weight ``r``
+   * - 51 to 58
+     - 9, then 0
+     - MUL
+     - ``r``, or the zero word when c is clamped
+     - ``WEIGHT[c]``
+     - ``x_c``
+   * - 59 to 66
+     - 2, then 0
+     - ADD
+     - ``s_c``
+     - ``x_c``
+     - budget ``g_c``
+   * - 67 to 74
+     - 2, then 0
+     - DIV
+     - ``g_c``
+     - ``P_c``
+     - ratio ``d_c``
+   * - 75 to 82
+     - 2, then 0
+     - SCALE
+     - ``d_c``, ``coef = GAIN_COEF``, ``shift = GAIN_SHIFT``
+     - zero
+     - step ``k_c``
+   * - 83 to 90
+     - 2, then 0
+     - antilog
+     - ``log_f_c`` (zero 0, sign 0)
+     -
+     - ratio of cluster c
+
+Every item that uses a result is at least 10 cycles after the request that produced it even
+without a wait, so the list holds for any LNS latency up to 8 cycles.
+
+Result rules
+~~~~~~~~~~~~
+
+Most results are stored as returned. The results listed in the following table are stored or
+acted on as given, in the cycle their response arrives. A comparison A > B of two LNS words is
+true when A is non-zero and positive, and B is zero, negative or has a smaller log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Result
+     - Rule
+   * - cap ``I_c``
+     - ``current_limited[c]`` is set when ``P_c > I_c`` and cleared otherwise.
+   * - ``avg_w``
+     - When ``loaded`` is clear, ``avg_w`` takes ``P_die`` with extension 0 instead. ``loaded`` is
+       set by the long-window result.
+   * - ``headroom[w]``
+     - Stored in the status. ``exceeded[w]`` is set when the headroom is negative and non-zero and
+       cleared otherwise.
+   * - ``e``
+     - Formed from ``e_S`` and ``e_L`` when item 19 is formed: the zero one if either is zero
+       (``e_S`` first), else the one with the smaller log, ``e_S`` on a tie.
+   * - share ``s_c``
+     - ``clamped[c]`` is set when manual mode is sampled, ``current_limited[c]`` is set,
+       ``log_f_c >= hi_c``, or ``log_f_c <= lo_c`` and ``P_c > s_c``. It is cleared otherwise.
+   * - term ``t_c``
+     - Stored as the zero word when cluster c is not clamped.
+   * - budget ``g_c``
+     - When ``g_c > I_c``, ``g_c`` takes ``I_c`` and ``clamped[c]`` is set.
+   * - step ``k_c``
+     - Updates ``log_f_c`` by the frequency law below.
+   * - antilog of cluster c
+     - ``target_ratio_o[c]`` takes ``min(255, floor(res / 2^16 + 1/2))`` from the 48-bit result.
+
+The frequency law applies the first rule that matches, in the order of the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - New ``log_f_c``
+   * - Manual mode sampled
+     - ``log_f_c`` unchanged, without clamps
+   * - ``P_c`` zero
+     - ``log_f_c`` clamped
+   * - ``g_c`` zero or negative
+     - ``lo_c`` clamped
+   * - Otherwise
+     - ``log_f_c + log k_c`` saturated to the Q5.10 range, then clamped
+
+The step ``log k_c`` is ``GAIN_COEF x (log g_c - log P_c) / 2^GAIN_SHIFT`` rounded as SCALE
+rounds, so ``log_f_c`` moves by k times the log error of the cluster. The gain is set by
+firmware, and a positive ``GAIN_COEF`` raises the frequency of a cluster under its budget.
+
+Posting
+~~~~~~~
+
+``target_ratio_o[c]`` changes in the cycle after its antilog result arrives. ``target_valid_o`` is
+high for one cycle, in the cycle after the last antilog result, and the run completes in that
+cycle. ``status_o.finish_cycle`` takes the epoch cycle in which the last antilog result arrived.
+
+The posting cycle follows from the item rule and the power requests of the same epoch. While the
+power stage runs its list, the last antilog request is presented in epoch cycle 269, so with an
+antilog latency of A cycles the last result arrives in cycle 269 + A and ``target_valid_o`` is
+high in cycle 270 + A. In an epoch without a power run the last antilog request is presented in
+cycle 162.
+
+Averages
+~~~~~~~~
+
+The update is ``avg_w = keep_w x avg_w + alpha_w x P_die``, with ``KEEP_w = log2(1 - alpha_w)`` and
+``ALPHA_w = log2(alpha_w)`` as LNS words. Firmware must choose ``KEEP_w`` representable and set
+``ALPHA_w`` to ``log2(1 - 2^KEEP_w)`` rounded to 2^-10, so that a constant ``P_die`` is a fixed
+point of the update and the average is unbiased. The product with ``KEEP_w`` and the sum keep
+the 6 extension bits, so updates smaller than one Q5.10 step still accumulate.
+
+Pool
+~~~~
+
+A clamped cluster gives its term ``t_c = s_c - P_c`` to the pool. The term is positive for a
+clamped cluster under its share and negative for a cluster over its share that cannot go lower,
+so the pool ``R`` may be negative. The pool is spread in one pass over the unclamped clusters in
+proportion to their weights, ``g_c = s_c + r x WEIGHT[c]`` with ``r = R / W_u``. A clamped cluster
+keeps its share. When every cluster is clamped, ``W_u`` is zero and every ``x_c`` is zero. The
+current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped even
+when it received part of the pool. ``P_c > I_c`` is the current-limit test
+``P_c / V_c > CURRENT_MAX`` written without a division.
+
+Overrun
+~~~~~~~
+
+A run still active in cycle 319 has overrun. ``status_o.overrun`` is high for one cycle, in cycle 0
+after that boundary, and the run due to start in that cycle is skipped. The late run completes
+and posts as usual, and it reads the powers published at the boundary it crossed.
+
+Status
+~~~~~~
+
+The status fields are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``average[w]``
+     - ``avg_w`` as bit 22 zero, bit 21 sign and bits 20:0 the Q5.16 log
+   * - ``headroom[w]``
+     - Last ``headroom[w]`` result, reset to the zero word
+   * - ``exceeded[w]``
+     - Average of window w above its limit, reset 0
+   * - ``exceeded_rise``
+     - One-cycle pulse in the cycle after an ``exceeded`` bit rises
+   * - ``log_f[c]``
+     - ``log_f_c``
+   * - ``clamped[c]``, ``current_limited[c]``
+     - Flags of the latest run, reset 0
+   * - ``finish_cycle``
+     - Epoch cycle of the last posting, reset 0
+   * - ``overrun``
+     - One-cycle overrun pulse

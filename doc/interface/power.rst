@@ -1,0 +1,259 @@
+Power sequencer
+---------------
+
+The power sequencer (``chb_power_seq``) turns the activity sums of one window into per-core,
+per-cluster and die power. It is the only client of the log converter, converts every activity
+sum as it arrives, and keeps the log activities in an operand store. At the boundary that starts
+a run it samples the applied voltage codes and the filtered temperatures. The run then issues a
+fixed list of 119 LNS operations from a fixed epoch cycle, software-pipelined across the clusters,
+and the results are published at the boundary that ends the epoch of the run.
+
+Per cluster c the model is
+
+``P_c = sum over the four cores k of (A_k x C x V'_c^2) + a x 2^(b x T_c) x 2^(c x v_c)``
+
+where ``A_k`` is the activity sum of core k, ``V'_c`` is the voltage code plus ``VOLT_OFFSET``,
+``T_c`` and ``v_c`` are the raw temperature and voltage codes, and ``C`` and ``a`` are the LNS
+settings ``LOG_C`` and ``LEAK_A``, which are shared by all clusters. The frequency ratio does not appear, because the
+epoch activity count already scales with frequency.
+
+Ports
+~~~~~
+
+The ports of the unit are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 8 50
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - 1 each
+     - in
+     - Clock and synchronized active-low reset
+   * - ``cfg_i``
+     - ``chb_power_cfg_t``
+     - in
+     - Active power model settings
+   * - ``epoch_cycle_i``, ``epoch_last_i``
+     - 9, 1
+     - in
+     - Epoch cycle and last-cycle flag from the timing base
+   * - ``act_valid_i``, ``act_core_i``, ``act_sum_i``
+     - 1, 5, 24
+     - in
+     - Activity sums from the accumulator
+   * - ``vcode_i``
+     - 8 x 8
+     - in
+     - Applied voltage code per cluster
+   * - ``temperature_i``
+     - 8 x 10
+     - in
+     - Filtered temperature code per sensor, sensor c belongs to cluster c
+   * - ``log_req_valid_o``, ``log_req_o``
+     - 1, ``chb_log_req_t``
+     - out
+     - Log converter request
+   * - ``log_rsp_valid_i``, ``log_rsp_i``
+     - 1, ``chb_log_rsp_t``
+     - in
+     - Log converter response
+   * - ``lns_req_valid_o``, ``lns_req_ready_i``, ``lns_req_o``
+     - 1, 1, ``chb_lns_req_t``
+     - out, in, out
+     - LNS request on the high-priority arbiter port
+   * - ``lns_rsp_valid_i``, ``lns_rsp_i``
+     - 1, ``chb_lns_rsp_t``
+     - in
+     - LNS response, taken only when ``rsp.src`` is ``LNS_SRC_POWER``
+   * - ``result_valid_o``
+     - 1
+     - out
+     - High in cycle 319 of an epoch whose run has completed
+   * - ``cluster_power_o``, ``die_power_o``
+     - 8 x 17, 17
+     - out
+     - Published cluster and die power (LNS, watts)
+   * - ``cluster_log_v_o``
+     - 8 x 17
+     - out
+     - Published ``log2 V'`` per cluster (LNS word of ``V'``)
+   * - ``core_power_o``
+     - 32 x 17
+     - out
+     - Published core power (LNS, watts)
+   * - ``status_o``
+     - ``chb_power_status_t``
+     - out
+     - Published cluster and die power, finish cycle and overrun pulse
+
+Conversions
+~~~~~~~~~~~
+
+A sum with ``act_valid_i`` high in cycle t gives a log request in cycle t + 1 with
+``value = act_sum_i``, ``exponent = ACT_EXPONENT`` (the setting active in cycle t) and
+``tag = act_core_i``. Its result becomes the log activity ``A_k`` of core ``k = act_core_i``.
+
+At the boundary that starts a run, ``vcode_i[c]`` and ``temperature_i[c]`` are sampled for every
+cluster. The voltage conversions follow in cluster order, one in cycle t + 1 for each cycle t of
+the run epoch, from cycle 0 on, in which ``act_valid_i`` is low. Cluster c uses ``value = vcode[c] + VOLT_OFFSET``
+(a 9-bit sum), ``exponent = VOLT_EXPONENT`` and ``tag = 32 + c``, and its result is ``L_V[c]``, the
+LNS word of ``V'_c``. The converter flags are not used.
+
+Run start
+~~~~~~~~~
+
+A run starts at a boundary when at least one activity sum has been received since reset and the
+previous run has completed. The boundary then samples the codes above, and the first LNS request
+is presented in epoch cycle 24 (``S`` below). The run reads the log activities from cycle
+``S + 40``, so the sums of cores 29 to 31, which arrive in cycles 0 to 2, are part of it.
+
+The log activities are held in a shift register filled in arrival order, and the run reads them
+in core order. The sums must therefore arrive in core order, exactly 32 between two runs, as the
+activity accumulator sends them. ``act_core_i`` is checked by an assertion only.
+
+Operations
+~~~~~~~~~~
+
+The run presents one request per cycle at the cycle given in the following table and nothing in
+the cycles between rows. The power stage has the high-priority arbiter port, so each request is
+accepted in the cycle it is presented. Every request has ``ext = 0``, ``a_ext = 0``, and
+``coef = 0`` and ``shift = 0`` unless it is a SCALE. Operand B is the zero word for SCALE. A raw
+code placed in an operand is the word with zero 0, sign 0 and the code as its log field, so
+temperature code 512 is the value ``2^(512/1024)``. The index c runs over the clusters 0 to 7, i
+over the cores of a cluster (0 to 3), and k is ``4c + i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 24 24 26
+
+   * - Cycle
+     - Op
+     - A
+     - B
+     - Result
+   * - ``S + 2c``
+     - SCALE
+     - raw ``T_c``, ``coef = LEAK_B_COEF``, ``shift = LEAK_B_SHIFT``
+     - zero
+     - ``t_c``
+   * - ``S + 2c + 1``
+     - MUL
+     - ``L_V[c]``
+     - ``L_V[c]``
+     - ``q_c`` (``V'^2``)
+   * - ``S + 16 + 3c``
+     - MUL
+     - ``LEAK_A``
+     - ``t_c``
+     - ``u_c``
+   * - ``S + 17 + 3c``
+     - MUL
+     - ``LOG_C``
+     - ``q_c``
+     - ``K_c``
+   * - ``S + 18 + 3c``
+     - SCALE
+     - raw ``v_c``, ``coef = LEAK_C_COEF``, ``shift = LEAK_C_SHIFT``
+     - zero
+     - ``w_c``
+   * - ``S + 40 + 5c``
+     - MUL
+     - ``u_c``
+     - ``w_c``
+     - leakage ``G_c``
+   * - ``S + 41 + 5c + i``
+     - MUL
+     - ``A_k``
+     - ``K_c``
+     - core power ``p_k``
+   * - ``S + 89 + 2c``
+     - ADD
+     - ``p_4c``
+     - ``p_4c+1``
+     - ``x_c``
+   * - ``S + 90 + 2c``
+     - ADD
+     - ``p_4c+2``
+     - ``p_4c+3``
+     - ``y_c``
+   * - ``S + 107 + c``
+     - ADD
+     - ``x_c``
+     - ``y_c``
+     - dynamic power ``D_c``
+   * - ``S + 117 + c``
+     - ADD
+     - ``D_c``
+     - ``G_c``
+     - cluster power ``P_c``
+   * - ``S + 131 + j``, j = 0 to 3
+     - ADD
+     - ``P_2j``
+     - ``P_2j+1``
+     - ``d_j``
+   * - ``S + 143 + j``, j = 0 to 1
+     - ADD
+     - ``d_2j``
+     - ``d_2j+1``
+     - ``e_j``
+   * - ``S + 154``
+     - ADD
+     - ``e_0``
+     - ``e_1``
+     - die power
+
+Every dependent request is presented at least 10 cycles after the request it depends on, so the
+list holds for any LNS latency L up to 8 cycles. The result of the last request arrives in cycle
+``S + 154 + L``, which is cycle 185 with the product LNS unit (L = 7).
+
+Publication
+~~~~~~~~~~~
+
+A run completes in the cycle after its die power result arrives. ``status_o.finish_cycle`` takes
+the epoch cycle in which that result arrived (185 with the product LNS unit) and holds it until the
+next run completes.
+
+``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
+that follows, ``core_power_o``, ``cluster_power_o``, ``die_power_o``, ``cluster_log_v_o`` and the
+power fields of ``status_o`` take the results of that run. They hold until the next publication.
+``result_valid_o`` is low in every other cycle.
+
+Overrun
+~~~~~~~
+
+A run that has not completed at a boundary has overrun. ``status_o.overrun`` is high for one
+cycle, in cycle 0 after that boundary, no run starts at that boundary, and the late run publishes
+at the first boundary after it completes. Because the list above has a fixed length, a
+run can overrun only when the LNS unit fails to answer within 8 cycles.
+
+Reset
+~~~~~
+
+The reset values of the outputs and the run state are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reset value
+   * - ``core_power_o``, ``cluster_power_o``, ``die_power_o``, ``cluster_log_v_o``
+     - Zero word (bit 16 set)
+   * - ``result_valid_o``, ``status_o.overrun``, ``status_o.finish_cycle``
+     - 0
+   * - Run state
+     - No run active, no sum received
+
+Zero and saturation
+~~~~~~~~~~~~~~~~~~~
+
+A zero activity sum gives a zero log activity, so that core power is zero. A zero ``V'`` (code and
+offset both 0) gives zero dynamic power for the cluster, and a zero ``LEAK_A`` gives zero
+leakage. Zero words pass through every operation as the LNS unit defines, so an idle cluster with
+no leakage publishes a zero cluster power. Overflow and underflow are those of the LNS unit, and
+the sequencer does not act on the flags.

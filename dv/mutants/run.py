@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy and run the test that must catch it
+# ============================================================================
+"""Usage: run.py TABLE [ID ...]
+
+Each row's fault is applied to a copy of the tree under build/mutants/ID and
+its catching bench is run there. A mutant is killed only when the bench builds
+and at least one of its tests fails. A row whose copy does not build is
+reported, never counted as killed.
+"""
+
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COPY_ITEMS = ("rtl", "dv", "sw", "Makefile")
+WALL_LIMIT_SECONDS = 1800
+
+
+def load(table):
+    rows = []
+    for line in table.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        ident, file_name, number, kind, old, new, test = line.split("\t")
+        rows.append(dict(id=ident, file=file_name, line=int(number), kind=kind, old=old,
+                         new=new, test=test))
+    return rows
+
+
+def prepare(row):
+    copy = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, copy / item)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    current = lines[row["line"] - 1]
+    if current.strip() != row["old"]:
+        raise ValueError(f"{row['id']}: line {row['line']} of {row['file']} no longer reads "
+                         f"'{row['old']}'")
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return copy
+
+
+def run(row):
+    if row["test"].startswith("waived"):
+        return row["id"], "waived", row["test"]
+    try:
+        copy = prepare(row)
+    except ValueError as error:
+        return row["id"], "stale", str(error)
+    bench, _, testcase = row["test"].partition(":")
+    command = ["make", "--no-print-directory", "-C", str(copy), bench, "TEST_DIR=build/mutant"]
+    if testcase:
+        command.append(f"TESTCASE={testcase}")
+    try:
+        result = subprocess.run(command, capture_output=True, text=True,
+                                timeout=WALL_LIMIT_SECONDS, env=dict(os.environ, SIM_JOBS="1"))
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", "wall-clock limit, not a kill"
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    results = list((copy / "build" / "mutant").rglob("results.xml"))
+    if not results:
+        return row["id"], "no-build", "bench did not build or run"
+    failed = [case.get("name") for path in results
+              for case in ElementTree.parse(path).iter("testcase")
+              if case.find("failure") is not None or case.find("error") is not None]
+    if failed:
+        return row["id"], "killed", ", ".join(failed)
+    return row["id"], "survived", row["test"]
+
+
+def main():
+    table = Path(sys.argv[1])
+    wanted = set(sys.argv[2:])
+    rows = [row for row in load(table) if not wanted or row["id"] in wanted]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "4"))) as pool:
+        outcomes = list(pool.map(run, rows))
+    bad = 0
+    for ident, outcome, detail in outcomes:
+        print(f"{ident:5s} {outcome:9s} {detail}")
+        bad += outcome in ("survived", "no-build", "stale", "timeout")
+    killed = sum(1 for _, outcome, _ in outcomes if outcome == "killed")
+    print(f"{killed} killed, {bad} not killed, "
+          f"{sum(1 for _, o, _ in outcomes if o == 'waived')} waived")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,218 @@
+# ============================================================================
+# limit_reference.py : limit controller run model from its specification
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_SCALE, OP_SUB,
+                                  ZERO_WORD, antilog, lns_op, split, word)
+
+CLUSTERS = 8
+
+# Gap in front of every item, in list order
+GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [2] + [0] * 7
+        + [0] * 4 + [4, 0, 0, 0] + [0] * 2 + [7, 0] + [0] + [8] + [9] + [9] + [0] * 7
+        + [2] + [0] * 7 + [2] + [0] * 7 + [2] + [0] * 7)
+ANTILOG_GAPS = [2] + [0] * 7
+FIRST_ITEM = 2
+ALOG_LATENCY = 3
+
+
+@dataclass
+class LimitConfig:
+    enable: int = 1
+    limit: list = field(default_factory=lambda: [ZERO_WORD, ZERO_WORD])
+    log_alpha: list = field(default_factory=lambda: [ZERO_WORD, ZERO_WORD])
+    log_keep: list = field(default_factory=lambda: [word(0, 0, 0), word(0, 0, 0)])
+    current_max: int = ZERO_WORD
+    weight: list = field(default_factory=lambda: [word(0, 0, 0)] * CLUSTERS)
+    gain_coef: int = 0
+    gain_shift: int = 0
+    log_f_min: int = 0
+    log_f_max: int = 8 * 1024
+    log_f_hot: int = 4 * 1024
+    log_f_ext: int = 4 * 1024
+    log_f_safe: int = 4 * 1024
+
+
+@dataclass
+class LimitInputs:
+    die_power: int
+    cluster_power: list
+    cluster_log_v: list
+    hot: list = field(default_factory=lambda: [0] * CLUSTERS)
+    critical: list = field(default_factory=lambda: [0] * CLUSTERS)
+    fault: list = field(default_factory=lambda: [0] * CLUSTERS)
+    ext_active: int = 0
+    manual: int = 0
+
+
+def greater(lhs, rhs):
+    lhs_zero, lhs_sign, lhs_log = split(lhs)
+    rhs_zero, rhs_sign, rhs_log = split(rhs)
+    return not lhs_zero and not lhs_sign and (rhs_zero or rhs_sign or lhs_log > rhs_log)
+
+
+def round_average(average):
+    value, ext = average
+    zero, sign, log = split(value)
+    if ext >> 5 and log != LOG_MAX:
+        log += 1
+    return word(zero, sign, log)
+
+
+class LimitModel:
+
+    def __init__(self, boot_ratio=16):
+        self.average = [(ZERO_WORD, 0), (ZERO_WORD, 0)]
+        self.loaded = False
+        self.log_f = [4 * 1024] * CLUSTERS
+        self.ratio = [boot_ratio] * CLUSTERS
+        self.headroom = [ZERO_WORD, ZERO_WORD]
+        self.exceeded = [0, 0]
+        self.clamped = [0] * CLUSTERS
+        self.current_limited = [0] * CLUSTERS
+        self.requests = []
+        self.trace = {}
+
+    def disable(self):
+        self.loaded = False
+
+    def issue(self, op, a, b, ext=0, a_ext=0, coef=0, shift=0):
+        self.requests.append({"op": op, "ext": ext, "a": a, "a_ext": a_ext if ext else 0, "b": b,
+                              "coef": coef & 0xFF, "shift": shift})
+        return lns_op(op, a, b, ext, a_ext, coef, shift)
+
+    def clamps(self, cfg, inputs, cluster):
+        lower = cfg.log_f_min
+        upper = cfg.log_f_max
+        if inputs.hot[cluster]:
+            upper = min(upper, cfg.log_f_hot)
+        if inputs.ext_active:
+            upper = min(upper, cfg.log_f_ext)
+        if inputs.critical[cluster] or inputs.fault[cluster]:
+            upper = min(upper, cfg.log_f_safe)
+        return lower, upper
+
+    def run(self, cfg, inputs):
+        """One run; returns the request list in order."""
+        self.requests = []
+        die = inputs.die_power
+        power = inputs.cluster_power
+        trace = self.trace = {}
+
+        # Averages
+        decay = []
+        for w in range(2):
+            decay.append(self.issue(OP_MUL, self.average[w][0], cfg.log_keep[w], 1,
+                                    self.average[w][1]))
+            decay.append(self.issue(OP_MUL, cfg.log_alpha[w], die))
+        cap = []
+        for c in range(CLUSTERS):
+            cap.append(self.issue(OP_MUL, cfg.current_max, inputs.cluster_log_v[c])[0])
+            self.current_limited[c] = int(greater(power[c], cap[c]))
+        for w in range(2):
+            res, res_ext = self.issue(OP_ADD, decay[2 * w][0], decay[2 * w + 1][0], 1,
+                                      decay[2 * w][1])
+            self.average[w] = (res, res_ext) if self.loaded else (die, 0)
+        self.loaded = True
+
+        # Errors, headroom and budget
+        error = [self.issue(OP_DIV, cfg.limit[w], round_average(self.average[w]))[0]
+                 for w in range(2)]
+        for w in range(2):
+            self.headroom[w] = self.issue(OP_SUB, cfg.limit[w],
+                                          round_average(self.average[w]))[0]
+            zero, sign, _ = split(self.headroom[w])
+            self.exceeded[w] = int(sign and not zero)
+        zero_s, _, log_s = split(error[0])
+        zero_l, _, log_l = split(error[1])
+        if zero_s:
+            binding = error[0]
+        elif zero_l:
+            binding = error[1]
+        else:
+            binding = error[1] if log_l < log_s else error[0]
+        budget = self.issue(OP_MUL, die, binding)[0]
+        trace["budget"] = budget
+
+        # Shares and clamps
+        share = []
+        for c in range(CLUSTERS):
+            share.append(self.issue(OP_MUL, cfg.weight[c], budget)[0])
+            lower, upper = self.clamps(cfg, inputs, c)
+            self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
+                                  or self.log_f[c] >= upper
+                                  or (self.log_f[c] <= lower and greater(power[c], share[c])))
+        trace["share"] = list(share)
+
+        # Pool
+        term = []
+        for c in range(CLUSTERS):
+            res = self.issue(OP_SUB, share[c], power[c])[0]
+            term.append(res if self.clamped[c] else ZERO_WORD)
+        trace["term"] = list(term)
+        weight = [ZERO_WORD if self.clamped[c] else cfg.weight[c] for c in range(CLUSTERS)]
+        level1 = [self.issue(OP_ADD, weight[2 * j], weight[2 * j + 1])[0] for j in range(4)]
+        pool1 = [self.issue(OP_ADD, term[2 * j], term[2 * j + 1])[0] for j in range(4)]
+        level2 = [self.issue(OP_ADD, level1[2 * j], level1[2 * j + 1])[0] for j in range(2)]
+        pool2 = [self.issue(OP_ADD, pool1[2 * j], pool1[2 * j + 1])[0] for j in range(2)]
+        unclamped = self.issue(OP_ADD, level2[0], level2[1])[0]
+        pool = self.issue(OP_ADD, pool2[0], pool2[1])[0]
+        ratio = self.issue(OP_DIV, pool, unclamped)[0]
+        trace["pool"] = pool
+        trace["unclamped_weight"] = unclamped
+        extra = [self.issue(OP_MUL, ZERO_WORD if self.clamped[c] else ratio, cfg.weight[c])[0]
+                 for c in range(CLUSTERS)]
+
+        # Budgets with the current cap last
+        grant = []
+        for c in range(CLUSTERS):
+            res = self.issue(OP_ADD, share[c], extra[c])[0]
+            if greater(res, cap[c]):
+                res = cap[c]
+                self.clamped[c] = 1
+            grant.append(res)
+        trace["grant"] = list(grant)
+        step = [self.issue(OP_DIV, grant[c], power[c])[0] for c in range(CLUSTERS)]
+
+        # Frequency law
+        for c in range(CLUSTERS):
+            gain = self.issue(OP_SCALE, step[c], ZERO_WORD, coef=cfg.gain_coef,
+                              shift=cfg.gain_shift)[0]
+            if inputs.manual:
+                continue
+            lower, upper = self.clamps(cfg, inputs, c)
+            grant_zero, grant_sign, _ = split(grant[c])
+            gain_zero, _, gain_log = split(gain)
+            if split(power[c])[0]:
+                target = self.log_f[c]
+            elif grant_zero or grant_sign:
+                target = lower
+            else:
+                target = max(LOG_MIN, min(LOG_MAX, self.log_f[c] + (0 if gain_zero else gain_log)))
+            self.log_f[c] = min(max(target, lower), upper)
+
+        # Posted ratios
+        for c in range(CLUSTERS):
+            value = antilog(word(0, 0, self.log_f[c]))
+            self.ratio[c] = min(255, (value + (1 << 15)) >> 16)
+        return self.requests
+
+
+def item_cycles(ready, start_cycle):
+    """Acceptance cycle of every LNS item and the cycle of the last antilog result."""
+    cycle = start_cycle + FIRST_ITEM
+    accepted = []
+    for gap in GAPS:
+        cycle += gap
+        while not ready(cycle):
+            cycle += 1
+        accepted.append(cycle)
+        cycle += 1
+    antilog_cycles = []
+    for gap in ANTILOG_GAPS:
+        cycle += gap
+        antilog_cycles.append(cycle)
+        cycle += 1
+    return accepted, antilog_cycles[-1] + ALOG_LATENCY

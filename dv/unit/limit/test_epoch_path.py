@@ -1,0 +1,172 @@
+# ============================================================================
+# test_epoch_path.py : power and limit stages on the real LNS unit and converters
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from limit_reference import LimitInputs, LimitModel
+from test_limit_ctrl import LIMIT_CFG_FIELDS, STATUS_FIELDS as LIMIT_STATUS_FIELDS
+from test_limit_ctrl import base_config
+from unit.power.lns_float import (ZERO_WORD, antilog, from_float, log_convert, pack, pack_array,
+                                  split, unpack, unpack_array, word)
+from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
+
+EPOCH = 320
+LNS_LATENCY = 7
+ALOG_LATENCY = 2
+
+SEED_EPOCH_PATH = 0x5EED_0901
+
+POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
+                    ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
+                    ("leak_c_coef", 8), ("leak_c_shift", 4)]
+POWER_STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9),
+                       ("overrun", 1)]
+
+# Log error allowed against the ideal model, in ulp. The converter and every ADD may each be
+# 1 ulp off, a product adds the errors of its factors, and a sum of positive terms carries the
+# largest error of its inputs plus its own rounding.
+TOLERANCE_CORE    = 3
+TOLERANCE_CLUSTER = 8
+TOLERANCE_DIE     = 12
+
+
+def close(seen, expected, tolerance):
+    seen_zero, seen_sign, seen_log = split(seen)
+    expected_zero, expected_sign, expected_log = split(expected)
+    if seen_zero or expected_zero:
+        return seen_zero == expected_zero
+    return seen_sign == expected_sign and abs(seen_log - expected_log) <= tolerance
+
+
+@cocotb.test()
+async def test_power_and_limit_on_real_arithmetic(dut):
+    """Five windows through both stages, against the models within the unit accuracy."""
+    rng = random.Random(SEED_EPOCH_PATH)
+    power_cfg = {
+        "act_exponent": -20,
+        "volt_offset": 8,
+        "volt_exponent": -7,
+        "log_c": from_float(rng.uniform(1.0, 3.0)),
+        "leak_a": from_float(rng.uniform(0.2, 1.0)),
+        "leak_b_coef": 40,
+        "leak_b_shift": 4,
+        "leak_c_coef": 24,
+        "leak_c_shift": 3,
+    }
+    limit_cfg = base_config(rng)
+    epochs = 7
+    sums = {epoch: [rng.randrange(1 << 20, 1 << 22) for _ in range(CORES)]
+            for epoch in range(epochs)}
+    vcodes = {epoch: [rng.randrange(60, 110) for _ in range(CLUSTERS)] for epoch in range(epochs)}
+    temperatures = {epoch: [rng.randrange(300, 700) for _ in range(CLUSTERS)]
+                    for epoch in range(epochs)}
+
+    Clock(dut.clk, 4, unit="ns").start(start_high=False)
+    dut.rst_n.value = 0
+    dut.power_cfg_i.value = pack(POWER_CFG_FIELDS, {
+        **power_cfg,
+        "act_exponent": power_cfg["act_exponent"] & 0x3F,
+        "volt_exponent": power_cfg["volt_exponent"] & 0x3F,
+    })
+    dut.limit_cfg_i.value = pack(LIMIT_CFG_FIELDS, {
+        "enable": 1,
+        "limit": pack_array(limit_cfg.limit, 17),
+        "log_alpha": pack_array(limit_cfg.log_alpha, 17),
+        "log_keep": pack_array(limit_cfg.log_keep, 17),
+        "current_max": limit_cfg.current_max,
+        "weight": pack_array(limit_cfg.weight, 17),
+        "gain_coef": limit_cfg.gain_coef & 0xFF,
+        "gain_shift": limit_cfg.gain_shift,
+        "log_f_min": limit_cfg.log_f_min & 0x7FFF,
+        "log_f_max": limit_cfg.log_f_max & 0x7FFF,
+        "log_f_hot": limit_cfg.log_f_hot,
+        "log_f_ext": limit_cfg.log_f_ext,
+        "log_f_safe": limit_cfg.log_f_safe,
+    })
+    for name in ("manual_i", "epoch_cycle_i", "epoch_last_i", "act_valid_i", "act_core_i",
+                 "act_sum_i", "vcode_i", "temperature_i", "hot_i", "critical_i", "ext_active_i",
+                 "fault_i"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    result_valid = []
+    target_valid = []
+    published = {}
+    limit_status = {}
+    ratios = {}
+    for cycle in range(epochs * EPOCH):
+        epoch, offset = divmod(cycle, EPOCH)
+        dut.epoch_cycle_i.value = offset
+        dut.epoch_last_i.value = int(offset == EPOCH - 1)
+        core, window = None, None
+        if offset >= 291:
+            core, window = offset - 291, epoch
+        elif offset <= 2 and epoch > 0:
+            core, window = 29 + offset, epoch - 1
+        dut.act_valid_i.value = int(core is not None)
+        if core is not None:
+            dut.act_core_i.value = core
+            dut.act_sum_i.value = sums[window][core]
+        dut.vcode_i.value = pack_array(vcodes[epoch], 8)
+        dut.temperature_i.value = pack_array(temperatures[epoch], 10)
+        if offset == 0:
+            published[epoch] = {
+                "core": unpack_array(int(dut.core_power_o.value), CORES, 17),
+                "cluster": unpack_array(int(dut.cluster_power_o.value), CLUSTERS, 17),
+                "die": int(dut.die_power_o.value),
+                "log_v": unpack_array(int(dut.cluster_log_v_o.value), CLUSTERS, 17),
+                "finish": unpack(POWER_STATUS_FIELDS, int(dut.power_status_o.value))["finish_cycle"],
+            }
+            limit_status[epoch] = unpack(LIMIT_STATUS_FIELDS, int(dut.limit_status_o.value))
+            ratios[epoch] = unpack_array(int(dut.target_ratio_o.value), CLUSTERS, 8)
+        await ReadOnly()
+        if int(dut.result_valid_o.value):
+            result_valid.append(cycle)
+        if int(dut.target_valid_o.value):
+            target_valid.append(cycle)
+        await FallingEdge(dut.clk)
+
+    # Power stage: one run per window, published at the end of the epoch after it
+    assert result_valid == [epoch * EPOCH + EPOCH - 1 for epoch in range(1, epochs)]
+    for window in range(epochs - 2):
+        act_logs = [log_convert(value, power_cfg["act_exponent"]) for value in sums[window]]
+        volt_logs = [log_convert(code + power_cfg["volt_offset"], power_cfg["volt_exponent"])
+                     for code in vcodes[window]]
+        _, expected = model_run(power_cfg, act_logs, volt_logs, vcodes[window],
+                                temperatures[window])
+        seen = published[window + 2]
+        assert seen["finish"] == RUN_START + 154 + LNS_LATENCY
+        for k in range(CORES):
+            assert close(seen["core"][k], expected["core"][k], TOLERANCE_CORE), \
+                f"window {window} core {k}: {seen['core'][k]:#x} {expected['core'][k]:#x}"
+        for c in range(CLUSTERS):
+            assert close(seen["log_v"][c], expected["log_v"][c], 1)
+            assert close(seen["cluster"][c], expected["cluster"][c], TOLERANCE_CLUSTER), \
+                f"window {window} cluster {c}: {seen['cluster'][c]:#x} {expected['cluster'][c]:#x}"
+        assert close(seen["die"], expected["die"], TOLERANCE_DIE)
+
+    # Limit stage: runs from epoch 2 on, and its last antilog request goes out in cycle 269
+    post = 270 + ALOG_LATENCY
+    assert target_valid == [epoch * EPOCH + post for epoch in range(2, epochs)]
+    model = LimitModel()
+    for epoch in range(2, epochs - 1):
+        seen = published[epoch]
+        inputs = LimitInputs(seen["die"], seen["cluster"], seen["log_v"])
+        model.run(limit_cfg, inputs)
+        status = limit_status[epoch + 1]
+        assert status["finish_cycle"] == post - 1
+        log_f = [value - (1 << 15) if value >> 14 else value
+                 for value in unpack_array(status["log_f"], CLUSTERS, 15)]
+        for c in range(CLUSTERS):
+            assert abs(log_f[c] - model.log_f[c]) <= 24, f"epoch {epoch} cluster {c}"
+            ideal = min(255, (antilog(word(0, 0, log_f[c])) + (1 << 15)) >> 16)
+            assert abs(ratios[epoch + 1][c] - ideal) <= 1, f"epoch {epoch} cluster {c}"
+        model.log_f = log_f
+    assert ZERO_WORD not in published[epochs - 1]["cluster"]

@@ -1,0 +1,402 @@
+# ============================================================================
+# test_limit_ctrl.py : limit controller unit tests
+# ============================================================================
+
+import math
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from limit_reference import CLUSTERS, LimitConfig, LimitInputs, LimitModel, item_cycles
+from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
+                                  LnsResponder, antilog, from_float, pack, pack_array, split,
+                                  to_float, unpack, unpack_array)
+from unit.power.power_reference import model_run
+
+EPOCH     = 320
+
+SEED_RANDOM_RUNS = 0x5EED_0801
+SEED_CAPS        = 0x5EED_0802
+SEED_AVERAGE     = 0x5EED_0803
+
+# Epoch cycles in which the power stage presents a request
+POWER_BUSY = {request[0] for request in model_run(
+    {"leak_b_coef": 0, "leak_b_shift": 0, "leak_c_coef": 0, "leak_c_shift": 0,
+     "log_c": ZERO_WORD, "leak_a": ZERO_WORD},
+    [ZERO_WORD] * 32, [ZERO_WORD] * CLUSTERS, [0] * CLUSTERS, [0] * CLUSTERS)[0]}
+
+LIMIT_CFG_FIELDS = [("enable", 1), ("limit", 34), ("log_alpha", 34), ("log_keep", 34),
+                    ("current_max", 17), ("weight", 136), ("gain_coef", 8), ("gain_shift", 4),
+                    ("log_f_min", 15), ("log_f_max", 15), ("log_f_hot", 15), ("log_f_ext", 15),
+                    ("log_f_safe", 15)]
+STATUS_FIELDS = [("average", 46), ("headroom", 34), ("exceeded", 2), ("log_f", 120),
+                 ("clamped", 8), ("current_limited", 8), ("finish_cycle", 9), ("overrun", 1),
+                 ("exceeded_rise", 1)]
+
+
+def bits(flags):
+    return sum(int(flag) << index for index, flag in enumerate(flags))
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class LimitBench:
+
+    def __init__(self, dut, cfg, power_busy=True):
+        self.dut = dut
+        self.cfg = cfg
+        self.cycle = 0
+        self.inputs = {}
+        self.power_valid_epochs = set(range(1 << 12))
+        self.power_busy = power_busy
+        self.lns = LnsResponder(dut, src=1, ready=self.ready)
+        self.alog = ConverterResponder(dut.alog_req_valid_o, dut.alog_req_o, dut.alog_rsp_valid_i,
+                                       dut.alog_rsp_i, self.alog_function)
+        self.target_valid_cycles = []
+        self.overrun_cycles = []
+        self.rise_cycles = []
+        self.ratios_at_post = []
+
+    def ready(self, cycle):
+        return not (self.power_busy and cycle % EPOCH in POWER_BUSY)
+
+    @staticmethod
+    def alog_function(value):
+        request = unpack(ALOG_REQ_FIELDS, value)
+        return pack(ALOG_RSP_FIELDS, {"src": request["src"], "tag": request["tag"],
+                                      "res": antilog(request["value"])})
+
+    def drive_cfg(self):
+        cfg = self.cfg
+        self.dut.cfg_i.value = pack(LIMIT_CFG_FIELDS, {
+            "enable": cfg.enable,
+            "limit": pack_array(cfg.limit, 17),
+            "log_alpha": pack_array(cfg.log_alpha, 17),
+            "log_keep": pack_array(cfg.log_keep, 17),
+            "current_max": cfg.current_max,
+            "weight": pack_array(cfg.weight, 17),
+            "gain_coef": cfg.gain_coef & 0xFF,
+            "gain_shift": cfg.gain_shift,
+            "log_f_min": cfg.log_f_min & 0x7FFF,
+            "log_f_max": cfg.log_f_max & 0x7FFF,
+            "log_f_hot": cfg.log_f_hot & 0x7FFF,
+            "log_f_ext": cfg.log_f_ext & 0x7FFF,
+            "log_f_safe": cfg.log_f_safe & 0x7FFF,
+        })
+
+    def drive_inputs(self, inputs):
+        dut = self.dut
+        dut.die_power_i.value = inputs.die_power
+        dut.cluster_power_i.value = pack_array(inputs.cluster_power, 17)
+        dut.cluster_log_v_i.value = pack_array(inputs.cluster_log_v, 17)
+        dut.hot_i.value = bits(inputs.hot)
+        dut.critical_i.value = bits(inputs.critical)
+        dut.fault_i.value = bits(inputs.fault)
+        dut.ext_active_i.value = inputs.ext_active
+        dut.manual_i.value = inputs.manual
+
+    async def reset(self):
+        dut = self.dut
+        Clock(dut.clk, 4, unit="ns").start(start_high=False)
+        dut.rst_n.value = 0
+        self.drive_cfg()
+        dut.epoch_cycle_i.value = 0
+        dut.epoch_last_i.value = 0
+        dut.power_valid_i.value = 0
+        dut.lns_req_ready_i.value = 1
+        dut.lns_rsp_valid_i.value = 0
+        dut.lns_rsp_i.value = 0
+        dut.alog_req_ready_i.value = 1
+        dut.alog_rsp_valid_i.value = 0
+        dut.alog_rsp_i.value = 0
+        self.drive_inputs(LimitInputs(ZERO_WORD, [ZERO_WORD] * CLUSTERS, [ZERO_WORD] * CLUSTERS))
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def restart(self):
+        """Reset in mid-run; the LNS unit and the antilog converter are reset as well."""
+        self.dut.rst_n.value = 0
+        self.dut.lns_rsp_valid_i.value = 0
+        self.dut.alog_rsp_valid_i.value = 0
+        self.lns.pending.clear()
+        self.lns.accepted.clear()
+        self.alog.pending.clear()
+        self.cycle = 0
+        self.target_valid_cycles.clear()
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    async def run(self, cycles):
+        dut = self.dut
+        for _ in range(cycles):
+            epoch, offset = divmod(self.cycle, EPOCH)
+            dut.epoch_cycle_i.value = offset
+            dut.epoch_last_i.value = int(offset == EPOCH - 1)
+            dut.power_valid_i.value = int(offset == EPOCH - 1 and epoch in self.power_valid_epochs)
+            if offset == 0 and epoch in self.inputs:
+                self.drive_inputs(self.inputs[epoch])
+            self.lns.step(self.cycle)
+            self.alog.step(self.cycle)
+            status = unpack(STATUS_FIELDS, int(dut.status_o.value))
+            if int(dut.target_valid_o.value):
+                self.target_valid_cycles.append(self.cycle)
+                self.ratios_at_post.append(unpack_array(int(dut.target_ratio_o.value),
+                                                        CLUSTERS, 8))
+            if status["overrun"]:
+                self.overrun_cycles.append(self.cycle)
+            if status["exceeded_rise"]:
+                self.rise_cycles.append(self.cycle)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+    def status(self):
+        status = unpack(STATUS_FIELDS, int(self.dut.status_o.value))
+        status["average"] = unpack_array(status["average"], 2, 23)
+        status["headroom"] = unpack_array(status["headroom"], 2, 17)
+        status["log_f"] = [value - (1 << 15) if value >> 14 else value
+                           for value in unpack_array(status["log_f"], CLUSTERS, 15)]
+        return status
+
+    def accepted_in(self, epoch):
+        fields = ("op", "ext", "a", "a_ext", "b", "coef", "shift")
+        return [{name: request[name] for name in fields} for request in self.lns.accepted
+                if epoch * EPOCH <= request["cycle"] < (epoch + 1) * EPOCH]
+
+
+def check_state(bench, model, label):
+    status = bench.status()
+    assert status["average"] == [(value << 6) | ext for value, ext in model.average], label
+    assert status["headroom"] == model.headroom, label
+    assert status["exceeded"] == bits(model.exceeded), label
+    assert status["log_f"] == model.log_f, f"{label}: log_f {status['log_f']} != {model.log_f}"
+    assert status["clamped"] == bits(model.clamped), label
+    assert status["current_limited"] == bits(model.current_limited), label
+    ratios = unpack_array(int(bench.dut.target_ratio_o.value), CLUSTERS, 8)
+    assert ratios == model.ratio, f"{label}: ratios {ratios} != {model.ratio}"
+
+
+def base_config(rng):
+    alpha_short = 1 / 8
+    alpha_long = 1 / 32
+    keep = [from_float(1 - alpha_short), from_float(1 - alpha_long)]
+    alpha = [from_float(1 - to_float(value)) for value in keep]
+    return LimitConfig(
+        enable=1,
+        limit=[from_float(rng.uniform(60, 90)), from_float(rng.uniform(50, 80))],
+        log_alpha=alpha,
+        log_keep=keep,
+        current_max=from_float(rng.uniform(20, 60)),
+        weight=[from_float(1 / CLUSTERS)] * CLUSTERS,
+        gain_coef=rng.randrange(16, 64),
+        gain_shift=6,
+        log_f_min=2 * 1024,
+        log_f_max=rng.randrange(5 * 1024, 7 * 1024),
+        log_f_hot=4 * 1024 + 512,
+        log_f_ext=5 * 1024,
+        log_f_safe=3 * 1024,
+    )
+
+
+def random_inputs(rng):
+    cluster = [rng.uniform(4, 16) for _ in range(CLUSTERS)]
+    return LimitInputs(
+        die_power=from_float(sum(cluster)),
+        cluster_power=[from_float(value) for value in cluster],
+        cluster_log_v=[from_float(rng.uniform(0.6, 1.1)) for _ in range(CLUSTERS)],
+    )
+
+
+async def run_epochs(bench, model, epochs, first_run_epoch=1, label=""):
+    """Runs in consecutive epochs, each checked against the model."""
+    for index in range(epochs):
+        epoch = first_run_epoch + index
+        await bench.run(EPOCH)
+        requests = model.run(bench.cfg, bench.inputs[epoch])
+        seen = bench.accepted_in(epoch)
+        assert len(seen) == len(requests), f"{label} epoch {epoch}: {len(seen)} requests"
+        for number, (expected, actual) in enumerate(zip(requests, seen)):
+            assert expected == actual, f"{label} epoch {epoch} item {number + 1}: {expected} {actual}"
+        check_state(bench, model, f"{label} epoch {epoch}")
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def test_random_runs(dut):
+    """Request stream, state and posting time of consecutive runs against the model."""
+    rng = random.Random(SEED_RANDOM_RUNS)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(8):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 6, label="random")
+
+    accepted, last_alog = item_cycles(bench.ready, 0)
+    expected_posts = [epoch * EPOCH + last_alog + 1 for epoch in range(1, 7)]
+    assert bench.target_valid_cycles == expected_posts
+    assert bench.status()["finish_cycle"] == last_alog
+    assert not bench.overrun_cycles
+    dut._log.info("limit run posts in epoch cycle %d, last LNS item accepted in cycle %d",
+                  last_alog + 1, accepted[-1])
+
+
+@cocotb.test()
+async def test_pool_overdrawn_cluster(dut):
+    """Cluster 0 at its minimum draws 15 W against a 5 W share; the pool goes negative."""
+    cfg = LimitConfig(
+        enable=1,
+        limit=[from_float(100.0), from_float(100.0)],
+        log_alpha=[from_float(1 / 8), from_float(1 / 32)],
+        log_keep=[from_float(7 / 8), from_float(31 / 32)],
+        current_max=from_float(1000.0),
+        weight=[from_float(0.05)] + [from_float(0.95 / 7)] * 7,
+        gain_coef=32,
+        gain_shift=6,
+        log_f_min=4 * 1024,
+        log_f_max=7 * 1024,
+        log_f_hot=7 * 1024,
+        log_f_ext=7 * 1024,
+        log_f_safe=7 * 1024,
+    )
+    others = (100.0 - 15.0) / 7
+    inputs = LimitInputs(
+        die_power=from_float(100.0),
+        cluster_power=[from_float(15.0)] + [from_float(others)] * 7,
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(3)}
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label="pool")
+
+    # The model matches the case worked in float64, with a few ulp of slack
+    trace = model.trace
+    assert model.clamped == [1] + [0] * 7
+    assert math.isclose(to_float(trace["share"][0]), 5.0, rel_tol=0.01)
+    assert math.isclose(to_float(trace["pool"]), -10.0, rel_tol=0.02)
+    for c in range(1, CLUSTERS):
+        assert math.isclose(to_float(trace["grant"][c]), others, rel_tol=0.02)
+    # Cluster 0 overdraws its share, so the others share what remains of the die budget
+    total = sum(to_float(value) for value in trace["grant"][1:]) + 15.0
+    assert math.isclose(total, 100.0, rel_tol=0.02)
+    status = bench.status()
+    assert status["log_f"][0] == 4 * 1024, "cluster 0 leaves its minimum"
+    assert all(abs(value - 4 * 1024) <= 8 for value in status["log_f"][1:])
+
+
+@cocotb.test()
+async def test_caps_zero_power_and_manual(dut):
+    """Hot, external and safe caps, a zero cluster power, a zero budget and manual mode."""
+    rng = random.Random(SEED_CAPS)
+    cfg = base_config(rng)
+    cfg.gain_coef = 64
+    cfg.gain_shift = 4
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(8):
+        inputs = random_inputs(rng)
+        inputs.cluster_power[3] = ZERO_WORD
+        inputs.hot = [1, 0, 0, 0, 0, 0, 0, 0]
+        inputs.critical = [0, 1, 0, 0, 0, 0, 0, 0]
+        inputs.fault = [0, 0, 1, 0, 0, 0, 0, 0]
+        inputs.ext_active = int(epoch >= 3)
+        inputs.manual = int(epoch == 5)
+        bench.inputs[epoch] = inputs
+    cfg.weight[4] = ZERO_WORD
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 6, label="caps")
+    status = bench.status()
+    assert status["log_f"][0] <= cfg.log_f_hot
+    assert status["log_f"][1] <= cfg.log_f_safe
+    assert status["log_f"][2] <= cfg.log_f_safe
+    assert all(value <= cfg.log_f_ext for value in status["log_f"])
+    assert status["log_f"][4] == cfg.log_f_min, "zero weight drops to the minimum"
+
+
+@cocotb.test()
+async def test_overrun(dut):
+    """A run starved of the LNS unit overruns, posts late, and the next start is skipped."""
+    rng = random.Random(SEED_RANDOM_RUNS + 1)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(6):
+        bench.inputs[epoch] = random_inputs(rng)
+    starve = set(range(EPOCH + 40, EPOCH + 300))
+    bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
+    await bench.reset()
+    await bench.run(4 * EPOCH)
+
+    assert bench.overrun_cycles == [2 * EPOCH]
+    assert len(bench.target_valid_cycles) == 2
+    assert 2 * EPOCH < bench.target_valid_cycles[0] < 3 * EPOCH
+    assert 3 * EPOCH < bench.target_valid_cycles[1] < 4 * EPOCH
+
+    # Only the late run uses the LNS unit in epochs 1 and 2
+    late = [request for request in bench.lns.accepted
+            if EPOCH <= request["cycle"] < 3 * EPOCH]
+    assert len(late) == 82
+    assert len(bench.accepted_in(3)) == 82
+
+
+@cocotb.test()
+async def test_average_converges(dut):
+    """Constant die power at alpha 1/32: the long average settles within 0.3 percent."""
+    rng = random.Random(SEED_AVERAGE)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg, power_busy=False)
+    power = 37.3
+    inputs = random_inputs(rng)
+    inputs.die_power = from_float(power)
+    epochs = 200
+    bench.inputs = {epoch: inputs for epoch in range(epochs + 2)}
+    await bench.reset()
+
+    # Start from a far value so the update, not the load, reaches the target
+    bench.inputs[1] = LimitInputs(from_float(power * 1.2), inputs.cluster_power,
+                                  inputs.cluster_log_v)
+    await bench.run((epochs + 1) * EPOCH)
+    value, ext = divmod(bench.status()["average"][1], 64)
+    zero, sign, log = split(value)
+    assert not zero and not sign
+    average = 2.0 ** ((log * 64 + ext) / 65536)
+    error = abs(average / power - 1)
+    dut._log.info("long average %.4f W against %.4f W, error %.3f percent", average, power,
+                  100 * error)
+    assert error < 0.003
+
+
+@cocotb.test()
+async def test_reset_in_mid_run(dut):
+    """A reset during a run restores the boot state, and the next runs reload the averages."""
+    rng = random.Random(SEED_RANDOM_RUNS + 2)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    for epoch in range(5):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(2 * EPOCH + 150)
+    await bench.restart()
+    status = bench.status()
+    assert status["log_f"] == [4 * 1024] * CLUSTERS
+    assert status["average"] == [ZERO_WORD << 6] * 2
+    assert status["clamped"] == 0 and status["current_limited"] == 0
+    assert unpack_array(int(dut.target_ratio_o.value), CLUSTERS, 8) == [16] * CLUSTERS
+    assert not int(dut.lns_req_valid_o.value) and not int(dut.alog_req_valid_o.value)
+
+    model = LimitModel()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 3, label="after reset")
+    assert len(bench.target_valid_cycles) == 3

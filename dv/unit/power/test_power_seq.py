@@ -1,0 +1,357 @@
+# ============================================================================
+# test_power_seq.py : power sequencer unit tests
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from unit.power.lns_float import (LOG_REQ_FIELDS, LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
+                                  LnsResponder, from_float, log_convert, pack, pack_array, signed,
+                                  unpack, unpack_array)
+from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
+
+EPOCH       = 320
+FINISH      = RUN_START + 154 + 8
+
+SEED_RANDOM_RUNS = 0x5EED_0701
+SEED_OVERRUN     = 0x5EED_0702
+SEED_ZERO        = 0x5EED_0703
+
+POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
+                    ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
+                    ("leak_c_coef", 8), ("leak_c_shift", 4)]
+STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9), ("overrun", 1)]
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class PowerBench:
+
+    def __init__(self, dut, rng, delay=None):
+        self.dut = dut
+        self.rng = rng
+        self.cycle = 0
+        self.sums = {}
+        self.vcodes = {}
+        self.temperatures = {}
+        self.cfg = self.random_cfg()
+        self.lns = LnsResponder(dut, src=0)
+        self.delay = delay
+        self.log = ConverterResponder(dut.log_req_valid_o, dut.log_req_o, dut.log_rsp_valid_i,
+                                      dut.log_rsp_i, self.log_function)
+        self.result_valid_cycles = []
+        self.overrun_cycles = []
+        self.published = {}
+
+    def random_cfg(self):
+        rng = self.rng
+        return {
+            "act_exponent": -20,
+            "volt_offset": rng.randrange(0, 16),
+            "volt_exponent": -7,
+            "log_c": from_float(rng.uniform(1.0, 6.0)),
+            "leak_a": from_float(rng.uniform(0.1, 1.0)),
+            "leak_b_coef": rng.randrange(1, 100),
+            "leak_b_shift": rng.randrange(2, 7),
+            "leak_c_coef": rng.randrange(1, 100),
+            "leak_c_shift": rng.randrange(2, 7),
+        }
+
+    def drive_cfg(self):
+        cfg = dict(self.cfg)
+        cfg["act_exponent"] &= 0x3F
+        cfg["volt_exponent"] &= 0x3F
+        cfg["leak_b_coef"] &= 0xFF
+        cfg["leak_c_coef"] &= 0xFF
+        self.dut.cfg_i.value = pack(POWER_CFG_FIELDS, cfg)
+
+    @staticmethod
+    def log_function(value):
+        request = unpack(LOG_REQ_FIELDS, value)
+        result = log_convert(request["value"], signed(request["exponent"], 6))
+        return pack(LOG_RSP_FIELDS, {"tag": request["tag"], "res": result})
+
+    def window(self, epoch, sums):
+        self.sums[epoch] = sums
+
+    def codes(self, epoch, vcodes, temperatures):
+        """Codes on the ports during the given epoch."""
+        self.vcodes[epoch] = vcodes
+        self.temperatures[epoch] = temperatures
+
+    async def reset(self):
+        dut = self.dut
+        Clock(dut.clk, 4, unit="ns").start(start_high=False)
+        dut.rst_n.value = 0
+        self.drive_cfg()
+        dut.epoch_cycle_i.value = 0
+        dut.epoch_last_i.value = 0
+        dut.act_valid_i.value = 0
+        dut.act_core_i.value = 0
+        dut.act_sum_i.value = 0
+        dut.vcode_i.value = 0
+        dut.temperature_i.value = 0
+        dut.log_rsp_valid_i.value = 0
+        dut.log_rsp_i.value = 0
+        dut.lns_req_ready_i.value = 1
+        dut.lns_rsp_valid_i.value = 0
+        dut.lns_rsp_i.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def restart(self):
+        """Reset in mid-traffic; the converter and LNS pipelines are reset with the unit."""
+        self.dut.rst_n.value = 0
+        self.dut.act_valid_i.value = 0
+        self.dut.log_rsp_valid_i.value = 0
+        self.dut.lns_rsp_valid_i.value = 0
+        self.lns.pending.clear()
+        self.lns.accepted.clear()
+        self.log.pending.clear()
+        self.cycle = 0
+        self.published.clear()
+        self.result_valid_cycles.clear()
+        self.overrun_cycles.clear()
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def activity_input(self):
+        epoch, offset = divmod(self.cycle, EPOCH)
+        core = None
+        if 291 <= offset <= 319:
+            core, window = offset - 291, epoch
+        elif offset <= 2 and epoch > 0:
+            core, window = 29 + offset, epoch - 1
+        if core is None or window not in self.sums:
+            return None
+        return core, self.sums[window][core]
+
+    async def run(self, cycles):
+        dut = self.dut
+        for _ in range(cycles):
+            epoch, offset = divmod(self.cycle, EPOCH)
+            dut.epoch_cycle_i.value = offset
+            dut.epoch_last_i.value = int(offset == EPOCH - 1)
+            activity = self.activity_input()
+            dut.act_valid_i.value = int(activity is not None)
+            if activity is not None:
+                dut.act_core_i.value = activity[0]
+                dut.act_sum_i.value = activity[1]
+            vcodes = self.vcodes.get(epoch, [0] * CLUSTERS)
+            temperatures = self.temperatures.get(epoch, [0] * CLUSTERS)
+            dut.vcode_i.value = pack_array(vcodes, 8)
+            dut.temperature_i.value = pack_array(temperatures, 10)
+            self.log.step(self.cycle)
+            self.lns.step(self.cycle)
+
+            # result_valid_o follows epoch_last_i within the cycle
+            await ReadOnly()
+            if int(dut.result_valid_o.value):
+                self.result_valid_cycles.append(self.cycle)
+            status = unpack(STATUS_FIELDS, int(dut.status_o.value))
+            if status["overrun"]:
+                self.overrun_cycles.append(self.cycle)
+            if offset == 0:
+                self.published[epoch] = self.outputs()
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+    def outputs(self):
+        dut = self.dut
+        status = unpack(STATUS_FIELDS, int(dut.status_o.value))
+        return {
+            "core": unpack_array(int(dut.core_power_o.value), CORES, 17),
+            "cluster": unpack_array(int(dut.cluster_power_o.value), CLUSTERS, 17),
+            "die": int(dut.die_power_o.value),
+            "log_v": unpack_array(int(dut.cluster_log_v_o.value), CLUSTERS, 17),
+            "status_cluster": unpack_array(status["cluster_power"], CLUSTERS, 17),
+            "status_die": status["die_power"],
+            "finish_cycle": status["finish_cycle"],
+        }
+
+    def expected_run(self, window):
+        """Run of the given window, which executes in epoch window + 1."""
+        cfg = self.cfg
+        act_logs = [log_convert(value, cfg["act_exponent"]) for value in self.sums[window]]
+        vcodes = self.vcodes.get(window, [0] * CLUSTERS)
+        temperatures = self.temperatures.get(window, [0] * CLUSTERS)
+        volt_logs = [log_convert(code + cfg["volt_offset"], cfg["volt_exponent"])
+                     for code in vcodes]
+        requests, results = model_run(cfg, act_logs, volt_logs, vcodes, temperatures)
+        base = (window + 1) * EPOCH
+        requests = [(base + request[0],) + request[1:] for request in requests]
+        return requests, results
+
+    def accepted_between(self, first, last):
+        return [(r["cycle"], r["op"], r["a"], r["b"], signed(r["coef"], 8), r["shift"])
+                for r in self.lns.accepted if first <= r["cycle"] <= last]
+
+
+def random_sums(rng, scale=1 << 22):
+    return [rng.randrange(0, scale) for _ in range(CORES)]
+
+
+def random_codes(rng):
+    return ([rng.randrange(40, 120) for _ in range(CLUSTERS)],
+            [rng.randrange(200, 800) for _ in range(CLUSTERS)])
+
+
+def check_publication(bench, window, results):
+    """Results of a window run appear in cycle 0 of epoch window + 2."""
+    seen = bench.published[window + 2]
+    assert seen["core"] == results["core"], f"window {window}: core powers differ"
+    assert seen["cluster"] == results["cluster"], f"window {window}: cluster powers differ"
+    assert seen["die"] == results["die"], f"window {window}: die power differs"
+    assert seen["log_v"] == results["log_v"], f"window {window}: voltage logs differ"
+    assert seen["status_cluster"] == results["cluster"]
+    assert seen["status_die"] == results["die"]
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def test_operation_order_and_results(dut):
+    """Three windows of random activity against the operation list, cycle by cycle."""
+    rng = random.Random(SEED_RANDOM_RUNS)
+    bench = PowerBench(dut, rng)
+    for epoch in range(4):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(4 * EPOCH + 4)
+
+    # Nothing is published before the first run
+    assert bench.published[1]["die"] == ZERO_WORD
+    assert bench.published[1]["core"] == [ZERO_WORD] * CORES
+
+    for window in range(2):
+        requests, results = bench.expected_run(window)
+        base = (window + 1) * EPOCH
+        seen = bench.accepted_between(base, base + EPOCH - 1)
+        assert len(seen) == 119, f"window {window}: {len(seen)} requests"
+        for expected, actual in zip(requests, seen):
+            assert expected == actual, f"window {window}: expected {expected}, seen {actual}"
+        check_publication(bench, window, results)
+        assert bench.published[window + 2]["finish_cycle"] == FINISH
+        assert base + EPOCH - 1 in bench.result_valid_cycles
+
+    assert bench.result_valid_cycles == [EPOCH * 2 - 1, EPOCH * 3 - 1, EPOCH * 4 - 1]
+    assert not bench.overrun_cycles
+
+
+@cocotb.test()
+async def test_results_hold_between_boundaries(dut):
+    """Published outputs change only on a boundary edge."""
+    rng = random.Random(SEED_RANDOM_RUNS + 1)
+    bench = PowerBench(dut, rng)
+    for epoch in range(3):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(2 * EPOCH)
+    snapshots = []
+    for _ in range(EPOCH):
+        snapshots.append((bench.cycle, bench.outputs()))
+        await bench.run(1)
+    first = snapshots[0][1]
+    for cycle, outputs in snapshots:
+        assert outputs["core"] == first["core"], f"core power changed in cycle {cycle}"
+        assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {cycle}"
+        assert outputs["die"] == first["die"], f"die power changed in cycle {cycle}"
+
+
+@cocotb.test()
+async def test_zero_power(dut):
+    """Zero activity and zero leakage give zero words throughout."""
+    rng = random.Random(SEED_ZERO)
+    bench = PowerBench(dut, rng)
+    bench.cfg["leak_a"] = ZERO_WORD
+    for epoch in range(3):
+        bench.window(epoch, [0] * CORES)
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(3 * EPOCH + 4)
+    seen = bench.published[2]
+    assert seen["core"] == [ZERO_WORD] * CORES
+    assert seen["cluster"] == [ZERO_WORD] * CLUSTERS
+    assert seen["die"] == ZERO_WORD
+    _, results = bench.expected_run(0)
+    check_publication(bench, 0, results)
+
+
+@cocotb.test()
+async def test_overrun(dut):
+    """A die result held past the boundary: overrun pulse, late publish, skipped run."""
+    rng = random.Random(SEED_OVERRUN)
+    bench = PowerBench(dut, rng)
+    for epoch in range(5):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+
+    # Hold the die result of the window 1 run until cycle 10 of the next epoch
+    held = {}
+    original = bench.lns.step
+
+    def step(cycle):
+        late = 2 * EPOCH + RUN_START + 154 + 8
+        if late in bench.lns.pending:
+            held[3 * EPOCH + 10] = bench.lns.pending.pop(late)
+        original(cycle)
+        if cycle in held:
+            bench.dut.lns_rsp_valid_i.value = 1
+            bench.dut.lns_rsp_i.value = held.pop(cycle)
+
+    bench.lns.step = step
+    await bench.reset()
+    await bench.run(5 * EPOCH + 4)
+
+    assert bench.overrun_cycles == [3 * EPOCH], f"overrun pulses {bench.overrun_cycles}"
+    assert bench.result_valid_cycles == [2 * EPOCH - 1, 4 * EPOCH - 1, 5 * EPOCH - 1]
+
+    # The late run publishes at the boundary after it completes
+    _, results = bench.expected_run(1)
+    assert bench.published[3] == bench.published[2]
+    assert bench.published[4]["core"] == results["core"]
+    assert bench.published[4]["cluster"] == results["cluster"]
+    assert bench.published[4]["die"] == results["die"]
+    assert bench.published[4]["finish_cycle"] == 10
+
+    # No run in the epoch after the overrun boundary
+    assert not bench.accepted_between(3 * EPOCH, 4 * EPOCH - 1)
+    requests, results = bench.expected_run(3)
+    seen = bench.accepted_between(4 * EPOCH, 5 * EPOCH - 1)
+    assert [r[1:] for r in seen] == [r[1:] for r in requests]
+
+
+@cocotb.test()
+async def test_reset_in_mid_run(dut):
+    """A reset during a run clears the outputs, and the next runs start as after power-up."""
+    rng = random.Random(SEED_RANDOM_RUNS + 2)
+    bench = PowerBench(dut, rng)
+    for epoch in range(4):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(2 * EPOCH + RUN_START + 100)
+    await bench.restart()
+    outputs = bench.outputs()
+    assert outputs["core"] == [ZERO_WORD] * CORES
+    assert outputs["cluster"] == [ZERO_WORD] * CLUSTERS
+    assert outputs["die"] == ZERO_WORD
+    assert outputs["finish_cycle"] == 0
+
+    # Window 0 arrives again from cycle 291 and primes a run at the first boundary
+    await bench.run(3 * EPOCH + 4)
+    for window in range(2):
+        requests, results = bench.expected_run(window)
+        base = (window + 1) * EPOCH
+        assert bench.accepted_between(base, base + EPOCH - 1) == requests
+        check_publication(bench, window, results)
+    assert bench.result_valid_cycles == [2 * EPOCH - 1, 3 * EPOCH - 1]

@@ -16,7 +16,7 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch
+UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal
 TOP_TESTS    :=
 
 .PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
@@ -39,6 +39,12 @@ bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
 	  rtl/chb_power_seq.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
+
+bench-margin bench-droop bench-thermal: bench-%:
+	$(SIM) --top chb_$(subst margin,margin_agg,$(subst droop,droop_seq,$*)) \
+	  --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_$(subst margin,margin_agg,$(subst droop,droop_seq,$*)).sv \
+	  --tests dv/unit/fastpath/test_$(subst margin,margin_agg,$(subst droop,droop_seq,$*)).py \
+	  --build $(TEST_DIR)/$*
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
@@ -70,6 +76,22 @@ test:
 	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
 	-$(MAKE) --no-print-directory -k -j3 $(UNIT_BENCHES) test-top
 	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+PROOFS := fastpath dvfs
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in $(PROOFS); do \
+	  for task in prove bmc; do \
+	    (cd dv/formal/$$proof && sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task \
+	      > $(CURDIR)/$(BUILD)/formal/$${proof}_$$task.log 2>&1) \
+	      || { tail -20 $(BUILD)/formal/$${proof}_$$task.log; exit 1; }; \
+	    grep -h "DONE" $(BUILD)/formal/$${proof}_$$task.log; \
+	  done; \
+	done
 
 tables:
 	$(PYTHON) rtl/gen/table_bits.py

@@ -1,0 +1,260 @@
+// ============================================================================
+// chb_margin_agg.sv : margin thresholds, warning debounce, droop events
+// ============================================================================
+
+module chb_margin_agg
+  import chb_pkg::*;
+#(
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+) (
+  input  logic                                                    clk,
+  input  logic                                                    rst_n,
+  input  chb_margin_cfg_t                                         cfg_i,
+  input  logic               [   CFG.num_cores-1:0][MARGIN_W-1:0] code_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Droop records keep bits 25:3 of the timestamp only
+  input  logic               [     TIMESTAMP_W-1:0]               timestamp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic               [CFG.num_clusters-1:0]               emergency_o,
+  output logic               [CFG.num_clusters-1:0]               warning_o,
+  output logic                                                    rec_valid_o,
+  output chb_droop_rec_t                                          rec_o,
+  input  logic                                                    rec_ready_i,
+  output chb_margin_status_t                                      status_o
+);
+
+  localparam int unsigned NC        = CFG.num_cores;
+  localparam int unsigned NCL       = CFG.num_clusters;
+  localparam int unsigned CPC       = NC / NCL;
+  localparam int unsigned CLUSTER_W = $bits(rec_o.cluster);
+  localparam int unsigned EVENT_W   = DROOP_TIME_W + MARGIN_W;
+  localparam int unsigned COUNT_W   = $bits(cfg_i.debounce);
+
+  typedef logic [MARGIN_W-1:0] code_t;
+  typedef logic [EVENT_W-1:0] event_t;
+
+  // ==========================================================================
+  // Input register and comparators
+  // ==========================================================================
+  logic  [ NC-1:0][MARGIN_W-1:0] code_q;
+  logic  [NCL-1:0]               raw_warning;
+  logic  [NCL-1:0]               emergency;
+  code_t [NCL-1:0]               cluster_min;
+
+  // Reset to the highest code so that no threshold is met before the first sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q <= '1;
+    end else begin
+      code_q <= code_i;
+    end
+  end
+
+  // Thresholds are compared with the cluster minimum instead of every channel,
+  // which gives the same flags with two comparators per cluster
+  always_comb begin
+    code_t [CPC-1:0] tree;
+    for (int c = 0; c < NCL; c++) begin
+      for (int k = 0; k < CPC; k++) tree[k] = code_q[c*CPC+k];
+      for (int span = 1; span < CPC; span *= 2) begin
+        for (int k = 0; k + span < CPC; k += 2 * span) begin
+          if (tree[k+span] < tree[k]) tree[k] = tree[k+span];
+        end
+      end
+      cluster_min[c] = tree[0];
+      raw_warning[c] = cluster_min[c] <= cfg_i.warn_threshold[c];
+      emergency[c]   = cluster_min[c] <= cfg_i.emerg_threshold[c];
+    end
+  end
+
+  // The droop sequencer loads level 7 from these on the next edge
+  assign emergency_o = emergency;
+
+  // ==========================================================================
+  // Warning debounce
+  // ==========================================================================
+  logic [    NCL-1:0]              warning_q;
+  logic [    NCL-1:0][COUNT_W-1:0] debounce_count;
+  logic [COUNT_W-1:0]              debounce_last;
+
+  // Debounce counts down from N - 1 over a mismatching run, and N = 0 acts as 1
+  assign debounce_last = (cfg_i.debounce == '0) ? '0 : cfg_i.debounce - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warning_q      <= '0;
+      debounce_count <= '0;
+    end else begin
+      for (int c = 0; c < NCL; c++) begin
+        if (raw_warning[c] == warning_q[c] || debounce_count[c] == '0) begin
+          debounce_count[c] <= debounce_last;
+          warning_q[c]      <= raw_warning[c];
+        end else begin
+          debounce_count[c] <= debounce_count[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign warning_o = warning_q;
+
+  // ==========================================================================
+  // Droop events
+  // ==========================================================================
+  logic   [NCL-1:0]                   event_active;
+  logic   [NCL-1:0]                   event_start;
+  logic   [NCL-1:0]                   event_finish;
+  code_t  [NCL-1:0]                   event_min;
+  logic   [NCL-1:0]                   start_clk;
+  logic   [NCL-1:0][DROOP_TIME_W-1:0] event_time;
+  event_t [NCL-1:0]                   last_event;
+
+  always_comb begin
+    for (int c = 0; c < NCL; c++) begin
+      event_start[c]  = !event_active[c] && (raw_warning[c] || emergency[c]);
+      event_finish[c] = event_active[c] && !raw_warning[c] && !emergency[c] && !warning_q[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_active <= '0;
+      event_min    <= '0;
+    end else begin
+      event_active <= (event_active & ~event_finish) | event_start;
+      for (int c = 0; c < NCL; c++) begin
+        if (event_start[c]) begin
+          event_min[c] <= cluster_min[c];
+        end else if (event_active[c] && !event_finish[c] && cluster_min[c] < event_min[c]) begin
+          event_min[c] <= cluster_min[c];
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NCL; c++) begin : g_event_time
+
+    logic [DROOP_TIME_W-1:0] time_q;
+
+    chb_clock_gate u_start_gate (
+      .clk      (clk),
+      .en_i     (event_start[c]),
+      .test_en_i(1'b0),
+      .clk_o    (start_clk[c])
+    );
+
+    always_ff @(posedge start_clk[c] or negedge rst_n) begin
+      if (!rst_n) begin
+        time_q <= '0;
+      end else begin
+        time_q <= timestamp_i[DROOP_TIME_W+2:3];
+      end
+    end
+
+    assign event_time[c] = time_q;
+    assign last_event[c] = {time_q, event_min[c]};
+
+  end
+
+  // ==========================================================================
+  // Record output
+  // ==========================================================================
+  logic           [      NCL-1:0] pending;
+  logic           [      NCL-1:0] take;
+  logic           [CLUSTER_W-1:0] take_index;
+  logic                           rec_load;
+  logic                           rec_valid_q;
+  logic                           rec_clk;
+  chb_droop_rec_t                 rec_q;
+
+  // Lowest-numbered pending cluster first
+  always_comb begin
+    take_index = '0;
+    for (int c = NCL - 1; c >= 0; c--) begin
+      if (pending[c]) take_index = CLUSTER_W'(c);
+    end
+  end
+
+  assign rec_load = (|pending) && (!rec_valid_q || rec_ready_i);
+
+  always_comb begin
+    take = '0;
+    if (rec_load) take[take_index] = 1'b1;
+  end
+
+  // A record still pending when its cluster starts again is dropped, because
+  // the start overwrites the time and minimum that the record is read from
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending     <= '0;
+      rec_valid_q <= 1'b0;
+    end else begin
+      pending     <= (pending & ~take & ~event_start) | event_finish;
+      rec_valid_q <= rec_load || (rec_valid_q && !rec_ready_i);
+    end
+  end
+
+  chb_clock_gate u_rec_gate (
+    .clk      (clk),
+    .en_i     (rec_load),
+    .test_en_i(1'b0),
+    .clk_o    (rec_clk)
+  );
+
+  always_ff @(posedge rec_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_q <= '0;
+    end else begin
+      rec_q <= {take_index, event_time[take_index], event_min[take_index]};
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o       = rec_q;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  always_comb begin
+    status_o = '0;
+    for (int c = 0; c < NCL; c++) begin
+      status_o.warning[c]    = warning_q[c];
+      status_o.emergency[c]  = emergency[c];
+      status_o.event_end[c]  = event_finish[c];
+      status_o.last_event[c] = last_event[c];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (NC == NCL * CPC)
+    else $error("chb_margin_agg: cores must divide evenly into clusters");
+    assert (NCL <= NUM_CLUSTERS)
+    else $error("chb_margin_agg: more clusters than the settings hold");
+  end
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+
+  a_warning_inside_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warning_o != '0 |-> (warning_o & ~event_active) == '0);
+
+  for (genvar c = 0; c < NCL; c++) begin : g_assert
+
+    a_warning_follows_raw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(warning_o[c]) |-> $past(raw_warning[c]) == warning_o[c]);
+
+    a_end_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_finish[c] |=> pending[c] && !event_active[c]);
+
+  end
+`endif
+
+endmodule

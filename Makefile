@@ -16,7 +16,8 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal
+UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
+                bench-conv bench-activity
 TOP_TESTS    :=
 
 .PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
@@ -45,6 +46,16 @@ bench-margin bench-droop bench-thermal: bench-%:
 	  --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_$(subst margin,margin_agg,$(subst droop,droop_seq,$*)).sv \
 	  --tests dv/unit/fastpath/test_$(subst margin,margin_agg,$(subst droop,droop_seq,$*)).py \
 	  --build $(TEST_DIR)/$*
+
+bench-conv:
+	$(SIM) --top conv_harness --sources $(PKG) rtl/chb_log_table.sv rtl/chb_log_conv.sv \
+	  rtl/chb_alog_table.sv rtl/chb_alog_conv.sv dv/unit/conv/conv_harness.sv \
+	  --tests dv/unit/conv/test_conv.py --build $(TEST_DIR)/conv
+
+bench-activity:
+	$(SIM) --top activity_harness --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_activity_acc.sv \
+	  dv/unit/activity/activity_harness.sv --tests dv/unit/activity/test_activity.py \
+	  --build $(TEST_DIR)/activity
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \

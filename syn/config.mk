@@ -12,6 +12,7 @@ export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+export ABC_AREA            = 1
 export ADDER_MAP_FILE      :=
 export SYNTH_HIERARCHICAL  = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0

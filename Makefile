@@ -17,13 +17,13 @@ PKG       := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity
+                bench-conv bench-activity bench-lns
 TOP_TESTS    :=
 
 .PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
 
-REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_settings.sv \
-            rtl/chb_regs_events.sv rtl/chb_regs.sv
+REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
+            rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
 
 ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
              rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
@@ -33,12 +33,12 @@ bench-power:
 	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
 
 bench-limit:
-	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_limit_ctrl.sv \
-	  --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
+	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_limit_law.sv \
+	  rtl/chb_limit_ctrl.sv --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
 
 bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
-	  rtl/chb_power_seq.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
+	  rtl/chb_power_seq.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 
 bench-margin bench-droop bench-thermal: bench-%:
@@ -57,6 +57,10 @@ bench-activity:
 	  dv/unit/activity/activity_harness.sv --tests dv/unit/activity/test_activity.py \
 	  --build $(TEST_DIR)/activity
 
+bench-lns:
+	$(SIM) --top chb_lns_unit --sources $(PKG) rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv \
+	  --tests dv/unit/lns/test_lns_unit.py --build $(TEST_DIR)/lns
+
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
 	  --tests dv/unit/regs/test_regs.py --build $(TEST_DIR)/regs
@@ -66,7 +70,7 @@ all: lint test elab
 # ============================================================================
 # Lint
 # ============================================================================
-lint:
+lint: tables
 	$(PYTHON) sw/gen_chb_regs.py --check
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILELIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint.vlt -f $(FILELIST)

@@ -50,7 +50,8 @@ module chb_power_seq
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NH  = NC / 2;
 
-  localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
+  localparam logic [EPOCH_CYCLE_W-1:0] RUN_START  = EPOCH_CYCLE_W'(24);
+  localparam logic [EPOCH_CYCLE_W-1:0] VOLT_START = EPOCH_CYCLE_W'(16);
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
 
@@ -74,6 +75,28 @@ module chb_power_seq
     RND_DIE3,
     RND_DRAIN
   } round_e;
+
+  // Log of a positive value, stored without its sign
+  typedef struct packed {
+    logic                        zero;
+    logic signed [LNS_LOG_W-1:0] log_mag;
+  } magnitude_t;
+
+  function automatic chb_lns_t positive(input magnitude_t value);
+    return '{zero: value.zero, sign: 1'b0, log_mag: value.log_mag};
+  endfunction
+
+  // Bank reads by decoded position, which maps to far fewer cells than a variable part-select
+  function automatic chb_lns_t word_at(input chb_lns_t [NCL-1:0] bank, input logic [2:0] position);
+    chb_lns_t value;
+    value = '0;
+    for (int k = 0; k < NCL; k++) begin
+      if (position == 3'(k)) begin
+        value = bank[k];
+      end
+    end
+    return value;
+  endfunction
 
   function automatic logic [LNS_TAG_W-1:0] bank_tag(input logic [2:0] banks,
                                                     input logic [2:0] index);
@@ -143,26 +166,29 @@ module chb_power_seq
   // ==========================================================================
   // Log conversions
   // ==========================================================================
-  logic             volt_pending;
-  logic [      2:0] volt_cluster;
-  logic             volt_issue;
-  logic [VCODE_W:0] volt_value;
+  // Voltage conversions wait for cycle 16 because cluster_log_v_o is the working store, and
+  // the limit controller reads the previous run's logs from it in its first cycles.
+  logic                 volt_pending;
+  logic [          2:0] volt_cluster;
+  logic                 volt_issue;
+  logic [    VCODE_W:0] volt_value;
+  logic [  VCODE_W-1:0] vcode_read;
+  logic [THERMAL_W-1:0] temperature_read;
 
-  assign volt_issue = volt_pending && !act_valid_i;
-  assign volt_value = {1'b0, vcode_q[volt_cluster]} + {1'b0, cfg_i.volt_offset};
+  assign volt_cluster = epoch_cycle_i[2:0];
+  assign volt_value   = {1'b0, vcode_read} + {1'b0, cfg_i.volt_offset};
+  assign volt_issue   = volt_pending
+                        && (epoch_cycle_i[EPOCH_CYCLE_W-1:3] == VOLT_START[EPOCH_CYCLE_W-1:3]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       volt_pending    <= 1'b0;
-      volt_cluster    <= '0;
       log_req_valid_o <= 1'b0;
     end else begin
       if (run_start) begin
         volt_pending <= 1'b1;
-        volt_cluster <= '0;
-      end else if (volt_issue) begin
-        volt_pending <= (volt_cluster != 3'(NCL - 1));
-        volt_cluster <= volt_cluster + 1'b1;
+      end else if (volt_issue && volt_cluster == 3'(NCL - 1)) begin
+        volt_pending <= 1'b0;
       end
 
       log_req_valid_o <= act_valid_i || volt_issue;
@@ -306,17 +332,20 @@ module chb_power_seq
   // ==========================================================================
   // Sums arrive in core order and products return in core order, so both stores are shift
   // registers read at their head. A read rotates the head to the tail, and a full round of
-  // reads restores the order. This saves the 32-way read multiplexers.
-  chb_lns_t [NC-1:0] act_log;
-  chb_lns_t [NH-1:0] even_power;
-  chb_lns_t [NH-1:0] odd_power;
-  logic              act_push;
-  logic              act_rotate;
-  logic              pair_rotate;
-  logic              act_clk;
-  logic              even_clk;
-  logic              odd_clk;
+  // reads restores the order. The core power store drives core_power_o directly, so the
+  // outputs move while products return and during the pair round.
+  magnitude_t          log_result;
+  magnitude_t [NC-1:0] act_log;
+  chb_lns_t   [NH-1:0] even_power;
+  chb_lns_t   [NH-1:0] odd_power;
+  logic                act_push;
+  logic                act_rotate;
+  logic                pair_rotate;
+  logic                act_clk;
+  logic                even_clk;
+  logic                odd_clk;
 
+  assign log_result  = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
   assign act_push    = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
   assign act_rotate  = form && (round == RND_PRODUCT) && (slot != 3'd0);
   assign pair_rotate = form && (round == RND_PAIR);
@@ -343,15 +372,28 @@ module chb_power_seq
   );
 
   always_ff @(posedge act_clk) begin
-    act_log <= {(act_push ? log_rsp_i.res : act_log[0]), act_log[NC-1:1]};
+    act_log <= {(act_push ? log_result : act_log[0]), act_log[NC-1:1]};
   end
 
-  always_ff @(posedge even_clk) begin
-    even_power <= {(pair_rotate ? even_power[0] : lns_rsp_i.res), even_power[NH-1:1]};
+  always_ff @(posedge even_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_power <= {NH{LNS_ZERO}};
+    end else begin
+      even_power <= {(pair_rotate ? even_power[0] : lns_rsp_i.res), even_power[NH-1:1]};
+    end
   end
 
-  always_ff @(posedge odd_clk) begin
-    odd_power <= {(pair_rotate ? odd_power[0] : lns_rsp_i.res), odd_power[NH-1:1]};
+  always_ff @(posedge odd_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      odd_power <= {NH{LNS_ZERO}};
+    end else begin
+      odd_power <= {(pair_rotate ? odd_power[0] : lns_rsp_i.res), odd_power[NH-1:1]};
+    end
+  end
+
+  for (genvar k = 0; k < NH; k++) begin : g_core_out
+    assign core_power_o[2*k]   = even_power[k];
+    assign core_power_o[2*k+1] = odd_power[k];
   end
 
   // ==========================================================================
@@ -359,22 +401,21 @@ module chb_power_seq
   // ==========================================================================
   // One clock gate per entry, so a write needs no hold mux. Every store is written before a
   // run reads it, so the stores carry no reset.
-  chb_lns_t [NCL-1:0] volt_log;
   chb_lns_t [NCL-1:0] first_q;
   chb_lns_t [NCL-1:0] second_q;
   chb_lns_t [NCL-1:0] cluster_q;
   chb_lns_t           die_q;
 
   for (genvar c = 0; c < NCL; c++) begin : g_cluster_store
-    logic     selected;
-    logic     volt_clk;
-    logic     first_clk;
-    logic     second_clk;
-    logic     cluster_clk;
-    chb_lns_t volt_entry;
-    chb_lns_t first_entry;
-    chb_lns_t second_entry;
-    chb_lns_t cluster_entry;
+    logic       selected;
+    logic       volt_clk;
+    logic       first_clk;
+    logic       second_clk;
+    logic       cluster_clk;
+    magnitude_t volt_entry;
+    chb_lns_t   first_entry;
+    chb_lns_t   second_entry;
+    chb_lns_t   cluster_entry;
 
     assign selected = result_hit && lns_rsp_i.tag[6] && (result_index == 3'(c));
 
@@ -407,7 +448,7 @@ module chb_power_seq
     );
 
     always_ff @(posedge volt_clk) begin
-      volt_entry <= log_rsp_i.res;
+      volt_entry <= log_result;
     end
 
     always_ff @(posedge first_clk) begin
@@ -422,10 +463,10 @@ module chb_power_seq
       cluster_entry <= lns_rsp_i.res;
     end
 
-    assign volt_log[c]  = volt_entry;
-    assign first_q[c]   = first_entry;
-    assign second_q[c]  = second_entry;
-    assign cluster_q[c] = cluster_entry;
+    assign cluster_log_v_o[c] = positive(volt_entry);
+    assign first_q[c]         = first_entry;
+    assign second_q[c]        = second_entry;
+    assign cluster_q[c]       = cluster_entry;
   end
 
   logic die_clk;
@@ -475,10 +516,24 @@ module chb_power_seq
     endcase
   end
 
-  assign first_read   = first_q[first_index];
-  assign second_read  = second_q[second_index];
-  assign cluster_read = cluster_q[cluster_index];
-  assign volt_read    = volt_log[cluster];
+  assign first_read   = word_at(first_q, first_index);
+  assign second_read  = word_at(second_q, second_index);
+  assign cluster_read = word_at(cluster_q, cluster_index);
+  assign volt_read    = word_at(cluster_log_v_o, cluster);
+
+  // The conversions end before the schedule reads the codes, so both share one read port
+  always_comb begin
+    vcode_read       = '0;
+    temperature_read = '0;
+    for (int k = 0; k < NCL; k++) begin
+      if ((volt_pending ? volt_cluster : cluster) == 3'(k)) begin
+        vcode_read = vcode_q[k];
+      end
+      if (cluster == 3'(k)) begin
+        temperature_read = temperature_q[k];
+      end
+    end
+  end
 
   always_comb begin
     request     = '0;
@@ -489,7 +544,7 @@ module chb_power_seq
       RND_SOURCE: begin
         if (slot == 3'd0) begin
           request.op    = LNS_OP_SCALE;
-          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(temperature_q[cluster])};
+          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(temperature_read)};
           request.coef  = cfg_i.leak_b_coef;
           request.shift = cfg_i.leak_b_shift;
           request.tag   = bank_tag(WRITE_FIRST, cluster);
@@ -513,7 +568,7 @@ module chb_power_seq
           request.tag = bank_tag(WRITE_SECOND, cluster);
         end else begin
           request.op    = LNS_OP_SCALE;
-          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(vcode_q[cluster])};
+          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(vcode_read)};
           request.coef  = cfg_i.leak_c_coef;
           request.shift = cfg_i.leak_c_shift;
           request.tag   = bank_tag(WRITE_CLUSTER, cluster);
@@ -526,7 +581,7 @@ module chb_power_seq
           request.b   = cluster_read;
           request.tag = bank_tag(WRITE_CLUSTER, cluster);
         end else begin
-          request.a   = act_log[0];
+          request.a   = positive(act_log[0]);
           request.b   = second_read;
           request.tag = {2'b00, cluster, slot[1:0] - 2'd1};
         end
@@ -600,18 +655,11 @@ module chb_power_seq
 
   always_ff @(posedge publish_clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_power_o    <= {NC{LNS_ZERO}};
       cluster_power_o <= {NCL{LNS_ZERO}};
       die_power_o     <= LNS_ZERO;
-      cluster_log_v_o <= {NCL{LNS_ZERO}};
     end else begin
-      for (int k = 0; k < NH; k++) begin
-        core_power_o[2*k]   <= even_power[k];
-        core_power_o[2*k+1] <= odd_power[k];
-      end
       cluster_power_o <= cluster_q;
       die_power_o     <= die_q;
-      cluster_log_v_o <= volt_log;
     end
   end
 
@@ -670,8 +718,11 @@ module chb_power_seq
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
 
+  a_no_sum_during_volt :
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_valid_i && volt_issue));
+
   a_volt_done_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) round == RND_SOURCE |-> !volt_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) round == RND_PRODUCT |-> !volt_pending);
 `endif
 
 endmodule

@@ -95,7 +95,7 @@ The ports of the unit are listed in the following table.
    * - ``alog_req_valid_o``, ``alog_req_ready_i``, ``alog_req_o``
      - 1, 1, ``chb_alog_req_t``
      - out, in, out
-     - Antilog request, held until ready
+     - Antilog request on the high-priority arbiter port, one cycle each
    * - ``alog_rsp_valid_i``, ``alog_rsp_i``
      - 1, ``chb_alog_rsp_t``
      - in
@@ -119,9 +119,10 @@ Run start and inputs
 ``power_valid_i`` is sampled in cycle 319. A run starts in cycle 0 of the next epoch when that
 sample was high, ``ENABLE`` is set in cycle 0 and no run is active. ``hot_i``, ``critical_i``,
 ``fault_i``, ``ext_active_i`` and ``manual_i`` are sampled in cycle 0 and used for the whole run.
-``cluster_power_i``, ``die_power_i`` and ``cluster_log_v_i`` are read when a request is formed,
-one cycle before it is presented, and when a result that uses them arrives. They change only at a
-boundary.
+``cluster_power_i`` and ``die_power_i`` are read when a request is formed, one cycle before it is
+presented, and when a result that uses them arrives. They change only at a boundary.
+``cluster_log_v_i`` is read only when items 5 to 12 are formed, in cycles 5 to 12, because the
+power sequencer replaces it later in the epoch.
 
 While ``ENABLE`` is low no run starts, ``loaded`` is cleared, and ``log_f_c``, the averages and the
 ratios hold. The first run after reset or after ``ENABLE`` rises therefore loads the averages from
@@ -219,7 +220,7 @@ request has ``ext = 0`` and ``a_ext = 0`` unless the table gives ``ext``, and ``
      - ``B``
      - share ``s_c``
    * - 28 to 35
-     - 2, then 0
+     - 9, then 0
      - SUB
      - ``s_c``
      - ``P_c``
@@ -290,12 +291,6 @@ request has ``ext = 0`` and ``a_ext = 0`` unless the table gives ``ext``, and ``
      - ``d_c``, ``coef = GAIN_COEF``, ``shift = GAIN_SHIFT``
      - zero
      - step ``k_c``
-   * - 83 to 90
-     - 2, then 0
-     - antilog
-     - ``log_f_c`` (zero 0, sign 0)
-     -
-     - ratio of cluster c
 
 Every item that uses a result is at least 10 cycles after the request that produced it even
 without a wait, so the list holds for any LNS latency up to 8 cycles.
@@ -326,7 +321,9 @@ true when A is non-zero and positive, and B is zero, negative or has a smaller l
        (``e_S`` first), else the one with the smaller log, ``e_S`` on a tie.
    * - share ``s_c``
      - ``clamped[c]`` is set when manual mode is sampled, ``current_limited[c]`` is set,
-       ``log_f_c >= hi_c``, or ``log_f_c <= lo_c`` and ``P_c > s_c``. It is cleared otherwise.
+       ``log_f_c >= hi_c`` and the die is not over its limit, or ``log_f_c <= lo_c`` and
+       ``P_c > s_c``. It is cleared otherwise. The die is over its limit when ``e`` is the zero
+       word or its log is negative.
    * - term ``t_c``
      - Stored as the zero word when cluster c is not clamped.
    * - budget ``g_c``
@@ -360,15 +357,19 @@ firmware, and a positive ``GAIN_COEF`` raises the frequency of a cluster under i
 Posting
 ~~~~~~~
 
-``target_ratio_o[c]`` changes in the cycle after its antilog result arrives. ``target_valid_o`` is
-high for one cycle, in the cycle after the last antilog result, and the run completes in that
-cycle. ``status_o.finish_cycle`` takes the epoch cycle in which the last antilog result arrived.
+The antilog request of cluster c is presented in the cycle after its step result ``k_c`` arrives,
+with ``value`` the new ``log_f_c`` (zero 0, sign 0) and ``tag = c``. The controller has the
+high-priority port of the antilog arbiter, so every request is accepted in the cycle it is
+presented. ``target_ratio_o[c]`` changes in the cycle after its antilog result arrives.
+``target_valid_o`` is high for one cycle, in the cycle after the last antilog result, and the run
+completes in that cycle. ``status_o.finish_cycle`` takes the epoch cycle in which the last
+antilog result arrived.
 
-The posting cycle follows from the item rule and the power requests of the same epoch. While the
-power stage runs its list, the last antilog request is presented in epoch cycle 269, so with an
-antilog latency of A cycles the last result arrives in cycle 269 + A and ``target_valid_o`` is
-high in cycle 270 + A. In an epoch without a power run the last antilog request is presented in
-cycle 162.
+The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
+latency L and the antilog latency A. While the power stage runs its list, item 82 is accepted in
+epoch cycle 263, so the last antilog request is presented in cycle 264 + L and
+``target_valid_o`` is high in cycle 265 + L + A (274 with L = 7 and A = 2). In an epoch without a
+power run item 82 is accepted in cycle 159.
 
 Averages
 ~~~~~~~~
@@ -386,9 +387,14 @@ A clamped cluster gives its term ``t_c = s_c - P_c`` to the pool. The term is po
 clamped cluster under its share and negative for a cluster over its share that cannot go lower,
 so the pool ``R`` may be negative. The pool is spread in one pass over the unclamped clusters in
 proportion to their weights, ``g_c = s_c + r x WEIGHT[c]`` with ``r = R / W_u``. A clamped cluster
-keeps its share. When every cluster is clamped, ``W_u`` is zero and every ``x_c`` is zero. The
-current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped even
-when it received part of the pool. ``P_c > I_c`` is the current-limit test
+keeps its share. When every cluster is clamped, ``W_u`` is zero and every ``x_c`` is zero.
+
+A cluster at its upper clamp is not clamped while the die is over its limit, because it can
+still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum
+and over its share, and the die comes down to its limit.
+
+The current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped
+even when it received part of the pool. ``P_c > I_c`` is the current-limit test
 ``P_c / V_c > CURRENT_MAX`` written without a division.
 
 Overrun

@@ -5,8 +5,10 @@ The power sequencer (``chb_power_seq``) turns the activity sums of one window in
 per-cluster and die power. It is the only client of the log converter, converts every activity
 sum as it arrives, and keeps the log activities in an operand store. At the boundary that starts
 a run it samples the applied voltage codes and the filtered temperatures. The run then issues a
-fixed list of 119 LNS operations from a fixed epoch cycle, software-pipelined across the clusters,
-and the results are published at the boundary that ends the epoch of the run.
+fixed list of 119 LNS operations from a fixed epoch cycle, software-pipelined across the clusters.
+The cluster and die powers are published at the boundary that ends the epoch of the run. The core
+powers and voltage logs are driven straight from the working stores, so they take the new values
+during the run.
 
 Per cluster c the model is
 
@@ -81,11 +83,11 @@ The ports of the unit are listed in the following table.
    * - ``cluster_log_v_o``
      - 8 x 17
      - out
-     - Published ``log2 V'`` per cluster (LNS word of ``V'``)
+     - ``log2 V'`` per cluster of the latest run (LNS word of ``V'``)
    * - ``core_power_o``
      - 32 x 17
      - out
-     - Published core power (LNS, watts)
+     - Core power of the latest run (LNS, watts)
    * - ``status_o``
      - ``chb_power_status_t``
      - out
@@ -99,10 +101,11 @@ A sum with ``act_valid_i`` high in cycle t gives a log request in cycle t + 1 wi
 ``tag = act_core_i``. Its result becomes the log activity ``A_k`` of core ``k = act_core_i``.
 
 At the boundary that starts a run, ``vcode_i[c]`` and ``temperature_i[c]`` are sampled for every
-cluster. The voltage conversions follow in cluster order, one in cycle t + 1 for each cycle t of
-the run epoch, from cycle 0 on, in which ``act_valid_i`` is low. Cluster c uses ``value = vcode[c] + VOLT_OFFSET``
-(a 9-bit sum), ``exponent = VOLT_EXPONENT`` and ``tag = 32 + c``, and its result is ``L_V[c]``, the
-LNS word of ``V'_c``. The converter flags are not used.
+cluster. The voltage conversion of cluster c is presented in epoch cycle 17 + c of the run epoch
+with ``value = vcode[c] + VOLT_OFFSET`` (a 9-bit sum), ``exponent = VOLT_EXPONENT`` and
+``tag = 32 + c``. Its result is ``L_V[c]``, the LNS word of ``V'_c``, and ``cluster_log_v_o[c]``
+takes it at the end of the cycle in which it arrives. Activity sums must not arrive in cycles 16
+to 23 of a run epoch. The converter flags are not used.
 
 Run start
 ~~~~~~~~~
@@ -219,9 +222,32 @@ the epoch cycle in which that result arrived (185 with the product LNS unit) and
 next run completes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
-that follows, ``core_power_o``, ``cluster_power_o``, ``die_power_o``, ``cluster_log_v_o`` and the
-power fields of ``status_o`` take the results of that run. They hold until the next publication.
-``result_valid_o`` is low in every other cycle.
+that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
+results of that run. They hold until the next publication. ``result_valid_o`` is low in every
+other cycle.
+
+The core powers and voltage logs are not held for publication. Their windows in the run epoch are
+given in the following table. Outside its window an output holds, and inside it the output can
+show a mix of the two runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Output
+     - Previous run up to cycle
+     - New run from cycle
+   * - ``core_power_o``
+     - ``S + 42`` (66)
+     - ``S + 104`` (128)
+   * - ``cluster_log_v_o``
+     - 18
+     - 29
+
+The new values therefore appear before the cluster and die powers of the same run are published.
+The limit controller reads the voltage logs before they change, so it still sees the run whose
+powers it uses. A register read of a core power must fall outside the window to return the value
+of one run.
 
 Overrun
 ~~~~~~~
@@ -242,8 +268,10 @@ The reset values of the outputs and the run state are listed in the following ta
 
    * - Item
      - Reset value
-   * - ``core_power_o``, ``cluster_power_o``, ``die_power_o``, ``cluster_log_v_o``
+   * - ``core_power_o``, ``cluster_power_o``, ``die_power_o``
      - Zero word (bit 16 set)
+   * - ``cluster_log_v_o``
+     - Not reset, written by the first run before any publication
    * - ``result_valid_o``, ``status_o.overrun``, ``status_o.finish_cycle``
      - 0
    * - Run state

@@ -31,7 +31,10 @@ module epoch_harness
     output logic              [ NUM_CLUSTERS-1:0][  RATIO_W-1:0] target_ratio_o,
     output chb_limit_status_t                                    limit_status_o,
     output logic                                                 lns_req_valid_o,
-    output chb_lns_req_t                                         lns_req_o
+    output chb_lns_req_t                                         lns_req_o,
+    output logic                                                 lns_rsp_valid_o,
+    output logic                                                 alog_req_valid_o,
+    output logic                                                 alog_rsp_valid_o
 );
 
   logic          log_req_valid;
@@ -53,6 +56,10 @@ module epoch_harness
   chb_alog_req_t alog_req_arb;
   logic          alog_rsp_valid;
   chb_alog_rsp_t alog_rsp;
+
+  assign lns_rsp_valid_o  = lns_rsp_valid;
+  assign alog_req_valid_o = alog_req_valid;
+  assign alog_rsp_valid_o = alog_rsp_valid;
 
   chb_log_conv u_log_conv (
       .clk        (clk),

@@ -10,11 +10,11 @@ from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_S
 CLUSTERS = 8
 
 # Gap in front of every item, in list order
-GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [2] + [0] * 7
+GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [9] + [0] * 7
         + [0] * 4 + [4, 0, 0, 0] + [0] * 2 + [7, 0] + [0] + [8] + [9] + [9] + [0] * 7
         + [2] + [0] * 7 + [2] + [0] * 7 + [2] + [0] * 7)
-ANTILOG_GAPS = [2] + [0] * 7
 FIRST_ITEM = 2
+LNS_LATENCY = 8
 ALOG_LATENCY = 3
 
 
@@ -135,6 +135,8 @@ class LimitModel:
             binding = error[1] if log_l < log_s else error[0]
         budget = self.issue(OP_MUL, die, binding)[0]
         trace["budget"] = budget
+        binding_zero, _, binding_log = split(binding)
+        over_limit = binding_zero or binding_log < 0
 
         # Shares and clamps
         share = []
@@ -142,7 +144,7 @@ class LimitModel:
             share.append(self.issue(OP_MUL, cfg.weight[c], budget)[0])
             lower, upper = self.clamps(cfg, inputs, c)
             self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
-                                  or self.log_f[c] >= upper
+                                  or (self.log_f[c] >= upper and not over_limit)
                                   or (self.log_f[c] <= lower and greater(power[c], share[c])))
         trace["share"] = list(share)
 
@@ -200,8 +202,11 @@ class LimitModel:
         return self.requests
 
 
-def item_cycles(ready, start_cycle):
-    """Acceptance cycle of every LNS item and the cycle of the last antilog result."""
+def item_cycles(ready, start_cycle, lns_latency=LNS_LATENCY, alog_latency=ALOG_LATENCY):
+    """Acceptance cycle of every LNS item and the cycle of the last antilog result.
+
+    The antilog request of a cluster is presented in the cycle after its step result arrives.
+    """
     cycle = start_cycle + FIRST_ITEM
     accepted = []
     for gap in GAPS:
@@ -210,9 +215,4 @@ def item_cycles(ready, start_cycle):
             cycle += 1
         accepted.append(cycle)
         cycle += 1
-    antilog_cycles = []
-    for gap in ANTILOG_GAPS:
-        cycle += gap
-        antilog_cycles.append(cycle)
-        cycle += 1
-    return accepted, antilog_cycles[-1] + ALOG_LATENCY
+    return accepted, accepted[-1] + lns_latency + 1 + alog_latency

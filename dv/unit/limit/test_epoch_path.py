@@ -8,16 +8,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from limit_reference import LimitInputs, LimitModel
-from test_limit_ctrl import LIMIT_CFG_FIELDS, STATUS_FIELDS as LIMIT_STATUS_FIELDS
+from limit_reference import LimitInputs, LimitModel, item_cycles
+from test_limit_ctrl import LIMIT_CFG_FIELDS, POWER_BUSY, STATUS_FIELDS as LIMIT_STATUS_FIELDS
 from test_limit_ctrl import base_config
 from unit.power.lns_float import (ZERO_WORD, antilog, from_float, log_convert, pack, pack_array,
                                   split, unpack, unpack_array, word)
 from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
 
 EPOCH = 320
-LNS_LATENCY = 7
-ALOG_LATENCY = 2
+LNS_LATENCY_MAX = 8
+ALOG_LATENCY_MAX = 4
 
 SEED_EPOCH_PATH = 0x5EED_0901
 
@@ -98,6 +98,7 @@ async def test_power_and_limit_on_real_arithmetic(dut):
 
     result_valid = []
     target_valid = []
+    first_seen = {}
     published = {}
     limit_status = {}
     ratios = {}
@@ -127,11 +128,21 @@ async def test_power_and_limit_on_real_arithmetic(dut):
             limit_status[epoch] = unpack(LIMIT_STATUS_FIELDS, int(dut.limit_status_o.value))
             ratios[epoch] = unpack_array(int(dut.target_ratio_o.value), CLUSTERS, 8)
         await ReadOnly()
+        for name in ("lns_req_valid_o", "lns_rsp_valid_o", "alog_req_valid_o", "alog_rsp_valid_o"):
+            if name not in first_seen and int(getattr(dut, name).value):
+                first_seen[name] = cycle
         if int(dut.result_valid_o.value):
             result_valid.append(cycle)
         if int(dut.target_valid_o.value):
             target_valid.append(cycle)
         await FallingEdge(dut.clk)
+
+    # The units answer in order with a fixed latency, so the first response belongs to the
+    # first request. The schedules are checked against the latency measured here.
+    lns_latency = first_seen["lns_rsp_valid_o"] - first_seen["lns_req_valid_o"]
+    alog_latency = first_seen["alog_rsp_valid_o"] - first_seen["alog_req_valid_o"]
+    assert 1 <= lns_latency <= LNS_LATENCY_MAX
+    assert 1 <= alog_latency <= ALOG_LATENCY_MAX
 
     # Power stage: one run per window, published at the end of the epoch after it
     assert result_valid == [epoch * EPOCH + EPOCH - 1 for epoch in range(1, epochs)]
@@ -142,7 +153,7 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         _, expected = model_run(power_cfg, act_logs, volt_logs, vcodes[window],
                                 temperatures[window])
         seen = published[window + 2]
-        assert seen["finish"] == RUN_START + 154 + LNS_LATENCY
+        assert seen["finish"] == RUN_START + 154 + lns_latency
         for k in range(CORES):
             assert close(seen["core"][k], expected["core"][k], TOLERANCE_CORE), \
                 f"window {window} core {k}: {seen['core'][k]:#x} {expected['core'][k]:#x}"
@@ -152,8 +163,10 @@ async def test_power_and_limit_on_real_arithmetic(dut):
                 f"window {window} cluster {c}: {seen['cluster'][c]:#x} {expected['cluster'][c]:#x}"
         assert close(seen["die"], expected["die"], TOLERANCE_DIE)
 
-    # Limit stage: runs from epoch 2 on, and its last antilog request goes out in cycle 269
-    post = 270 + ALOG_LATENCY
+    # Limit stage: runs from epoch 2 on, its items wait for the power requests of the epoch
+    _, last_alog = item_cycles(lambda cycle: cycle % EPOCH not in POWER_BUSY, 0, lns_latency,
+                               alog_latency)
+    post = last_alog + 1
     assert target_valid == [epoch * EPOCH + post for epoch in range(2, epochs)]
     model = LimitModel()
     for epoch in range(2, epochs - 1):

@@ -296,6 +296,48 @@ async def test_pool_overdrawn_cluster(dut):
 
 
 @cocotb.test()
+async def test_pool_absorbed_at_upper_clamp(dut):
+    """Over the limit, clusters at their upper clamp take the negative pool of cluster 0."""
+    cfg = LimitConfig(
+        enable=1,
+        limit=[from_float(105.0), from_float(100.0)],
+        log_alpha=[from_float(1 / 2), from_float(1 / 32)],
+        log_keep=[from_float(1 / 2), from_float(31 / 32)],
+        current_max=from_float(10.0),
+        weight=[from_float(0.05)] + [from_float(0.95 / 7)] * 7,
+        gain_coef=19,
+        gain_shift=7,
+        log_f_min=2 * 1024,
+        log_f_max=6 * 1024,
+        log_f_hot=4 * 1024,
+        log_f_ext=6 * 1024,
+        log_f_safe=6 * 1024,
+    )
+    # Cluster 0 is held by its current cap, and clusters 1 to 7 are hot, so the boot state
+    # sits at their upper clamp
+    inputs = LimitInputs(
+        die_power=from_float(15.1 + 7 * 13.3),
+        cluster_power=[from_float(15.1)] + [from_float(13.3)] * 7,
+        cluster_log_v=[from_float(1.0)] + [from_float(2.0)] * 7,
+        hot=[0] + [1] * 7,
+    )
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(3)}
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label="upper")
+
+    trace = model.trace
+    assert model.clamped == [1] + [0] * 7
+    assert math.isclose(to_float(trace["pool"]), 5.0 - 15.1, rel_tol=0.02)
+    total = sum(to_float(value) for value in trace["grant"][1:]) + 15.1
+    assert math.isclose(total, 100.0, rel_tol=0.02)
+    status = bench.status()
+    assert all(value < 4 * 1024 for value in status["log_f"][1:]), "hot clusters do not come down"
+
+
+@cocotb.test()
 async def test_caps_zero_power_and_manual(dut):
     """Hot, external and safe caps, a zero cluster power, a zero budget and manual mode."""
     rng = random.Random(SEED_CAPS)

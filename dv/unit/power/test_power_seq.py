@@ -16,6 +16,13 @@ from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
 EPOCH       = 320
 FINISH      = RUN_START + 154 + 8
 
+# Epoch cycles of a run epoch through which the working stores that drive core_power_o and
+# cluster_log_v_o still hold the previous run, and from which they hold the new one
+CORE_OLD_LAST  = RUN_START + 42
+CORE_NEW_FIRST = RUN_START + 104
+VOLT_OLD_LAST  = 18
+VOLT_NEW_FIRST = 29
+
 SEED_RANDOM_RUNS = 0x5EED_0701
 SEED_OVERRUN     = 0x5EED_0702
 SEED_ZERO        = 0x5EED_0703
@@ -248,7 +255,8 @@ async def test_operation_order_and_results(dut):
 
 @cocotb.test()
 async def test_results_hold_between_boundaries(dut):
-    """Published outputs change only on a boundary edge."""
+    """Cluster and die powers change only on a boundary edge, core powers and voltage logs only
+    inside their windows of the run epoch."""
     rng = random.Random(SEED_RANDOM_RUNS + 1)
     bench = PowerBench(dut, rng)
     for epoch in range(3):
@@ -256,15 +264,25 @@ async def test_results_hold_between_boundaries(dut):
         bench.codes(epoch, *random_codes(rng))
     await bench.reset()
     await bench.run(2 * EPOCH)
+    _, old = bench.expected_run(0)
+    _, new = bench.expected_run(1)
     snapshots = []
     for _ in range(EPOCH):
-        snapshots.append((bench.cycle, bench.outputs()))
+        snapshots.append((bench.cycle % EPOCH, bench.outputs()))
         await bench.run(1)
     first = snapshots[0][1]
-    for cycle, outputs in snapshots:
-        assert outputs["core"] == first["core"], f"core power changed in cycle {cycle}"
-        assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {cycle}"
-        assert outputs["die"] == first["die"], f"die power changed in cycle {cycle}"
+    assert first["core"] == old["core"] and first["log_v"] == old["log_v"]
+    for offset, outputs in snapshots:
+        assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {offset}"
+        assert outputs["die"] == first["die"], f"die power changed in cycle {offset}"
+        if offset <= CORE_OLD_LAST:
+            assert outputs["core"] == old["core"], f"core power changed in cycle {offset}"
+        if offset >= CORE_NEW_FIRST:
+            assert outputs["core"] == new["core"], f"core power not final in cycle {offset}"
+        if offset <= VOLT_OLD_LAST:
+            assert outputs["log_v"] == old["log_v"], f"voltage log changed in cycle {offset}"
+        if offset >= VOLT_NEW_FIRST:
+            assert outputs["log_v"] == new["log_v"], f"voltage log not final in cycle {offset}"
 
 
 @cocotb.test()
@@ -315,9 +333,13 @@ async def test_overrun(dut):
     assert bench.overrun_cycles == [3 * EPOCH], f"overrun pulses {bench.overrun_cycles}"
     assert bench.result_valid_cycles == [2 * EPOCH - 1, 4 * EPOCH - 1, 5 * EPOCH - 1]
 
-    # The late run publishes at the boundary after it completes
+    # The late run publishes at the boundary after it completes. Its core powers and voltage
+    # logs are in place before its die result.
     _, results = bench.expected_run(1)
-    assert bench.published[3] == bench.published[2]
+    for name in ("cluster", "die", "status_cluster", "status_die", "finish_cycle"):
+        assert bench.published[3][name] == bench.published[2][name]
+    assert bench.published[3]["core"] == results["core"]
+    assert bench.published[3]["log_v"] == results["log_v"]
     assert bench.published[4]["core"] == results["core"]
     assert bench.published[4]["cluster"] == results["cluster"]
     assert bench.published[4]["die"] == results["die"]

@@ -4,6 +4,7 @@ rtl/chb_reset_sync.sv
 rtl/chb_clock_gate.sv
 rtl/chb_arb_fixed.sv
 rtl/chb_apb_slave.sv
+rtl/chb_regs_decode.sv
 rtl/chb_regs_settings.sv
 rtl/chb_regs_events.sv
 rtl/chb_regs.sv

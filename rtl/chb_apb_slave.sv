@@ -36,8 +36,6 @@ module chb_apb_slave
 
   logic                  ready;
   logic                  access;
-  logic                  sample;
-  logic                  sample_clk;
   logic [APB_DATA_W-1:0] read_data;
 
   // ==========================================================================
@@ -67,23 +65,12 @@ module chb_apb_slave
   // ==========================================================================
   // Read data
   // ==========================================================================
-  // The read mux is sampled at the end of the setup phase, which keeps it off
-  // the paddr to prdata path. A wait state out of reset samples it again.
-  assign sample = psel_i && (!penable_i || !ready);
-
-  chb_clock_gate u_read_gate (
-    .clk      (clk),
-    .en_i     (sample),
-    .test_en_i(1'b0),
-    .clk_o    (sample_clk)
-  );
-
-  always_ff @(posedge sample_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_data <= '0;
-    end else begin
-      read_data <= bus_rdata_i;
-    end
+  // Loads every cycle, so in an access phase it holds the word addressed in
+  // the setup phase. No reset is needed because pready is low in the first
+  // cycle out of reset, and without one it maps to a flop with a true output
+  // that drives prdata directly.
+  always_ff @(posedge clk) begin
+    read_data <= bus_rdata_i;
   end
 
   assign prdata_o = read_data;
@@ -92,8 +79,10 @@ module chb_apb_slave
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Checked one edge late, because a random power-up state can show a clock
+  // edge at time 0 before the asynchronous reset has reached the flop
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready_o);
+  assert property (@(posedge clk) !rst_n |=> !pready_o);
 
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable_i |-> psel_i);
@@ -109,6 +98,10 @@ module chb_apb_slave
 
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(bus_write_o && bus_read_o));
+
+  a_read_data_of_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel_i && !penable_i |=> prdata_o == $past(bus_rdata_i));
 `endif
 
 endmodule

@@ -48,6 +48,8 @@ module chb_regs
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS  = CFG.num_sensors;
 
+  localparam int unsigned BYTES_PER_WORD = APB_DATA_W / RATIO_W;
+
   typedef logic [APB_ADDR_W-1:0] addr_t;
   typedef logic [APB_DATA_W-1:0] data_t;
 
@@ -77,8 +79,6 @@ module chb_regs
   localparam int unsigned S_DVFS_VCODE    = S_DVFS_RATIO + 2;
   localparam int unsigned S_DVFS_STATE    = S_DVFS_VCODE + 2;
   localparam int unsigned NUM_STATUS      = S_DVFS_STATE + 1;
-
-  localparam int unsigned BYTES_PER_WORD  = APB_DATA_W / RATIO_W;
 
   function automatic addr_t [NUM_STATUS-1:0] status_addresses();
     addr_t [NUM_STATUS-1:0] address;
@@ -115,27 +115,43 @@ module chb_regs
 
   localparam addr_t [NUM_STATUS-1:0] STATUS_ADDR = status_addresses();
 
-  logic                   full_strobe;
-  logic                   write_accept;
-  logic                   settings_hit;
-  logic                   events_hit;
-  logic                   status_hit;
-  data_t                  settings_rdata;
-  data_t                  events_rdata;
-  data_t                  status_rdata;
-  logic  [NUM_STATUS-1:0] status_select;
-  data_t [NUM_STATUS-1:0] status_value;
+  logic                          full_strobe;
+  logic                          write_accept;
+  logic [15:0]                   page_select;
+  logic [7:0]                    block_select;
+  logic [7:0]                    word_select;
+  logic                          settings_hit;
+  logic                          events_hit;
+  logic                          status_hit;
+  logic                          writable_hit;
+  data_t                         settings_rdata;
+  data_t                         events_rdata;
+  data_t                         status_rdata;
+  data_t [NUM_STATUS-1:0]        status_value;
+  logic  [NUM_STATUS-1:0]        status_select;
+
+  // ==========================================================================
+  // Address predecode
+  // ==========================================================================
+  // Misaligned offsets select no page, so they hit no register
+  for (genvar p = 0; p < 16; p++) begin : g_page
+    assign page_select[p] = (bus_addr_i[11:8] == 4'(p)) && (bus_addr_i[1:0] == 2'b00);
+  end
+
+  for (genvar b = 0; b < 8; b++) begin : g_block
+    assign block_select[b] = (bus_addr_i[7:5] == 3'(b));
+    assign word_select[b]  = (bus_addr_i[4:2] == 3'(b));
+  end
 
   // ==========================================================================
   // Access checks
   // ==========================================================================
   assign full_strobe  = &bus_wstrb_i;
   assign write_accept = bus_write_i && full_strobe;
+  assign writable_hit = settings_hit || events_hit;
 
-  assign bus_error_o = (bus_write_i && !(full_strobe && (settings_hit || events_hit)))
-                    || (bus_read_i && !(settings_hit || events_hit || status_hit));
-
-  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata;
+  assign bus_error_o = (bus_write_i && !(full_strobe && writable_hit))
+                    || (bus_read_i && !(writable_hit || status_hit));
 
   // ==========================================================================
   // Settings
@@ -147,7 +163,9 @@ module chb_regs
     .rst_n        (rst_n),
     .epoch_last_i (epoch_last_i),
     .write_i      (write_accept),
-    .addr_i       (bus_addr_i),
+    .page_i       (page_select),
+    .block_i      (block_select),
+    .word_i       (word_select),
     .wdata_i      (bus_wdata_i),
     .rdata_o      (settings_rdata),
     .hit_o        (settings_hit),
@@ -169,7 +187,9 @@ module chb_regs
     .clk                  (clk),
     .rst_n                (rst_n),
     .write_i              (write_accept),
-    .addr_i               (bus_addr_i),
+    .page_i               (page_select),
+    .block_i              (block_select),
+    .word_i               (word_select),
     .wdata_i              (bus_wdata_i),
     .rdata_o              (events_rdata),
     .hit_o                (events_hit),
@@ -264,11 +284,19 @@ module chb_regs
     status_value[S_DVFS_STATE][25]    = dvfs_status_i.fault_rise;
   end
 
-  for (genvar k = 0; k < NUM_STATUS; k++) begin : g_status_select
-    assign status_select[k] = (bus_addr_i == STATUS_ADDR[k]);
-  end
+  chb_regs_decode #(
+    .NUM_WORDS(NUM_STATUS),
+    .ADDR     (STATUS_ADDR)
+  ) u_decode (
+    .page_i  (page_select),
+    .block_i (block_select),
+    .word_i  (word_select),
+    .select_o(status_select)
+  );
 
   assign status_hit = |status_select;
+
+  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata;
 
   always_comb begin
     status_rdata = '0;

@@ -14,7 +14,9 @@ module chb_regs_events
   /* verilator lint_on SYNCASYNCNET */
 
   input  logic                          write_i,
-  input  logic [APB_ADDR_W-1:0]         addr_i,
+  input  logic [15:0]                   page_i,
+  input  logic [7:0]                    block_i,
+  input  logic [7:0]                    word_i,
   // Only the low bits are defined in this group of registers
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [APB_DATA_W-1:0]         wdata_i,
@@ -76,36 +78,60 @@ module chb_regs_events
   localparam int unsigned IRQ_LNS_OVERFLOW   = 10;
   localparam int unsigned IRQ_LNS_UNDERFLOW  = 11;
 
-  logic                               irq_status_select;
-  logic                               irq_enable_select;
-  logic                               lns_status_select;
-  logic                               sensor_invalid_select;
-  logic                               dvfs_fault_select;
-  logic [NUM_COUNTERS-1:0]            count_select;
+  // Decoder select order
+  localparam int unsigned D_IRQ_STATUS     = 0;
+  localparam int unsigned D_IRQ_ENABLE     = 1;
+  localparam int unsigned D_LNS_STATUS     = 2;
+  localparam int unsigned D_SENSOR_INVALID = 3;
+  localparam int unsigned D_DVFS_FAULT     = 4;
+  localparam int unsigned D_COUNT          = 5;
+  localparam int unsigned NUM_WORDS        = D_COUNT + NUM_COUNTERS;
 
-  logic [NUM_CLUSTERS-1:0]            emergency_prev;
-  logic [NUM_IRQ-1:0]                 irq_source;
-  logic [NUM_IRQ-1:0]                 irq_status;
-  logic [NUM_IRQ-1:0]                 irq_enable;
-  logic [1:0]                         lns_status;
-  logic [NUM_COUNTERS-1:0]            count_event;
+  function automatic addr_t [NUM_WORDS-1:0] word_addresses();
+    addr_t [NUM_WORDS-1:0] address;
+    address[D_IRQ_STATUS]     = IRQ_STATUS_ADDR;
+    address[D_IRQ_ENABLE]     = IRQ_ENABLE_ADDR;
+    address[D_LNS_STATUS]     = LNS_STATUS_ADDR;
+    address[D_SENSOR_INVALID] = SENSOR_INVALID_ADDR;
+    address[D_DVFS_FAULT]     = DVFS_FAULT_ADDR;
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      address[D_COUNT+k] = COUNT_BASE_ADDR + addr_t'(4 * k);
+    end
+    return address;
+  endfunction
+
+  logic [NUM_WORDS-1:0]                 select;
+  logic [NUM_WORDS-1:0]                 write_select;
+
+  logic [NUM_CLUSTERS-1:0]              emergency_prev;
+  logic [NUM_IRQ-1:0]                   irq_source;
+  logic [NUM_IRQ-1:0]                   irq_status_n;
+  logic [NUM_IRQ-1:0]                   irq_enable_n;
+  logic [NUM_IRQ-1:0]                   irq_status;
+  logic [NUM_IRQ-1:0]                   irq_enable;
+  logic [1:0]                           lns_status_n;
+  logic [1:0]                           lns_status;
+  logic                                 irq_n;
+  logic [NS-1:0]                        sensor_clear_n;
+  logic [NCL-1:0]                       fault_clear_n;
+  logic [NUM_COUNTERS-1:0]              count_event;
   logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count;
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  assign irq_status_select     = (addr_i == IRQ_STATUS_ADDR);
-  assign irq_enable_select     = (addr_i == IRQ_ENABLE_ADDR);
-  assign lns_status_select     = (addr_i == LNS_STATUS_ADDR);
-  assign sensor_invalid_select = (addr_i == SENSOR_INVALID_ADDR);
-  assign dvfs_fault_select     = (addr_i == DVFS_FAULT_ADDR);
+  chb_regs_decode #(
+    .NUM_WORDS(NUM_WORDS),
+    .ADDR     (word_addresses())
+  ) u_decode (
+    .page_i  (page_i),
+    .block_i (block_i),
+    .word_i  (word_i),
+    .select_o(select)
+  );
 
-  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_count_select
-    assign count_select[k] = (addr_i == COUNT_BASE_ADDR + addr_t'(4 * k));
-  end
-
-  assign hit_o = irq_status_select || irq_enable_select || lns_status_select ||
-                 sensor_invalid_select || dvfs_fault_select || (|count_select);
+  assign write_select = {NUM_WORDS{write_i}} & select;
+  assign hit_o        = |select;
 
   // ==========================================================================
   // Interrupt sources
@@ -135,54 +161,70 @@ module chb_regs_events
   end
 
   // ==========================================================================
-  // Sticky status and interrupt
+  // Sticky status, interrupt and clear pulses
   // ==========================================================================
+  // The library flops with a reset only have an inverted output. Registers
+  // that are read back or drive a port hold the complement, so that output
+  // is the true value with no inverter.
+
   // A set and a write-one-to-clear in the same cycle leave the bit set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status <= '0;
-      irq_enable <= '0;
-      lns_status <= '0;
-      irq_o      <= 1'b0;
+      irq_status_n   <= '1;
+      irq_enable_n   <= '1;
+      lns_status_n   <= '1;
+      irq_n          <= 1'b1;
+      sensor_clear_n <= '1;
+      fault_clear_n  <= '1;
     end else begin
-      irq_status <= (irq_status & ~({NUM_IRQ{write_i && irq_status_select}} & wdata_i[NUM_IRQ-1:0]))
-                    | irq_source;
-      if (write_i && irq_enable_select) begin
-        irq_enable <= wdata_i[NUM_IRQ-1:0];
+      irq_status_n   <= ~((irq_status & ~({NUM_IRQ{write_select[D_IRQ_STATUS]}}
+                                          & wdata_i[NUM_IRQ-1:0])) | irq_source);
+      if (write_select[D_IRQ_ENABLE]) begin
+        irq_enable_n <= ~wdata_i[NUM_IRQ-1:0];
       end
-      lns_status <= (lns_status & ~({2{write_i && lns_status_select}} & wdata_i[1:0]))
-                    | {lns_underflow_i, lns_overflow_i};
-      irq_o      <= |(irq_status & irq_enable);
+      lns_status_n   <= ~((lns_status & ~({2{write_select[D_LNS_STATUS]}} & wdata_i[1:0]))
+                          | {lns_underflow_i, lns_overflow_i});
+      irq_n          <= ~|(irq_status & irq_enable);
+      sensor_clear_n <= ~({NS{write_select[D_SENSOR_INVALID]}} & wdata_i[NS-1:0]);
+      fault_clear_n  <= ~({NCL{write_select[D_DVFS_FAULT]}} & wdata_i[NCL-1:0]);
     end
   end
 
-  // ==========================================================================
-  // Clear pulses
-  // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sensor_clear_o <= '0;
-      fault_clear_o  <= '0;
-    end else begin
-      sensor_clear_o <= {NS{write_i && sensor_invalid_select}} & wdata_i[NS-1:0];
-      fault_clear_o  <= {NCL{write_i && dvfs_fault_select}} & wdata_i[NCL-1:0];
-    end
-  end
+  assign irq_status     = ~irq_status_n;
+  assign irq_enable     = ~irq_enable_n;
+  assign lns_status     = ~lns_status_n;
+  assign irq_o          = ~irq_n;
+  assign sensor_clear_o = ~sensor_clear_n;
+  assign fault_clear_o  = ~fault_clear_n;
 
   // ==========================================================================
   // Event counters
   // ==========================================================================
   assign count_event = {limit_overrun_i, power_overrun_i, dvfs_timeout_i, droop_end_i};
 
-  // A clear in the same cycle as an event wins and the event is not counted
+  // A clear in the same cycle as an event wins and the event is not counted.
+  // The gate is also open while rst_n is low, so a reset without a falling
+  // edge at power-up still clears the counter on the clock edges in reset.
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
     logic               clear;
     logic               load;
     logic               count_clk;
-    logic [COUNT_W-1:0] value;
+    logic [COUNT_W:0]   carry;
+    logic [COUNT_W-1:0] next;
+    logic [COUNT_W-1:0] value_n;
 
-    assign clear = write_i && count_select[k];
-    assign load  = clear || (count_event[k] && !(&value));
+    // Written as a ripple chain, because the synthesis flow maps an adder
+    // operator to a much larger parallel-prefix adder and the counter has the
+    // whole cycle. The carry out marks a saturated counter.
+    assign carry[0] = 1'b1;
+
+    for (genvar i = 0; i < COUNT_W; i++) begin : g_bit
+      assign next[i]    = count[k][i] ^ carry[i];
+      assign carry[i+1] = carry[i] && count[k][i];
+    end
+
+    assign clear = write_select[D_COUNT+k];
+    assign load  = clear || (count_event[k] && !carry[COUNT_W]) || !rst_n;
 
     chb_clock_gate u_gate (
       .clk      (clk),
@@ -193,15 +235,15 @@ module chb_regs_events
 
     always_ff @(posedge count_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value <= '0;
+        value_n <= '1;
       end else if (clear) begin
-        value <= '0;
+        value_n <= '1;
       end else begin
-        value <= value + 1'b1;
+        value_n <= ~next;
       end
     end
 
-    assign count[k] = value;
+    assign count[k] = ~value_n;
   end
 
   // ==========================================================================
@@ -209,13 +251,13 @@ module chb_regs_events
   // ==========================================================================
   always_comb begin
     rdata_o = '0;
-    rdata_o |= {APB_DATA_W{irq_status_select}} & data_t'(irq_status);
-    rdata_o |= {APB_DATA_W{irq_enable_select}} & data_t'(irq_enable);
-    rdata_o |= {APB_DATA_W{lns_status_select}} & data_t'(lns_status);
-    rdata_o |= {APB_DATA_W{sensor_invalid_select}} & data_t'(sensor_invalid_i);
-    rdata_o |= {APB_DATA_W{dvfs_fault_select}} & data_t'(dvfs_fault_i);
+    rdata_o |= {APB_DATA_W{select[D_IRQ_STATUS]}} & data_t'(irq_status);
+    rdata_o |= {APB_DATA_W{select[D_IRQ_ENABLE]}} & data_t'(irq_enable);
+    rdata_o |= {APB_DATA_W{select[D_LNS_STATUS]}} & data_t'(lns_status);
+    rdata_o |= {APB_DATA_W{select[D_SENSOR_INVALID]}} & data_t'(sensor_invalid_i);
+    rdata_o |= {APB_DATA_W{select[D_DVFS_FAULT]}} & data_t'(dvfs_fault_i);
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      rdata_o |= {APB_DATA_W{count_select[k]}} & data_t'(count[k]);
+      rdata_o |= {APB_DATA_W{select[D_COUNT+k]}} & data_t'(count[k]);
     end
   end
 
@@ -234,12 +276,16 @@ module chb_regs_events
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter_check
     a_counter_saturates :
     assert property (@(posedge clk) disable iff (!rst_n)
-      count[k] == '1 && !(write_i && count_select[k]) |=> count[k] == '1);
+      count[k] == '1 && !write_select[D_COUNT+k] |=> count[k] == '1);
 
     a_counter_steps :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(write_i && count_select[k]) |=> count[k] == $past(count[k])
-                                        || count[k] == $past(count[k]) + 1'b1);
+      !write_select[D_COUNT+k] |=> count[k] == $past(count[k])
+                                   || count[k] == $past(count[k]) + 1'b1);
+
+    a_counter_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_select[D_COUNT+k] |=> count[k] == '0);
   end
 `endif
 

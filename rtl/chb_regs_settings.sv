@@ -15,7 +15,9 @@ module chb_regs_settings
   input  logic                  epoch_last_i,
 
   input  logic                  write_i,
-  input  logic [APB_ADDR_W-1:0] addr_i,
+  input  logic [15:0]           page_i,
+  input  logic [7:0]            block_i,
+  input  logic [7:0]            word_i,
   input  logic [APB_DATA_W-1:0] wdata_i,
   output logic [APB_DATA_W-1:0] rdata_o,
   output logic                  hit_o,
@@ -156,6 +158,22 @@ module chb_regs_settings
   localparam word_t [NUM_FAST-1:0] FAST = fast_words();
   localparam word_t [NUM_COMP-1:0] COMP = comp_words();
 
+  function automatic addr_t [NUM_FAST-1:0] fast_addresses();
+    addr_t [NUM_FAST-1:0] address;
+    for (int k = 0; k < NUM_FAST; k++) begin
+      address[k] = FAST[k].addr;
+    end
+    return address;
+  endfunction
+
+  function automatic addr_t [NUM_COMP-1:0] comp_addresses();
+    addr_t [NUM_COMP-1:0] address;
+    for (int k = 0; k < NUM_COMP; k++) begin
+      address[k] = COMP[k].addr;
+    end
+    return address;
+  endfunction
+
   // ==========================================================================
   // Address decode
   // ==========================================================================
@@ -169,41 +187,48 @@ module chb_regs_settings
   logic                 commit;
   logic                 active_clk;
 
-  assign ctrl_select = (addr_i == CTRL_ADDR);
-
-  for (genvar k = 0; k < NUM_FAST; k++) begin : g_fast_select
-    assign fast_select[k] = (addr_i == FAST[k].addr);
-  end
-
-  for (genvar k = 0; k < NUM_COMP; k++) begin : g_comp_select
-    assign comp_select[k] = (addr_i == COMP[k].addr);
-  end
+  chb_regs_decode #(
+    .NUM_WORDS(1 + NUM_FAST + NUM_COMP),
+    .ADDR     ({comp_addresses(), fast_addresses(), CTRL_ADDR})
+  ) u_decode (
+    .page_i  (page_i),
+    .block_i (block_i),
+    .word_i  (word_i),
+    .select_o({comp_select, fast_select, ctrl_select})
+  );
 
   assign hit_o = ctrl_select || (|fast_select) || (|comp_select);
 
   // ==========================================================================
   // Fast-path words
   // ==========================================================================
+  // The library flops with a reset only have an inverted output. The fast and
+  // programming words hold the complement, so the read mux and the units see
+  // a true output with no inverter per bit.
+
+  // Every word gate is also open while rst_n is low. A simulation that powers
+  // up with rst_n already low sees no falling edge, and the words then take
+  // their reset values on the clock edges in reset.
   for (genvar k = 0; k < NUM_FAST; k++) begin : g_fast
     logic  word_clk;
-    data_t value;
+    data_t value_n;
 
     chb_clock_gate u_gate (
       .clk      (clk),
-      .en_i     (write_i && fast_select[k]),
+      .en_i     ((write_i && fast_select[k]) || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (word_clk)
     );
 
     always_ff @(posedge word_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value <= FAST[k].reset;
+        value_n <= ~FAST[k].reset;
       end else begin
-        value <= wdata_i & FAST[k].mask;
+        value_n <= ~(wdata_i & FAST[k].mask);
       end
     end
 
-    assign fast_value[k] = value;
+    assign fast_value[k] = ~value_n;
   end
 
   // ==========================================================================
@@ -211,24 +236,24 @@ module chb_regs_settings
   // ==========================================================================
   for (genvar k = 0; k < NUM_COMP; k++) begin : g_program
     logic  word_clk;
-    data_t value;
+    data_t value_n;
 
     chb_clock_gate u_gate (
       .clk      (clk),
-      .en_i     (write_i && comp_select[k]),
+      .en_i     ((write_i && comp_select[k]) || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (word_clk)
     );
 
     always_ff @(posedge word_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value <= COMP[k].reset;
+        value_n <= ~COMP[k].reset;
       end else begin
-        value <= wdata_i & COMP[k].mask;
+        value_n <= ~(wdata_i & COMP[k].mask);
       end
     end
 
-    assign program_value[k] = value;
+    assign program_value[k] = ~value_n;
   end
 
   // ==========================================================================
@@ -249,21 +274,18 @@ module chb_regs_settings
   // Both banks run on gated copies of clk, so a programming write accepted in
   // cycle 319 lands on the same edge as the copy and is not part of it.
 
+  // The active bank has no reset of its own, which lets it use the flops with
+  // a true output. Its gate is open while rst_n is low, so it copies the reset
+  // values of the programming bank on the clock edges of the reset synchronizer.
   chb_clock_gate u_active_gate (
     .clk      (clk),
-    .en_i     (commit),
+    .en_i     (commit || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (active_clk)
   );
 
-  always_ff @(posedge active_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NUM_COMP; k++) begin
-        active_value[k] <= COMP[k].reset;
-      end
-    end else begin
-      active_value <= program_value;
-    end
+  always_ff @(posedge active_clk) begin
+    active_value <= program_value;
   end
 
   // ==========================================================================

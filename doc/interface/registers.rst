@@ -193,6 +193,10 @@ epoch. The following rules apply to writes in the boundary cycle (cycle 319):
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
   edge. It joins the next commit.
 
+The active copies have no reset of their own. They load the programming copies on every clock edge
+while ``rst_n`` is low, so they hold the reset values when reset is released. The reset
+synchronizer of the top level always gives at least one such edge.
+
 Interrupts
 ~~~~~~~~~~
 

@@ -18,9 +18,12 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                 bench-conv bench-activity bench-lns
-TOP_TESTS    :=
+TOP_BENCHES  := top-control top-epoch
+TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
+                dv/tests/test_dvfs.py dv/tests/test_power.py
+TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 
-.PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) test-top
+.PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
@@ -61,6 +64,12 @@ bench-lns:
 	$(SIM) --top chb_lns_unit --sources $(PKG) rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv \
 	  --tests dv/unit/lns/test_lns_unit.py --build $(TEST_DIR)/lns
 
+top-control:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CONTROL) --build $(TEST_DIR)/top_control
+
+top-epoch:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
+
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
 	  --tests dv/unit/regs/test_regs.py --build $(TEST_DIR)/regs
@@ -89,7 +98,7 @@ elab:
 # ============================================================================
 test:
 	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
-	-$(MAKE) --no-print-directory -k -j3 $(UNIT_BENCHES) test-top
+	-$(MAKE) --no-print-directory -k -j4 $(TOP_BENCHES) $(UNIT_BENCHES)
 	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt
 
 # ============================================================================

@@ -1,0 +1,322 @@
+# ============================================================================
+# dvfs.py : DVFS sequencer model and ordering checker
+# ============================================================================
+
+from dataclasses import dataclass
+
+NUM_CLUSTERS   = 8
+NUM_OP_POINTS  = 16
+BOOT_RATIO     = 16
+BOOT_VCODE     = 64
+IDLE_CYCLES    = 2
+UNCERTAIN_STEP = 255
+VOLT           = "volt"
+FREQ           = "freq"
+
+
+def dvfs_settings_from(regs, copy="active"):
+    """Decode the DVFS settings from a RegisterMap copy ("active" or "program")."""
+    store = regs.active if copy == "active" else regs.program
+
+    def get(name, field_name):
+        register = regs.lookup(name)
+        return register.get_field(store[register.address], field_name)
+
+    manual = [get("MANUAL_RATIO_LO", f"RATIO_{n}") for n in range(4)]
+    manual += [get("MANUAL_RATIO_HI", f"RATIO_{n}") for n in range(4, 8)]
+    return {
+        "manual_enable": get("DVFS_CTRL", "MANUAL_ENABLE"),
+        "volt_slew": get("DVFS_CTRL", "VOLT_SLEW"),
+        "volt_timeout": get("DVFS_TIMEOUT", "VOLT"),
+        "pll_timeout": get("DVFS_TIMEOUT", "PLL"),
+        "drain_time": get("DVFS_DRAIN", "DRAIN_TIME"),
+        "safe_ratio": get("DVFS_CAP_RATIO", "SAFE"),
+        "hot_ratio": get("DVFS_CAP_RATIO", "HOT"),
+        "ext_ratio": get("DVFS_CAP_RATIO", "EXT"),
+        "manual_ratio": manual,
+        "op_ratio": [get(f"OP_POINT{i}", "RATIO") for i in range(NUM_OP_POINTS)],
+        "op_vcode": [get(f"OP_POINT{i}", "VCODE") for i in range(NUM_OP_POINTS)],
+    }
+
+
+def need(settings, ratio):
+    """Voltage code of the first of entries 0 to 14 that reaches `ratio`, else of entry 15."""
+    for index in range(NUM_OP_POINTS - 1):
+        if settings["op_ratio"][index] >= ratio:
+            return settings["op_vcode"][index]
+    return settings["op_vcode"][NUM_OP_POINTS - 1]
+
+
+@dataclass
+class ClusterState:
+    ratio: int = BOOT_RATIO
+    vlow: int = BOOT_VCODE
+    uncertain: bool = False
+    source: int = BOOT_RATIO
+    elapsed: int = 0
+    retry: bool = False
+    lowered: bool = False
+    fault: bool = False
+    stuck: bool = False
+    volt_req: int = 0
+    volt_target: int = BOOT_VCODE
+    volt_slew: int = 0
+    freq_req: int = 0
+    freq_ratio: int = BOOT_RATIO
+    drain: str = None
+    clear_pending: bool = False
+
+
+class DvfsModel:
+    """Cycle model of the DVFS sequencer at the top-level ports.
+
+    `step(t, ...)` takes the inputs of local cycle t (0 is the first cycle out
+    of reset) and moves the state to cycle t + 1. The acknowledges passed in
+    are the synchronized ones, that is the pin values of cycle t - 2.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.clusters = [ClusterState() for _ in range(NUM_CLUSTERS)]
+        self.timeouts = []
+        self.faults = []
+        self.requests = []
+        self.timeout_pulse = 0
+        self.fault_rise = 0
+
+    def effective_target(self, settings, cluster, critical, hot, ext_active):
+        state = self.clusters[cluster]
+        target = settings["manual_ratio"][cluster] if settings["manual_enable"] else state.source
+        if state.fault or critical:
+            target = min(target, settings["safe_ratio"])
+        if ext_active:
+            target = min(target, settings["ext_ratio"])
+        if hot:
+            target = min(target, settings["hot_ratio"])
+        return min(target, settings["op_ratio"][NUM_OP_POINTS - 1])
+
+    def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
+             fault_clear=0, target_valid=False, target_ratio=None):
+        self.timeout_pulse = 0
+        self.fault_rise = 0
+        for cluster in range(NUM_CLUSTERS):
+            if fault_clear >> cluster & 1:
+                self.clusters[cluster].clear_pending = True
+        if time >= IDLE_CYCLES:
+            cluster = time % NUM_CLUSTERS
+            self._visit(time, cluster, settings, volt_done >> cluster & 1, freq_lock >> cluster & 1,
+                        critical[cluster], hot[cluster], ext_active)
+        if target_valid:
+            for cluster in range(NUM_CLUSTERS):
+                self.clusters[cluster].source = target_ratio[cluster]
+
+    # ========================================================================
+    # One visit
+    # ========================================================================
+    def _visit(self, time, cluster, settings, volt_ack, freq_ack, critical, hot, ext_active):
+        state = self.clusters[cluster]
+        if state.clear_pending:
+            state.fault = False
+            state.stuck = False
+            state.clear_pending = False
+        fault_before = state.fault
+        target = self.effective_target(settings, cluster, critical, hot, ext_active)
+
+        if state.volt_req:
+            self._wait_request(time, cluster, state, settings, VOLT, volt_ack)
+        elif state.freq_req:
+            self._wait_request(time, cluster, state, settings, FREQ, freq_ack)
+        elif state.drain is not None:
+            ack = volt_ack if state.drain == VOLT else freq_ack
+            if not ack:
+                rail = state.drain
+                state.drain = None
+                if state.retry:
+                    if self._retry_holds(settings, state, rail):
+                        self._raise(time, cluster, state, rail, retry=True)
+                    else:
+                        state.retry = False
+                else:
+                    self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
+            elif state.elapsed >= settings["drain_time"]:
+                state.fault = True
+                state.stuck = True
+                state.retry = False
+                state.drain = None
+            else:
+                state.elapsed += 1
+        else:
+            self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
+
+        if state.fault and not fault_before:
+            self.fault_rise = 1
+            self.faults.append((time, cluster))
+
+    def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack):
+        if volt_ack:
+            state.drain = VOLT
+            state.elapsed = 0
+            return
+        if freq_ack:
+            state.drain = FREQ
+            state.elapsed = 0
+            return
+        needed = need(settings, target if state.fault else max(state.ratio, target))
+        if not state.fault and state.vlow < needed:
+            state.volt_target = needed
+            state.volt_slew = settings["volt_slew"]
+            self._raise(time, cluster, state, VOLT)
+            state.lowered = False
+        elif target != state.ratio and needed <= state.vlow:
+            if target > state.ratio:
+                state.lowered = False
+            state.freq_ratio = target
+            self._raise(time, cluster, state, FREQ)
+        elif (not state.fault and state.lowered and target == state.ratio
+              and (state.vlow > needed or state.uncertain)):
+            state.volt_target = needed
+            state.volt_slew = settings["volt_slew"]
+            self._raise(time, cluster, state, VOLT)
+            state.lowered = False
+
+    def _raise(self, time, cluster, state, rail, retry=False):
+        if rail == VOLT:
+            state.volt_req = 1
+            payload = (state.volt_target, state.volt_slew)
+        else:
+            state.freq_req = 1
+            payload = (state.freq_ratio,)
+        state.elapsed = 0
+        self.requests.append((time, cluster, rail, payload, retry))
+
+    def _retry_holds(self, settings, state, rail):
+        if rail == VOLT:
+            return not state.fault and state.volt_target >= need(settings, state.ratio)
+        return need(settings, state.freq_ratio) <= state.vlow
+
+    def _bound(self, settings, state, rail):
+        if rail == VOLT:
+            step = UNCERTAIN_STEP if state.uncertain else abs(state.volt_target - state.vlow)
+            return settings["volt_timeout"] + (step << state.volt_slew)
+        return settings["pll_timeout"]
+
+    def _wait_request(self, time, cluster, state, settings, rail, ack):
+        if ack:
+            if rail == VOLT:
+                state.vlow = state.volt_target
+                state.uncertain = False
+                state.volt_req = 0
+            else:
+                if state.freq_ratio < state.ratio:
+                    state.lowered = True
+                state.ratio = state.freq_ratio
+                state.freq_req = 0
+            state.retry = False
+            state.drain = rail
+            state.elapsed = 0
+        elif state.elapsed >= self._bound(settings, state, rail):
+            if rail == VOLT:
+                state.vlow = min(state.vlow, state.volt_target)
+                state.uncertain = True
+                state.volt_req = 0
+            else:
+                state.ratio = max(state.ratio, state.freq_ratio)
+                state.freq_req = 0
+            self.timeout_pulse = 1
+            self.timeouts.append((time, cluster, rail))
+            if state.retry:
+                state.retry = False
+                state.fault = True
+            else:
+                state.retry = True
+            state.drain = rail
+            state.elapsed = 0
+        else:
+            state.elapsed += 1
+
+    # ========================================================================
+    # Port views
+    # ========================================================================
+    def ports(self):
+        volt_req = freq_req = 0
+        volt_target = freq_ratio = volt_slew = 0
+        for cluster, state in enumerate(self.clusters):
+            volt_req |= state.volt_req << cluster
+            freq_req |= state.freq_req << cluster
+            volt_target |= state.volt_target << (8 * cluster)
+            volt_slew |= state.volt_slew << (3 * cluster)
+            freq_ratio |= state.freq_ratio << (8 * cluster)
+        return volt_req, volt_target, volt_slew, freq_req, freq_ratio
+
+    def stuck(self):
+        return [int(state.stuck) for state in self.clusters]
+
+    def any_fault(self):
+        return int(any(state.fault for state in self.clusters))
+
+
+class OrderingChecker:
+    """Voltage and frequency ordering, judged from the ports alone.
+
+    The rail is known from completed handshakes. A request that times out
+    leaves the rail anywhere between the old and the new point. Every
+    frequency request must be supported by the lowest voltage the rail may
+    hold, and every voltage request must support the highest applied ratio,
+    both in the active table of the cycle before the request is seen.
+    """
+
+    def __init__(self):
+        self.reset()
+        self.errors = []
+        self.checked = 0
+
+    def reset(self):
+        self.vlow = [BOOT_VCODE] * NUM_CLUSTERS
+        self.rhigh = [BOOT_RATIO] * NUM_CLUSTERS
+        self.volt_open = [None] * NUM_CLUSTERS
+        self.freq_open = [None] * NUM_CLUSTERS
+        self.volt_prev = 0
+        self.freq_prev = 0
+        self.done_prev = 0
+        self.lock_prev = 0
+
+    def cycle(self, cycle, settings, volt_req, volt_target, freq_req, freq_ratio, volt_done, freq_lock):
+        """Check one cycle. `settings` is the active table of the previous cycle."""
+        for cluster in range(NUM_CLUSTERS):
+            bit = 1 << cluster
+            if volt_req & bit and freq_req & bit:
+                self.errors.append(f"cycle {cycle}: cluster {cluster} has both requests high")
+            if volt_req & bit and not self.volt_prev & bit:
+                code = (volt_target >> (8 * cluster)) & 0xFF
+                self.checked += 1
+                required = need(settings, self.rhigh[cluster])
+                if code < required:
+                    self.errors.append(
+                        f"cycle {cycle}: cluster {cluster} voltage request {code} below "
+                        f"{required} needed by ratio {self.rhigh[cluster]}")
+                self.volt_open[cluster] = [code, False]
+            if freq_req & bit and not self.freq_prev & bit:
+                ratio = (freq_ratio >> (8 * cluster)) & 0xFF
+                self.checked += 1
+                required = need(settings, ratio)
+                if required > self.vlow[cluster]:
+                    self.errors.append(
+                        f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
+                        f"{required}, rail may be at {self.vlow[cluster]}")
+                self.freq_open[cluster] = [ratio, False]
+            if volt_req & bit and volt_done & bit and self.volt_open[cluster]:
+                self.volt_open[cluster][1] = True
+            if freq_req & bit and freq_lock & bit and self.freq_open[cluster]:
+                self.freq_open[cluster][1] = True
+            if self.volt_prev & bit and not volt_req & bit and self.volt_open[cluster]:
+                code, done = self.volt_open[cluster]
+                self.vlow[cluster] = code if done else min(self.vlow[cluster], code)
+                self.volt_open[cluster] = None
+            if self.freq_prev & bit and not freq_req & bit and self.freq_open[cluster]:
+                ratio, locked = self.freq_open[cluster]
+                self.rhigh[cluster] = ratio if locked else max(self.rhigh[cluster], ratio)
+                self.freq_open[cluster] = None
+        self.volt_prev = volt_req
+        self.freq_prev = freq_req

@@ -1,0 +1,236 @@
+# ============================================================================
+# limit.py : limit controller reference model
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from model import lns
+from model.lns import Lns
+
+NUM_CLUSTERS = 8
+WIN_SHORT    = 0
+WIN_LONG     = 1
+RATIO_MAX    = 255
+
+
+def log_code(ratio: float) -> int:
+    """Q5.10 log2 of a ratio, rounded to nearest."""
+    return int(np.floor(np.log2(ratio) * 1024 + 0.5))
+
+
+@dataclass
+class LimitSettings:
+    """Active limit settings in engineering units (watts, amperes, ratios)."""
+    enable: bool       = True
+    limit: tuple       = (100.0, 80.0)
+    alpha: tuple       = (1.0 / 4, 1.0 / 32)
+    current_max: float = 60.0
+    weight: tuple      = (1.0 / 8,) * NUM_CLUSTERS
+    gain_coef: int     = 64
+    gain_shift: int    = 7
+    ratio_min: int     = 8
+    ratio_max: int     = 40
+    ratio_hot: int     = 24
+    ratio_ext: int     = 20
+    ratio_safe: int    = 10
+
+    # ------------------------------------------------------------------------
+    # Words as the controller sees them
+    # ------------------------------------------------------------------------
+    def log_keep(self, window: int) -> Lns:
+        return Lns.from_value(1.0 - self.alpha[window])
+
+    def log_alpha(self, window: int) -> Lns:
+        """log2(1 - 2^KEEP), so a constant power is a fixed point of the average."""
+        keep = self.log_keep(window).log2
+        return Lns.from_log2(float(np.log2(1.0 - 2.0 ** keep)))
+
+    def limit_word(self, window: int) -> Lns:
+        return Lns.from_value(self.limit[window])
+
+    def weight_word(self, cluster: int) -> Lns:
+        return Lns.from_value(self.weight[cluster])
+
+    def current_word(self) -> Lns:
+        return Lns.from_value(self.current_max)
+
+    def low(self) -> int:
+        return log_code(self.ratio_min)
+
+    def high(self, hot=False, ext=False, safe=False) -> int:
+        value = log_code(self.ratio_max)
+        if hot:
+            value = min(value, log_code(self.ratio_hot))
+        if ext:
+            value = min(value, log_code(self.ratio_ext))
+        if safe:
+            value = min(value, log_code(self.ratio_safe))
+        return value
+
+    def registers(self) -> dict:
+        """Register name to value for every limit setting."""
+        words = {
+            "LIMIT_CTRL": int(self.enable),
+            "LIMIT_SHORT": self.limit_word(WIN_SHORT).pack(),
+            "LIMIT_LONG": self.limit_word(WIN_LONG).pack(),
+            "ALPHA_SHORT": self.log_alpha(WIN_SHORT).pack(),
+            "ALPHA_LONG": self.log_alpha(WIN_LONG).pack(),
+            "KEEP_SHORT": self.log_keep(WIN_SHORT).pack(),
+            "KEEP_LONG": self.log_keep(WIN_LONG).pack(),
+            "CURRENT_MAX": self.current_word().pack(),
+            "LIMIT_GAIN": (self.gain_coef & 0xFF) | ((self.gain_shift & 0xF) << 8),
+            "LOG_F_HOT": log_code(self.ratio_hot) & lns.LOG_MASK,
+            "LOG_F_EXT": log_code(self.ratio_ext) & lns.LOG_MASK,
+            "LOG_F_SAFE": log_code(self.ratio_safe) & lns.LOG_MASK,
+            "LOG_F_MIN": self.low() & lns.LOG_MASK,
+            "LOG_F_MAX": self.high() & lns.LOG_MASK,
+        }
+        for c in range(NUM_CLUSTERS):
+            words[f"WEIGHT{c}"] = self.weight_word(c).pack()
+        return words
+
+
+@dataclass
+class LimitState:
+    average: list = field(default_factory=lambda: [lns.ZERO, lns.ZERO])
+    log_f: list   = field(default_factory=lambda: [4096] * NUM_CLUSTERS)
+    ratio: list   = field(default_factory=lambda: [16] * NUM_CLUSTERS)
+    loaded: bool  = False
+
+
+@dataclass
+class LimitResult:
+    average: list
+    headroom: list
+    exceeded: list
+    error: list
+    binding: Lns
+    share: list
+    budget: list
+    clamped: list
+    current_limited: list
+    log_f: list
+    ratio: list
+    ratio_exact: list
+
+
+# ============================================================================
+# Word helpers
+# ============================================================================
+def greater(a: Lns, b: Lns) -> bool:
+    """A > B as the controller compares words."""
+    if a.zero or a.sign:
+        return False
+    return b.zero or b.sign or a.log > b.log
+
+
+def positive(a: Lns) -> bool:
+    return not a.zero and not a.sign
+
+
+def rounded(average: Lns) -> Lns:
+    """The 17-bit word of an extended average, rounded half up at 2^-10."""
+    if average.zero:
+        return lns.ZERO
+    log = average.log + (average.ext >> (lns.EXT_BITS - 1))
+    return Lns(False, average.sign, min(log, lns.LOG_MAX))
+
+
+def _sum(words):
+    """Pairwise tree of ADD, as the controller orders it."""
+    level = list(words)
+    while len(level) > 1:
+        level = [lns.add(level[2 * j], level[2 * j + 1])[0] for j in range(len(level) // 2)]
+    return level[0]
+
+
+# ============================================================================
+# Controller
+# ============================================================================
+class LimitModel:
+    """One run of the limit stage from the published powers."""
+
+    def __init__(self, settings: LimitSettings, state: LimitState = None):
+        self.settings = settings
+        self.state = state or LimitState()
+
+    def step(self, die_power: Lns, cluster_power: list, cluster_log_v: list,
+             hot=None, critical=None, fault=None, ext=False, manual=False) -> LimitResult:
+        settings = self.settings
+        state = self.state
+        hot = hot or [False] * NUM_CLUSTERS
+        critical = critical or [False] * NUM_CLUSTERS
+        fault = fault or [False] * NUM_CLUSTERS
+
+        # Averages
+        averages = []
+        for window in (WIN_SHORT, WIN_LONG):
+            kept, _, _ = lns.mul(state.average[window], settings.log_keep(window), extended=True)
+            fresh, _, _ = lns.mul(settings.log_alpha(window), die_power)
+            average, _, _ = lns.add(kept, fresh, extended=True)
+            if not state.loaded:
+                average = Lns(die_power.zero, die_power.sign, die_power.log, 0)
+            averages.append(average)
+        state.average = averages
+        state.loaded = True
+
+        # Errors, headroom and the binding window
+        errors, headroom, exceeded = [], [], []
+        for window in (WIN_SHORT, WIN_LONG):
+            limit = settings.limit_word(window)
+            errors.append(lns.div(limit, rounded(averages[window]))[0])
+            room, _, _ = lns.sub(limit, rounded(averages[window]))
+            headroom.append(room)
+            exceeded.append(not room.zero and room.sign == 1)
+        if errors[0].zero or errors[1].zero:
+            binding = errors[0] if errors[0].zero else errors[1]
+        else:
+            binding = errors[0] if errors[0].log <= errors[1].log else errors[1]
+        budget_die, _, _ = lns.mul(die_power, binding)
+
+        # Shares, clamps and the pool
+        caps = [lns.mul(settings.current_word(), cluster_log_v[c])[0] for c in range(NUM_CLUSTERS)]
+        current_limited = [greater(cluster_power[c], caps[c]) for c in range(NUM_CLUSTERS)]
+        low = [settings.low()] * NUM_CLUSTERS
+        high = [settings.high(hot[c], ext, critical[c] or fault[c]) for c in range(NUM_CLUSTERS)]
+        share = [lns.mul(settings.weight_word(c), budget_die)[0] for c in range(NUM_CLUSTERS)]
+        over = binding.zero or binding.log < 0
+        clamped = [manual or current_limited[c] or (state.log_f[c] >= high[c] and not over)
+                   or (state.log_f[c] <= low[c] and greater(cluster_power[c], share[c]))
+                   for c in range(NUM_CLUSTERS)]
+        terms = [lns.sub(share[c], cluster_power[c])[0] if clamped[c] else lns.ZERO
+                 for c in range(NUM_CLUSTERS)]
+        free_weight = _sum([lns.ZERO if clamped[c] else settings.weight_word(c)
+                            for c in range(NUM_CLUSTERS)])
+        pool = _sum(terms)
+        per_weight, _, _ = lns.div(pool, free_weight)
+        budget = []
+        for c in range(NUM_CLUSTERS):
+            extra, _, _ = lns.mul(lns.ZERO if clamped[c] else per_weight, settings.weight_word(c))
+            value, _, _ = lns.add(share[c], extra)
+            if greater(value, caps[c]):
+                value = caps[c]
+                clamped[c] = True
+            budget.append(value)
+
+        # Frequency law
+        for c in range(NUM_CLUSTERS):
+            if manual:
+                continue
+            clamp = lambda x: min(max(x, low[c]), high[c])
+            if cluster_power[c].zero:
+                state.log_f[c] = clamp(state.log_f[c])
+            elif not positive(budget[c]):
+                state.log_f[c] = clamp(low[c])
+            else:
+                ratio, _, _ = lns.div(budget[c], cluster_power[c])
+                step, _, _ = lns.scale(ratio, settings.gain_coef, settings.gain_shift)
+                moved = state.log_f[c] + (0 if step.zero else step.log)
+                state.log_f[c] = clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
+
+        exact = [2.0 ** (value / 1024.0) for value in state.log_f]
+        state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
+        return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
+                           current_limited, list(state.log_f), list(state.ratio), exact)

@@ -1,0 +1,181 @@
+# ============================================================================
+# plant.py : die power, thermal and supply plant
+# ============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+# ============================================================================
+# Constants
+# ============================================================================
+NUM_CORES         = 32
+NUM_CLUSTERS      = 8
+CORES_PER_CLUSTER = 4
+NUM_EVENTS        = 8
+EPOCH_SECONDS     = 1.0e-6
+RATIO_HZ          = 100.0e6
+INC_MAX           = 7
+
+# Increments are driven in 32 blocks of 8 cycles at the start of the epoch and
+# held at 0 for the rest. Every window of 320 cycles that closes in cycles
+# 288 to 319 then holds exactly the increments of its own epoch, whatever the
+# accumulator's visit order.
+BLOCK_CYCLES  = 8
+ACTIVE_BLOCKS = 32
+ACTIVE_CYCLES = BLOCK_CYCLES * ACTIVE_BLOCKS
+
+
+@dataclass
+class PlantConfig:
+    # Peak event rates per core cycle at full activity, and the relative
+    # spread of each core's activity from epoch to epoch
+    peak_rate: tuple      = (0.40, 0.30, 0.25, 0.20, 0.15, 0.10, 0.08, 0.05)
+    activity_noise: float = 0.0
+
+    # Event energy at 1 V, mantissa x 2^shift in units of energy_unit
+    mantissa: tuple       = (8, 12, 10, 9, 15, 11, 13, 9)
+    shift: tuple          = (0, 0, 1, 1, 1, 2, 2, 3)
+    energy_unit: float    = 2.0 ** -35
+
+    # V = (code + volt_offset) x 2^volt_exponent
+    volt_offset: int      = 64
+    volt_exponent: int    = -7
+
+    # Leakage log2 P = leak_a + leak_b x thermal code + leak_c x voltage code
+    leak_a: float         = -6.5
+    leak_b: float         = 6.375 / 1024
+    leak_c: float         = 40.0 / 1024
+
+    # Thermal RC per cluster, code = degrees C x 8
+    ambient_c: float      = 45.0
+    resistance_k_w: float = 1.2
+    tau_epochs: float     = 300.0
+    code_per_c: float     = 8.0
+
+    # Regulator response plus cycles_per_code << slew per code step, PLL lock
+    regulator_base_cycles: int = 4
+    cycles_per_code: int       = 4
+    lock_cycles: int           = 40
+
+
+@dataclass
+class ClusterState:
+    ratio: int = 16
+    vcode: int = 64
+    temperature_c: float = 45.0
+
+
+class Plant:
+    """Clusters of cores whose events, power and temperature follow their V and f."""
+
+    def __init__(self, config: PlantConfig = None, seed: int = 0, boot_ratio: int = 16,
+                 boot_vcode: int = 64):
+        self.config = config or PlantConfig()
+        self.rng = np.random.default_rng(seed)
+        self.clusters = [ClusterState(ratio=boot_ratio, vcode=boot_vcode,
+                                      temperature_c=self.config.ambient_c)
+                         for _ in range(NUM_CLUSTERS)]
+        self.activity = np.zeros(NUM_CORES)
+        self.freeze_thermal = False
+
+    # ========================================================================
+    # Supplies
+    # ========================================================================
+    def volts(self, cluster: int) -> float:
+        config = self.config
+        code = self.clusters[cluster].vcode
+        return (code + config.volt_offset) * 2.0 ** config.volt_exponent
+
+    def regulator_cycles(self, present: int, target: int, slew: int) -> int:
+        """Cycles a rail takes to move from `present` to `target` at slew setting `slew`."""
+        config = self.config
+        step_cycles = config.cycles_per_code << slew
+        return config.regulator_base_cycles + abs(target - present) * step_cycles
+
+    def set_ratio(self, cluster: int, ratio: int):
+        self.clusters[cluster].ratio = ratio
+
+    def set_voltage(self, cluster: int, code: int):
+        self.clusters[cluster].vcode = code
+
+    # ========================================================================
+    # Events
+    # ========================================================================
+    def event_counts(self) -> np.ndarray:
+        """Events per core and type this epoch, as the increments will carry them."""
+        config = self.config
+        ratios = np.repeat([state.ratio for state in self.clusters], CORES_PER_CLUSTER)
+        core_cycles = ratios * RATIO_HZ * EPOCH_SECONDS
+        activity = self.activity
+        if config.activity_noise:
+            noise = config.activity_noise * self.rng.standard_normal(NUM_CORES)
+            activity = activity * (1.0 + noise)
+        activity = np.clip(activity, 0.0, 1.0)
+        wanted = activity[:, None] * np.array(config.peak_rate)[None, :] * core_cycles[:, None]
+        counts = np.rint(wanted / BLOCK_CYCLES).astype(np.int64) * BLOCK_CYCLES
+        return np.clip(counts, 0, INC_MAX * ACTIVE_CYCLES)
+
+    @staticmethod
+    def increment_blocks(counts: np.ndarray) -> list:
+        """Packed event_inc value for each 8-cycle block, so sum x 8 = counts."""
+        per_block = counts // BLOCK_CYCLES
+        base = per_block // ACTIVE_BLOCKS
+        extra = per_block % ACTIVE_BLOCKS
+        blocks = []
+        shifts = (np.arange(NUM_CORES)[:, None] * NUM_EVENTS + np.arange(NUM_EVENTS)[None, :]) * 3
+        for block in range(ACTIVE_BLOCKS):
+            values = base + (block < extra)
+            word = 0
+            for shift, value in zip(shifts.ravel(), values.ravel()):
+                if value:
+                    word |= int(value) << int(shift)
+            blocks.append(word)
+        return blocks
+
+    # ========================================================================
+    # Power
+    # ========================================================================
+    def event_energy(self) -> np.ndarray:
+        config = self.config
+        weights = np.array(config.mantissa) * np.exp2(np.array(config.shift))
+        return weights * config.energy_unit
+
+    def thermal_code(self, cluster: int) -> int:
+        temperature = self.clusters[cluster].temperature_c
+        return int(np.clip(np.rint(temperature * self.config.code_per_c), 2, 1022))
+
+    def power(self, counts: np.ndarray) -> dict:
+        """Dynamic, leakage and total power per cluster for one epoch of counts."""
+        config = self.config
+        volts = np.array([self.volts(c) for c in range(NUM_CLUSTERS)])
+        energy = counts @ self.event_energy()
+        core_dynamic = energy * np.repeat(volts, CORES_PER_CLUSTER) ** 2 / EPOCH_SECONDS
+        codes = np.array([self.thermal_code(c) for c in range(NUM_CLUSTERS)])
+        vcodes = np.array([state.vcode for state in self.clusters])
+        leakage = np.exp2(config.leak_a + config.leak_b * codes + config.leak_c * vcodes)
+        dynamic = core_dynamic.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1)
+        cluster = dynamic + leakage
+        return {
+            "core_dynamic": core_dynamic,
+            "leakage": leakage,
+            "cluster": cluster,
+            "die": float(cluster.sum()),
+        }
+
+    # ========================================================================
+    # Epoch step
+    # ========================================================================
+    def step(self) -> dict:
+        """Advance one epoch and return its counts, power and thermal codes."""
+        counts = self.event_counts()
+        result = self.power(counts)
+        result["counts"] = counts
+        result["thermal_codes"] = [self.thermal_code(c) for c in range(NUM_CLUSTERS)]
+        if not self.freeze_thermal:
+            config = self.config
+            decay = 1.0 - np.exp(-1.0 / config.tau_epochs)
+            for c, state in enumerate(self.clusters):
+                steady = config.ambient_c + config.resistance_k_w * result["cluster"][c]
+                state.temperature_c += (steady - state.temperature_c) * decay
+        return result

@@ -1,0 +1,147 @@
+# ============================================================================
+# power.py : activity, conversion and power model reference
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from model import lns
+from model.lns import Lns
+
+NUM_CORES         = 32
+NUM_CLUSTERS      = 8
+CORES_PER_CLUSTER = 4
+NUM_EVENTS        = 8
+ACTIVITY_MAX      = (1 << 24) - 1
+
+# Sums of cores 29 to 31 arrive in the first cycles of the next epoch
+LATE_CORE         = 29
+
+
+@dataclass
+class PowerSettings:
+    """Active activity weights and power coefficients, as register fields."""
+    mantissa: list     = field(default_factory=lambda: [0] * NUM_EVENTS)
+    shift: list        = field(default_factory=lambda: [0] * NUM_EVENTS)
+    act_exponent: int  = 0
+    volt_exponent: int = 0
+    volt_offset: int   = 0
+    leak_b_coef: int   = 0
+    leak_b_shift: int  = 0
+    leak_c_coef: int   = 0
+    leak_c_shift: int  = 0
+    log_c: Lns         = lns.ONE
+    leak_a: Lns        = lns.ONE
+
+    # ------------------------------------------------------------------------
+    # Register words
+    # ------------------------------------------------------------------------
+    def act_mantissa_word(self) -> int:
+        return sum((m & 0xF) << (4 * e) for e, m in enumerate(self.mantissa))
+
+    def act_shift_word(self) -> int:
+        return sum((s & 0x7) << (4 * e) for e, s in enumerate(self.shift))
+
+    def scale_word(self) -> int:
+        return ((self.act_exponent & 0x3F) | ((self.volt_exponent & 0x3F) << 8)
+                | ((self.volt_offset & 0xFF) << 16))
+
+    def leak_word(self) -> int:
+        return ((self.leak_b_coef & 0xFF) | ((self.leak_b_shift & 0xF) << 8)
+                | ((self.leak_c_coef & 0xFF) << 16) | ((self.leak_c_shift & 0xF) << 24))
+
+    def registers(self) -> dict:
+        """Register name to value for every power and activity setting."""
+        return {
+            "ACT_MANTISSA": self.act_mantissa_word(),
+            "ACT_SHIFT":    self.act_shift_word(),
+            "POWER_SCALE":  self.scale_word(),
+            "POWER_LEAK":   self.leak_word(),
+            "POWER_LOG_C":  self.log_c.pack(),
+            "POWER_LEAK_A": self.leak_a.pack(),
+        }
+
+
+# ============================================================================
+# Activity accumulator
+# ============================================================================
+def weights(settings: PowerSettings) -> np.ndarray:
+    return np.array(settings.mantissa, dtype=np.int64) << np.array(settings.shift, dtype=np.int64)
+
+
+def activity(counts: np.ndarray, settings: PowerSettings) -> np.ndarray:
+    """Closed window sums per core from event counts [core][event]."""
+    total = np.asarray(counts, dtype=np.int64) @ weights(settings)
+    return np.minimum(total, ACTIVITY_MAX)
+
+
+# ============================================================================
+# Power sequencer
+# ============================================================================
+@dataclass
+class PowerResult:
+    core: np.ndarray
+    cluster: np.ndarray
+    die: float
+    log_v: np.ndarray
+    core_bound: np.ndarray
+    cluster_bound: np.ndarray
+    die_bound: float
+
+
+def _log2(value: float) -> float:
+    return -np.inf if value <= 0 else float(np.log2(value))
+
+
+def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSettings,
+          window_settings: PowerSettings = None) -> PowerResult:
+    """Ideal float64 powers with their error bounds in ulp of the log.
+
+    `settings` are those of the run epoch. Sums of cores 0 to 28 are converted
+    in the window's own epoch, with the activity exponent of `window_settings`.
+    """
+    window_settings = window_settings or settings
+    codes = np.array(vcode, dtype=np.float64) + settings.volt_offset
+    volts = codes * 2.0 ** settings.volt_exponent
+    log_v = np.array([_log2(v) for v in volts])
+    log_c = np.full(NUM_CLUSTERS, -np.inf if settings.log_c.zero else settings.log_c.log2)
+
+    # Dynamic power per core
+    exponent = [window_settings.act_exponent] * LATE_CORE + [settings.act_exponent] * (
+        NUM_CORES - LATE_CORE)
+    log_act = np.array([_log2(s * 2.0 ** e) for s, e in zip(sums, exponent)])
+    cluster_of = np.arange(NUM_CORES) // CORES_PER_CLUSTER
+    log_core = log_act + log_c[cluster_of] + 2.0 * log_v[cluster_of]
+    core = np.exp2(log_core)
+    core_bound = np.full(NUM_CORES, 3.0)
+
+    # Leakage, with bT and cV taken on raw codes in the log field
+    leak = np.zeros(NUM_CLUSTERS)
+    for c in range(NUM_CLUSTERS):
+        if settings.leak_a.zero:
+            continue
+        b_term, _, _ = lns.scale(Lns(False, 0, int(temperature[c])), settings.leak_b_coef,
+                                 settings.leak_b_shift)
+        c_term, _, _ = lns.scale(Lns(False, 0, int(vcode[c])), settings.leak_c_coef,
+                                 settings.leak_c_shift)
+        if b_term.zero or c_term.zero:
+            continue
+        log_leak = settings.leak_a.log + b_term.log + c_term.log
+        leak[c] = 2.0 ** (log_leak / 1024.0)
+
+    # Cluster and die sums, each ADD within 1 ulp of its exact value
+    cluster = core.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1) + leak
+    cluster_bound = np.full(NUM_CLUSTERS, 3.0 + 3.0)
+    die = float(cluster.sum())
+    return PowerResult(core, cluster, die, log_v, core_bound, cluster_bound, 3.0 + 3.0 + 3.0)
+
+
+def ulp_error(word: int, expected: float) -> float:
+    """Distance of a register LNS word from a positive value, in ulp of the log."""
+    got = Lns.unpack(word)
+    if expected <= 0:
+        return 0.0 if got.zero else np.inf
+    if got.zero or got.sign:
+        return np.inf
+    return abs(got.log - np.log2(expected) * 1024)

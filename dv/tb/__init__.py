@@ -1,0 +1,22 @@
+# ============================================================================
+# __init__.py : Chambal-PCU testbench environment
+# ============================================================================
+
+from .agents import (CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS,
+                     NUM_SENSORS, CoreAgent, SensorAgent, pack, unpack)
+from .apb import ApbAgent, ApbTransfer
+from .clocking import CLOCK_PERIOD_PS, EPOCH_CYCLES, ClockReset, WatchdogExpired
+from .env import ChbEnv, ChbTest, Tb, test
+from .monitors import PortMonitor, Scoreboard
+from .responders import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, STUCK,
+                         Handshake, PllResponder, RegulatorResponder)
+from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+
+__all__ = [
+    "AFTER_RESET", "CLOCK_PERIOD_PS", "CORES_PER_CLUSTER", "DOUBLE", "EPOCH_CYCLES", "LATE",
+    "NEVER", "NORMAL", "NUM_CLUSTERS", "NUM_CORES", "NUM_EVENTS", "NUM_SENSORS", "STUCK",
+    "ApbAgent", "ApbTransfer", "ChbEnv", "ChbTest", "ClockReset", "CoreAgent", "DvfsScoreboard",
+    "FastPathScoreboard", "Handshake", "IrqScoreboard", "PllResponder", "PortMonitor",
+    "RegulatorResponder", "ReleaseChecker", "Scoreboard", "SensorAgent", "Tb",
+    "WatchdogExpired", "pack", "test", "unpack",
+]

@@ -1,0 +1,239 @@
+# ============================================================================
+# env.py : Chambal-PCU environment, base test and Tb handle
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+import pyuvm
+from pyuvm import uvm_env, uvm_test
+
+from model.regs import RegisterMap
+
+from .agents import CoreAgent, SensorAgent
+from .apb import ApbAgent
+from .clocking import EPOCH_CYCLES, ClockReset
+from .monitors import PortMonitor
+from .responders import PllResponder, RegulatorResponder
+from .scoreboards import IRQ_MODELED, DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+
+DEFAULT_WATCHDOG_CYCLES = 200_000
+
+
+class ChbEnv(uvm_env):
+    def build_phase(self):
+        self.clock = ClockReset("clock", self)
+        self.apb = ApbAgent("apb", self)
+        self.cores = CoreAgent("cores", self)
+        self.sensors = SensorAgent("sensors", self)
+        self.regulators = RegulatorResponder("regulators", self)
+        self.plls = PllResponder("plls", self)
+        self.ports = PortMonitor("ports", self)
+        self.fast_path = FastPathScoreboard("fast_path", self)
+        self.release = ReleaseChecker("release", self)
+        self.dvfs = DvfsScoreboard("dvfs", self)
+        self.irq = IrqScoreboard("irq", self)
+
+    def connect_phase(self):
+        for agent in (self.apb, self.ports, self.regulators, self.plls, self.cores, self.sensors):
+            agent.connect(self.clock)
+
+
+class Tb:
+    """Handle on the environment that tests and other models work through."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = cocotb.top
+        self.clock = env.clock
+        self.apb = env.apb
+        self.cores = env.cores
+        self.sensors = env.sensors
+        self.regulators = env.regulators
+        self.plls = env.plls
+        self.ports = env.ports
+        self.regs = RegisterMap()
+        self.epoch_callbacks = []
+        self.clock.listeners.append(self._on_cycle)
+        self.fast_path = env.fast_path
+        self.release = env.release
+        self.dvfs = env.dvfs
+        self.irq = env.irq
+        self.dvfs.attach(self, self.fast_path)
+        self.fast_path.attach(self)
+        self.release.attach(self)
+        self.irq.attach(self)
+        self.fast_path.fault_source = self.dvfs.stuck_flags
+        self.fast_path.dvfs_fault_source = self.dvfs.fault_flag
+
+    def _on_cycle(self, cycle):
+        clock = self.clock
+        if clock.in_reset or cycle <= clock.release_cycle or clock.epoch_cycle(cycle) != 0:
+            return
+        self.regs.boundary(cycle - 1)
+        for callback in self.epoch_callbacks:
+            callback(clock.epoch(cycle), cycle)
+
+    def on_epoch(self, callback):
+        """Call callback(epoch, cycle) in cycle 0 of every epoch after the boundary."""
+        self.epoch_callbacks.append(callback)
+
+    # ========================================================================
+    # Start and reset
+    # ========================================================================
+    async def start(self, reset_cycles=8, watchdog=DEFAULT_WATCHDOG_CYCLES):
+        """Start the clock, drive idle inputs and leave reset."""
+        self.dut.psel.value = 0
+        self.dut.penable.value = 0
+        self.dut.pwrite.value = 0
+        self.dut.paddr.value = 0
+        self.dut.pwdata.value = 0
+        self.dut.pstrb.value = 0
+        self.dut.pprot.value = 0
+        self.dut.freq_lock.value = 0
+        self.dut.volt_done.value = 0
+        self.clock.start()
+        self.apb.start()
+        self.clock.set_watchdog(watchdog)
+        return await self.reset(reset_cycles)
+
+    async def reset(self, cycles=8):
+        """Pulse rst_n. Returns the first cycle out of reset."""
+        self.apb.abort()
+        self.regulators.on_reset()
+        self.plls.on_reset()
+        self.regs.reset()
+        return await self.clock.reset(cycles)
+
+    def assert_reset(self):
+        """Assert rst_n now, without releasing it."""
+        self.apb.abort()
+        self.clock.assert_reset()
+        self.regulators.on_reset()
+        self.plls.on_reset()
+        self.regs.reset()
+
+    async def assert_reset_async(self, offset_ps):
+        """Assert rst_n `offset_ps` after the next rising edge, between clock edges."""
+        await RisingEdge(self.dut.clk)
+        await Timer(offset_ps, unit="ps")
+        self.assert_reset()
+
+    # ========================================================================
+    # Time
+    # ========================================================================
+    @property
+    def cycle(self):
+        return self.clock.cycle
+
+    def epoch_cycle(self, cycle=None):
+        return self.clock.epoch_cycle(cycle)
+
+    def epoch(self, cycle=None):
+        return self.clock.epoch(cycle)
+
+    def boundary_cycle(self, epoch=None):
+        """Cycle 319 of `epoch` (the current one by default)."""
+        epoch = self.epoch() if epoch is None else epoch
+        return self.clock.cycle_of(epoch, EPOCH_CYCLES - 1)
+
+    async def cycles(self, count):
+        await self.clock.cycles(count)
+
+    async def until(self, cycle):
+        await self.clock.until(cycle)
+
+    async def until_epoch_cycle(self, epoch_cycle):
+        return await self.clock.until_epoch_cycle(epoch_cycle)
+
+    async def epochs(self, count):
+        """Wait for `count` boundaries, returning in cycle 0 of the last new epoch."""
+        for _ in range(count):
+            await self.clock.until_epoch_cycle(0)
+
+    # ========================================================================
+    # Registers by name
+    # ========================================================================
+    async def write(self, name, value, strb=0xF):
+        """Write register `name` and update the model. Returns PSLVERR."""
+        register = self.regs.lookup(name)
+        error = await self.apb.write(register.address, value, strb)
+        self.regs.apb_write(register.address, value, strb, self.apb.last.cycle)
+        return error
+
+    async def read(self, name):
+        """Read register `name`. Returns the value; fails on PSLVERR."""
+        register = self.regs.lookup(name)
+        value, error = await self.apb.read(register.address)
+        assert not error, f"PSLVERR reading {name}"
+        return value
+
+    async def write_field(self, name, field, value):
+        """Change one field of a register from the model's copy of it."""
+        register = self.regs.lookup(name)
+        word = self.regs.mirror_word(register.address)
+        word = register.set_field(word, field, value)
+        return await self.write(name, word)
+
+    async def read_field(self, name, field):
+        register = self.regs.lookup(name)
+        return register.get_field(await self.read(name), field)
+
+    async def compare_status(self, names):
+        """Read status registers and compare each with the models in its setup cycle.
+
+        Returns a list of mismatch descriptions.
+        """
+        errors = []
+        for name in names:
+            value = await self.read(name)
+            setup = self.apb.last.cycle - 1
+            if name == "IRQ_STATUS":
+                expected = self.irq.status_at(setup)[name]
+                value &= IRQ_MODELED
+                expected &= IRQ_MODELED
+            elif name in ("DVFS_TIMEOUT_COUNT", "IRQ_ENABLE") or name.startswith("DROOP_COUNT"):
+                expected = self.irq.status_at(setup)[name]
+            elif name.startswith("DVFS_"):
+                expected = self.dvfs.status_at(setup)[name]
+            else:
+                expected = self.fast_path.words(self.fast_path.status_at(setup))[name]
+            if value != expected:
+                errors.append(f"{name} read in cycle {setup + 1}: 0x{value:08x}, model 0x{expected:08x}")
+        return errors
+
+    async def commit(self):
+        """Request the programming copies to be taken at the next boundary."""
+        await self.write_field(*self.regs.COMMIT_FIELD, 1)
+
+    async def commit_and_wait(self):
+        """Commit, then return in cycle 0 of the epoch where the settings are active."""
+        await self.commit()
+        accepted = self.apb.last.cycle
+        boundary = self.clock.cycle_of(self.epoch(accepted), EPOCH_CYCLES - 1)
+        if boundary == accepted:
+            boundary += EPOCH_CYCLES
+        await self.until(boundary + 1)
+
+
+class ChbTest(uvm_test):
+    """Base test: builds the environment and runs `body(tb)` under an objection."""
+
+    WATCHDOG_CYCLES = DEFAULT_WATCHDOG_CYCLES
+
+    def build_phase(self):
+        self.env = ChbEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            self.tb = Tb(self.env)
+            await self.tb.start(watchdog=self.WATCHDOG_CYCLES)
+            await self.body(self.tb)
+        finally:
+            self.drop_objection()
+
+    async def body(self, tb):
+        raise NotImplementedError
+
+
+test = pyuvm.test

@@ -1,0 +1,242 @@
+# ============================================================================
+# responders.py : regulator and PLL four-phase responders
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import cocotb
+from pyuvm import uvm_component
+
+NUM_CLUSTERS = 8
+BOOT_RATIO   = 16
+BOOT_VCODE   = 64
+
+# Responder behaviours
+NORMAL      = "normal"
+LATE        = "late"         # answers after late_delay cycles
+NEVER       = "never"        # never answers
+DOUBLE      = "double"       # answers, then raises the acknowledge again unasked
+STUCK       = "stuck"        # acknowledge never falls
+AFTER_RESET = "after_reset"  # an answer started before a reset arrives after it
+
+
+@dataclass
+class Handshake:
+    cluster: int
+    payload: tuple
+    req_cycle: int
+    ack_cycle: int = None
+    req_fall_cycle: int = None
+    ack_fall_cycle: int = None
+    spurious: bool = False
+    extra: dict = field(default_factory=dict)
+
+
+class FourPhaseResponder(uvm_component):
+    """One responder per cluster on a request/acknowledge pair.
+
+    A responder accepts a request on its rising edge, answers after a delay
+    whether or not the request is still high (so a timed-out request can be
+    answered late), then lowers the acknowledge once the request is low.
+    """
+
+    REQ = None
+    ACK = None
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.mode = [NORMAL] * NUM_CLUSTERS
+        self.delay = [6] * NUM_CLUSTERS
+        self.late_delay = [400] * NUM_CLUSTERS
+        self.fall_delay = [2] * NUM_CLUSTERS
+        self.double_gap = 6
+        self.double_length = 4
+        self.log = []
+        self.active = [None] * NUM_CLUSTERS
+        self.raised = [None] * NUM_CLUSTERS
+        self.countdown = [0] * NUM_CLUSTERS
+        self.phase = ["idle"] * NUM_CLUSTERS
+        self.ack = [0] * NUM_CLUSTERS
+        self.req_prev = 0
+        self._driven = None
+
+    def connect(self, clock):
+        self.clock = clock
+        clock.samplers.append(self._sample)
+        clock.drivers.append(self._drive)
+
+    def set_mode(self, cluster, mode, delay=None):
+        self.mode[cluster] = mode
+        if delay is not None:
+            if mode in (LATE, AFTER_RESET):
+                self.late_delay[cluster] = delay
+            else:
+                self.delay[cluster] = delay
+
+    def answer_delay(self, cluster, payload):
+        return self.delay[cluster]
+
+    def completed(self, cluster, payload):
+        pass
+
+    def read_payload(self, cluster):
+        return ()
+
+    def ack_word(self):
+        word = 0
+        for cluster in range(NUM_CLUSTERS):
+            word |= self.ack[cluster] << cluster
+        return word
+
+    def handshakes(self, cluster=None):
+        return [h for h in self.log if cluster is None or h.cluster == cluster]
+
+    # ========================================================================
+    # Sampling and response
+    # ========================================================================
+    def _sample(self, cycle):
+        req = int(getattr(self.dut, self.REQ).value)
+        rising = req & ~self.req_prev
+        falling = self.req_prev & ~req
+        self.req_prev = req
+        for cluster in range(NUM_CLUSTERS):
+            bit = 1 << cluster
+            if rising & bit:
+                self._on_request(cycle, cluster)
+            if falling & bit:
+                shake = self.raised[cluster]
+                if shake is not None and shake.req_fall_cycle is None:
+                    shake.req_fall_cycle = cycle
+            self._step(cycle, cluster, bool(req & bit))
+
+    def _on_request(self, cycle, cluster):
+        payload = self.read_payload(cluster)
+        shake = Handshake(cluster=cluster, payload=payload, req_cycle=cycle)
+        self.log.append(shake)
+        self.raised[cluster] = shake
+        if self.phase[cluster] != "idle":
+            shake.extra["overlapped"] = self.phase[cluster]
+            return
+        self.active[cluster] = shake
+        mode = self.mode[cluster]
+        if mode == NEVER:
+            self.phase[cluster] = "ignored"
+            return
+        self.phase[cluster] = "busy"
+        if mode in (LATE, AFTER_RESET):
+            self.countdown[cluster] = self.late_delay[cluster]
+        else:
+            self.countdown[cluster] = self.answer_delay(cluster, payload)
+
+    def _step(self, cycle, cluster, req):
+        phase = self.phase[cluster]
+        shake = self.active[cluster]
+        if phase == "ignored":
+            if not req:
+                self.phase[cluster] = "idle"
+        elif phase == "busy":
+            if self.clock.in_reset and self.mode[cluster] != AFTER_RESET:
+                return
+            self.countdown[cluster] -= 1
+            if self.countdown[cluster] <= 0:
+                self.ack[cluster] = 1
+                shake.ack_cycle = cycle
+                self.completed(cluster, shake.payload)
+                self.phase[cluster] = "acked"
+        elif phase == "acked":
+            if not req and self.mode[cluster] != STUCK:
+                self.countdown[cluster] = self.fall_delay[cluster]
+                self.phase[cluster] = "falling"
+        elif phase == "falling":
+            self.countdown[cluster] -= 1
+            if self.countdown[cluster] <= 0:
+                self.ack[cluster] = 0
+                shake.ack_fall_cycle = cycle
+                if self.mode[cluster] == DOUBLE and not shake.spurious:
+                    self.countdown[cluster] = self.double_gap
+                    self.phase[cluster] = "double_wait"
+                else:
+                    self.phase[cluster] = "idle"
+        elif phase == "double_wait":
+            self.countdown[cluster] -= 1
+            if self.countdown[cluster] <= 0:
+                echo = Handshake(cluster=cluster, payload=shake.payload, req_cycle=None,
+                                 ack_cycle=cycle, spurious=True)
+                self.log.append(echo)
+                self.active[cluster] = echo
+                self.ack[cluster] = 1
+                self.countdown[cluster] = self.double_length
+                self.phase[cluster] = "double_high"
+        elif phase == "double_high":
+            self.countdown[cluster] -= 1
+            if self.countdown[cluster] <= 0:
+                self.ack[cluster] = 0
+                shake.ack_fall_cycle = cycle
+                self.phase[cluster] = "idle"
+
+    def release_stuck(self, cluster):
+        """Let a stuck acknowledge fall, as a repaired regulator would."""
+        self.mode[cluster] = NORMAL
+        if self.phase[cluster] == "acked":
+            self.countdown[cluster] = self.fall_delay[cluster]
+            self.phase[cluster] = "falling"
+
+    def on_reset(self):
+        """A reset drops every request. Answers in flight finish by mode."""
+        for cluster in range(NUM_CLUSTERS):
+            if self.phase[cluster] == "busy" and self.mode[cluster] != AFTER_RESET:
+                self.phase[cluster] = "idle"
+                self.ack[cluster] = 0
+            elif self.phase[cluster] == "ignored":
+                self.phase[cluster] = "idle"
+
+    def _drive(self, cycle):
+        word = 0
+        for cluster in range(NUM_CLUSTERS):
+            word |= self.ack[cluster] << cluster
+        if word != self._driven:
+            getattr(self.dut, self.ACK).value = word
+            self._driven = word
+
+
+class RegulatorResponder(FourPhaseResponder):
+    """Voltage rails. The delay grows with the code step and the slew setting."""
+
+    REQ = "volt_req"
+    ACK = "volt_done"
+
+    def build_phase(self):
+        super().build_phase()
+        self.vcode = [BOOT_VCODE] * NUM_CLUSTERS
+        self.base_delay = 4
+        self.step_cycles = 1
+
+    def read_payload(self, cluster):
+        target = (int(self.dut.volt_target.value) >> (8 * cluster)) & 0xFF
+        slew = (int(self.dut.volt_slew.value) >> (3 * cluster)) & 0x7
+        return (target, slew)
+
+    def answer_delay(self, cluster, payload):
+        target, slew = payload
+        step = abs(target - self.vcode[cluster])
+        return self.base_delay + ((step * self.step_cycles) >> slew)
+
+    def completed(self, cluster, payload):
+        self.vcode[cluster] = payload[0]
+
+
+class PllResponder(FourPhaseResponder):
+    """Cluster PLLs. Lock follows a fixed delay."""
+
+    REQ = "freq_req"
+    ACK = "freq_lock"
+
+    def build_phase(self):
+        super().build_phase()
+        self.ratio = [BOOT_RATIO] * NUM_CLUSTERS
+
+    def read_payload(self, cluster):
+        return ((int(self.dut.freq_ratio.value) >> (8 * cluster)) & 0xFF,)
+
+    def completed(self, cluster, payload):
+        self.ratio[cluster] = payload[0]

@@ -1,0 +1,507 @@
+# ============================================================================
+# scoreboards.py : fast-path, release, DVFS and interrupt scoreboards
+# ============================================================================
+
+from model.dvfs import DvfsModel, OrderingChecker, dvfs_settings_from
+from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
+
+from .monitors import Scoreboard
+
+# Register fields that feed the fast-path settings
+FAST_PATH_FIELDS = {
+    "MARGIN_DEBOUNCE": [("DEBOUNCE", "debounce")],
+    "DROOP_LEVEL": [("WARN_LEVEL", "warn_level"), ("CRIT_LEVEL", "crit_level"),
+                    ("EXT_LEVEL", "ext_level")],
+    "DROOP_TIMING": [("HOLD", "hold"), ("DWELL", "dwell")],
+    "DROOP_SLOT": [("SLOT_LEN", "slot_len")],
+    "THERMAL_CTRL": [("FILTER_SHIFT", "filter_shift"), ("EXT_IN_ENABLE", "ext_in_enable"),
+                     ("EXT_OUT_SELECT", "ext_out_select"), ("INVALID_LIMIT", "invalid_limit")],
+    "THERMAL_HOT": [("SET", "hot_set"), ("CLEAR", "hot_clear")],
+    "THERMAL_CRIT": [("SET", "crit_set"), ("CLEAR", "crit_clear")],
+}
+
+
+class FastPathScoreboard(Scoreboard):
+    """Steps the fast-path model beside the design and compares every cycle.
+
+    Compared per cycle: the issue-throttle code of every core, clock stretch
+    and the external throttle output. Settings follow the APB writes the
+    design accepted, from the cycle after the access phase.
+    """
+
+    def attach(self, tb):
+        self.tb = tb
+        self.model = FastPathModel()
+        self.enabled = True
+        self.apb_seen = 0
+        self.clear_next = 0
+        self.fault_source = None
+        self.limit_source = None
+        self.dvfs_fault_source = None
+        self.history = []
+        tb.clock.checkers.append(self._check)
+
+    def start(self):
+        """Forget earlier mismatches. The model itself runs from reset."""
+        self.errors = []
+        self.enabled = True
+
+    def _check(self, cycle):
+        tb = self.tb
+        if not self.enabled:
+            return
+        if tb.clock.in_reset:
+            self.model.settings = fast_path_settings()
+            self.model.reset()
+            self.clear_next = 0
+            self.apb_seen = len(tb.apb.transfers)
+            return
+        ports = tb.ports
+        model = self.model
+
+        # Outputs of this cycle
+        expected_throttle = model.throttle_codes()
+        expected_stretch = sum(bit << cluster for cluster, bit in enumerate(model.stretch))
+        self.compared += 1
+        if (ports.throttle != expected_throttle or ports.stretch != expected_stretch
+                or ports.ext_out != model.ext_out):
+            if len(self.errors) < 40:
+                self.errors.append(
+                    f"cycle {cycle} (epoch cycle {tb.epoch_cycle(cycle)}): throttle "
+                    f"{self._clusters(ports.throttle)} expected {self._clusters(expected_throttle)}, "
+                    f"stretch {ports.stretch:02x} expected {expected_stretch:02x}, "
+                    f"ext_out {ports.ext_out} expected {model.ext_out}")
+
+        self.history.append((cycle, self.status_snapshot()))
+        if len(self.history) > 64:
+            self.history.pop(0)
+
+        # Step with the inputs of this cycle
+        fault = self.fault_source(cycle) if self.fault_source else None
+        limit = self.limit_source(cycle) if self.limit_source else 0
+        dvfs_fault = self.dvfs_fault_source(cycle) if self.dvfs_fault_source else 0
+        model.step(tb.cores.margin, tb.sensors.code, tb.sensors.valid, tb.sensors.ext_throttle,
+                   fault=fault, limit_exceeded=limit, dvfs_fault=dvfs_fault,
+                   sensor_clear=self.clear_next)
+
+        # Settings written in this cycle apply from the next
+        self.clear_next = 0
+        transfers = tb.apb.transfers
+        while self.apb_seen < len(transfers):
+            transfer = transfers[self.apb_seen]
+            self.apb_seen += 1
+            if transfer.write and not transfer.error:
+                self._apply(transfer.addr, transfer.wdata)
+
+    def status_snapshot(self):
+        model = self.model
+        status = {
+            "temperature": [sensor.temperature for sensor in model.sensors],
+            "hot": model.hot(),
+            "critical": model.critical(),
+            "invalid": [sensor.invalid_latch for sensor in model.sensors],
+            "warning": list(model.warning),
+            "emergency": model.emergency(),
+            "event_end": model.event_end(),
+            "level": list(model.level),
+            "stretch": list(model.stretch),
+            "ext_active": model.ext_active,
+            "last_event": list(model.last_event),
+        }
+        previous = self.history[-1][1] if self.history else None
+        for name in ("hot", "critical", "invalid"):
+            rose = previous is not None and any(now and not before for now, before
+                                                in zip(status[name], previous[name]))
+            status[name + "_rise"] = int(rose)
+        return status
+
+    @staticmethod
+    def words(status):
+        """Register words of the fast-path status registers."""
+        def bits(values, shift=0):
+            return sum(int(bit) << (index + shift) for index, bit in enumerate(values))
+
+        result = {
+            "MARGIN_STATE": bits(status["warning"]) | bits(status["emergency"], 8)
+            | bits(status["event_end"], 16),
+            "DROOP_LEVEL_STATE": sum(level << (4 * n) for n, level in enumerate(status["level"])),
+            "DROOP_STRETCH": bits(status["stretch"]),
+            "THERMAL_STATE": bits(status["hot"]) | bits(status["critical"], 8)
+            | bits(status["invalid"], 16) | status["ext_active"] << 24 | status["hot_rise"] << 25
+            | status["critical_rise"] << 26 | status["invalid_rise"] << 27,
+            "SENSOR_INVALID": bits(status["invalid"]),
+        }
+        for n in range(NUM_CLUSTERS):
+            start, minimum = status["last_event"][n]
+            result[f"MARGIN_LAST_EVENT{n}"] = (start << 6) | minimum
+            result[f"THERMAL_TEMP{n}"] = status["temperature"][n]
+        return result
+
+    def status_at(self, cycle):
+        """Model status as it was in `cycle` (kept for the last 64 cycles)."""
+        for when, status in self.history:
+            if when == cycle:
+                return status
+        raise KeyError(f"no model status for cycle {cycle}")
+
+    @staticmethod
+    def _clusters(codes):
+        return "".join(str(codes[cluster * 4]) if len(set(codes[cluster * 4:cluster * 4 + 4])) == 1
+                       else "?" for cluster in range(NUM_CLUSTERS))
+
+    def _apply(self, address, data):
+        regs = self.tb.regs
+        if address not in regs.by_address:
+            return
+        register = regs.by_address[address]
+        settings = self.model.settings
+        if register.name.startswith("MARGIN_THRESHOLD"):
+            cluster = int(register.name[len("MARGIN_THRESHOLD"):])
+            settings["warn_threshold"][cluster] = register.get_field(data, "WARN")
+            settings["emerg_threshold"][cluster] = register.get_field(data, "EMERG")
+        elif register.name in FAST_PATH_FIELDS:
+            for field_name, key in FAST_PATH_FIELDS[register.name]:
+                settings[key] = register.get_field(data, field_name)
+        elif register.name == "SENSOR_INVALID":
+            self.clear_next = data & 0xFF
+
+
+class ReleaseChecker(Scoreboard):
+    """Port-level release rules, independent of the model.
+
+    Every core of a cluster shows one code. A code falls by exactly one and
+    only in the cycle after a visit of its cluster, so no two clusters step
+    in the same slot. The slots are followed from DROOP_SLOT writes.
+    """
+
+    def attach(self, tb):
+        self.tb = tb
+        self.slots = SlotTimer()
+        self.slot_len = 8
+        self.previous = None
+        self.visited = None
+        self.apb_seen = 0
+        self.steps = 0
+        self.enabled = True
+        tb.clock.checkers.append(self._check)
+
+    def start(self):
+        self.errors = []
+        self.enabled = True
+
+    def _check(self, cycle):
+        tb = self.tb
+        if not self.enabled:
+            return
+        if tb.clock.in_reset:
+            self.slots = SlotTimer()
+            self.slot_len = 8
+            self.previous = None
+            self.visited = None
+            self.apb_seen = len(tb.apb.transfers)
+            return
+        codes = tb.ports.throttle
+        levels = []
+        for cluster in range(NUM_CLUSTERS):
+            group = codes[cluster * 4:cluster * 4 + 4]
+            if len(set(group)) != 1:
+                self.fail(f"cycle {cycle}: cluster {cluster} cores disagree {group}")
+            levels.append(group[0])
+        self.compared += 1
+        if self.previous is not None:
+            for cluster in range(NUM_CLUSTERS):
+                before, after = self.previous[cluster], levels[cluster]
+                if after < before:
+                    self.steps += 1
+                    if before - after != 1:
+                        self.fail(f"cycle {cycle}: cluster {cluster} fell {before} -> {after}")
+                    if self.visited != cluster:
+                        self.fail(f"cycle {cycle}: cluster {cluster} fell {before} -> {after} "
+                                  f"outside its slot (last visit {self.visited})")
+        self.previous = levels
+        self.visited = self.slots.index if self.slots.start else None
+        self.slots.step(self.slot_len)
+
+        transfers = tb.apb.transfers
+        while self.apb_seen < len(transfers):
+            transfer = transfers[self.apb_seen]
+            self.apb_seen += 1
+            if transfer.write and not transfer.error and transfer.addr == 0x148:
+                self.slot_len = transfer.wdata & 0xFF
+
+
+class DvfsScoreboard(Scoreboard):
+    """Steps the DVFS model beside the design and checks port ordering.
+
+    The model takes its caps from the fast-path scoreboard when one is
+    running, and its settings from the active register copies.
+    """
+
+    def attach(self, tb, fast_path=None):
+        self.tb = tb
+        self.fast_path = fast_path
+        self.model = DvfsModel()
+        self.ordering = OrderingChecker()
+        self.ack_history = [(0, 0), (0, 0)]
+        self.clear_next = 0
+        self.apb_seen = 0
+        self.previous_settings = None
+        self.compare_model = True
+        self.stuck_now = [0] * 8
+        self.fault_now = 0
+        self.history = []
+        self.enabled = True
+        tb.clock.checkers.append(self._check)
+
+    # The DVFS checker runs first in a cycle, so the fast-path scoreboard
+    # reads these flags as they were before the model stepped.
+    def stuck_flags(self, cycle):
+        return self.stuck_now if self.enabled else None
+
+    def fault_flag(self, cycle):
+        return self.fault_now if self.enabled else 0
+
+    def start(self, compare_model=True):
+        """Forget earlier mismatches. The model itself runs from reset.
+
+        With the limit controller posting targets the model cannot follow
+        the source targets, so such runs check the ordering alone.
+        """
+        self.errors = []
+        self.ordering.errors = []
+        self.compare_model = compare_model
+        self.enabled = True
+
+    def _check(self, cycle):
+        tb = self.tb
+        if not self.enabled:
+            return
+        if tb.clock.in_reset:
+            self.model.reset()
+            self.ordering.reset()
+            self.clear_next = 0
+            self.apb_seen = len(tb.apb.transfers)
+            self.previous_settings = dvfs_settings_from(tb.regs)
+            self.stuck_now = [0] * 8
+            self.fault_now = 0
+            self.ack_history.append((tb.regulators.ack_word(), tb.plls.ack_word()))
+            self.ack_history.pop(0)
+            return
+        dut = tb.dut
+        volt_req = int(dut.volt_req.value)
+        freq_req = int(dut.freq_req.value)
+        volt_target = int(dut.volt_target.value)
+        volt_slew = int(dut.volt_slew.value)
+        freq_ratio = int(dut.freq_ratio.value)
+        volt_done = tb.regulators.ack_word()
+        freq_lock = tb.plls.ack_word()
+        settings = self._settings()
+
+        # Ordering on the ports
+        self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
+                            freq_ratio, volt_done, freq_lock)
+        self.compared += 1
+
+        # Model against the ports
+        expected = self.model.ports()
+        seen = (volt_req, volt_target, volt_slew, freq_req, freq_ratio)
+        if self.compare_model and seen != expected:
+            if len(self.errors) < 40:
+                self.errors.append(
+                    f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): "
+                    f"volt_req {volt_req:02x}/{expected[0]:02x} target {volt_target:016x}/"
+                    f"{expected[1]:016x} slew {volt_slew:06x}/{expected[2]:06x} "
+                    f"freq_req {freq_req:02x}/{expected[3]:02x} ratio {freq_ratio:016x}/"
+                    f"{expected[4]:016x}")
+
+        # Step with this cycle's inputs
+        volt_sync, freq_sync = self.ack_history[0]
+        if self.fast_path is not None and self.fast_path.enabled:
+            fast = self.fast_path.model
+            critical, hot, ext_active = fast.critical(), fast.hot(), fast.ext_active
+        else:
+            critical, hot, ext_active = [0] * 8, [0] * 8, 0
+        self.history.append((cycle, self.status_snapshot()))
+        if len(self.history) > 64:
+            self.history.pop(0)
+        self.stuck_now = self.model.stuck()
+        self.fault_now = self.model.any_fault()
+        self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
+                        critical, hot, ext_active, fault_clear=self.clear_next)
+        self.ack_history.append((volt_done, freq_lock))
+        self.ack_history.pop(0)
+        self.previous_settings = settings
+
+        self.clear_next = 0
+        transfers = tb.apb.transfers
+        while self.apb_seen < len(transfers):
+            transfer = transfers[self.apb_seen]
+            self.apb_seen += 1
+            if transfer.write and not transfer.error and transfer.addr == 0x914:
+                self.clear_next = transfer.wdata & 0xFF
+
+    def status_snapshot(self):
+        """DVFS status register words as the model has them in this cycle."""
+        model = self.model
+        ratio = vcode = busy = fault = stuck = 0
+        for cluster, state in enumerate(model.clusters):
+            ratio |= state.ratio << (8 * cluster)
+            vcode |= state.vlow << (8 * cluster)
+            pending = state.volt_req or state.freq_req or state.drain is not None
+            busy |= int(bool(pending)) << cluster
+            fault |= int(state.fault) << cluster
+            stuck |= int(state.stuck) << cluster
+        return {
+            "DVFS_RATIO_LO": ratio & 0xFFFF_FFFF,
+            "DVFS_RATIO_HI": ratio >> 32,
+            "DVFS_VCODE_LO": vcode & 0xFFFF_FFFF,
+            "DVFS_VCODE_HI": vcode >> 32,
+            "DVFS_STATE": busy | (fault << 8) | (stuck << 16) | (model.timeout_pulse << 24)
+            | (model.fault_rise << 25),
+        }
+
+    def status_at(self, cycle):
+        for when, status in self.history:
+            if when == cycle:
+                return status
+        raise KeyError(f"no DVFS model status for cycle {cycle}")
+
+    def _settings(self):
+        key = (self.tb.regs.commits, self.tb.clock.reset_count)
+        if key != getattr(self, "_settings_key", None):
+            self._settings_key = key
+            self._settings_value = dvfs_settings_from(self.tb.regs)
+        return self._settings_value
+
+    def request_bounds(self):
+        """Every request is high for at most N x (B + 1) cycles, B at its largest."""
+        settings = self.previous_settings
+        now = self.tb.cycle
+        bounds = (
+            (self.tb.regulators, 8 * (settings["volt_timeout"] + (255 << settings["volt_slew"]) + 1)),
+            (self.tb.plls, 8 * (settings["pll_timeout"] + 1)),
+        )
+        for responder, bound in bounds:
+            for shake in responder.log:
+                if shake.req_cycle is None:
+                    continue
+                end = shake.req_fall_cycle if shake.req_fall_cycle is not None else now
+                self.compare(f"{responder.get_name()} request of cluster {shake.cluster} at cycle "
+                             f"{shake.req_cycle} high {end - shake.req_cycle} cycles, bound {bound}",
+                             end - shake.req_cycle <= bound, True)
+
+    def check(self):
+        self.request_bounds()
+        for line in self.ordering.errors[:20]:
+            self.logger.error(line)
+        assert not self.ordering.errors, f"{len(self.ordering.errors)} ordering violations"
+        super().check()
+
+
+# IRQ_STATUS bits whose sources the fast-path and DVFS models provide
+IRQ_MODELED = 0x31F
+STATUS_MASK = 0xFFF
+COUNT_MAX   = 0xFFFF
+
+
+class IrqScoreboard(Scoreboard):
+    """IRQ_STATUS, the irq pin and the droop and DVFS timeout counters.
+
+    Sources come from the fast-path and DVFS models of the same cycle. The
+    power and limit sources are not modelled here, so the irq pin is only
+    compared while IRQ_ENABLE selects modelled sources alone, and status
+    reads are compared on the modelled bits.
+    """
+
+    def attach(self, tb):
+        self.tb = tb
+        self.enabled = True
+        self.history = []
+        self._reset_state()
+        tb.clock.checkers.append(self._check)
+
+    def _reset_state(self):
+        self.status = 0
+        self.enable = 0
+        self.irq = 0
+        self.previous_emergency = [0] * NUM_CLUSTERS
+        self.droop_count = [0] * NUM_CLUSTERS
+        self.timeout_count = 0
+        self.apb_seen = len(self.tb.apb.transfers)
+
+    def start(self):
+        self.errors = []
+        self.enabled = True
+
+    def words(self):
+        result = {
+            "IRQ_STATUS": self.status,
+            "IRQ_ENABLE": self.enable,
+            "DVFS_TIMEOUT_COUNT": self.timeout_count,
+        }
+        for cluster in range(NUM_CLUSTERS):
+            result[f"DROOP_COUNT{cluster}"] = self.droop_count[cluster]
+        return result
+
+    def status_at(self, cycle):
+        for when, words in self.history:
+            if when == cycle:
+                return words
+        raise KeyError(f"no interrupt model state for cycle {cycle}")
+
+    def _check(self, cycle):
+        tb = self.tb
+        if not self.enabled:
+            return
+        if tb.clock.in_reset:
+            self._reset_state()
+            return
+
+        # Pin and register state of this cycle
+        if not self.enable & ~IRQ_MODELED:
+            self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq)
+        self.history.append((cycle, self.words()))
+        if len(self.history) > 64:
+            self.history.pop(0)
+
+        # Sources of this cycle
+        fast = tb.fast_path.history[-1][1]
+        dvfs = tb.dvfs.history[-1][1]["DVFS_STATE"]
+        event_end = fast["event_end"]
+        sources = int(any(event_end))
+        rises = [now and not before for now, before in zip(fast["emergency"], self.previous_emergency)]
+        sources |= int(any(rises)) << 1
+        sources |= fast["hot_rise"] << 2 | fast["critical_rise"] << 3 | fast["invalid_rise"] << 4
+        sources |= (dvfs >> 25 & 1) << 8 | (dvfs >> 24 & 1) << 9
+        self.previous_emergency = fast["emergency"]
+
+        # Writes accepted in this cycle
+        clear_status = 0
+        enable = self.enable
+        clear_counts = set()
+        transfers = tb.apb.transfers
+        while self.apb_seen < len(transfers):
+            transfer = transfers[self.apb_seen]
+            self.apb_seen += 1
+            if not transfer.write or transfer.error:
+                continue
+            if transfer.addr == 0x010:
+                clear_status = transfer.wdata & STATUS_MASK
+            elif transfer.addr == 0x014:
+                enable = transfer.wdata & STATUS_MASK
+            elif 0x040 <= transfer.addr <= 0x05C or transfer.addr == 0x060:
+                clear_counts.add(transfer.addr)
+
+        # Next cycle
+        self.irq = int(bool(self.status & self.enable))
+        self.status = (self.status & ~clear_status) | sources
+        self.enable = enable
+        for cluster in range(NUM_CLUSTERS):
+            if 0x040 + 4 * cluster in clear_counts:
+                self.droop_count[cluster] = 0
+            else:
+                self.droop_count[cluster] = min(COUNT_MAX, self.droop_count[cluster] + event_end[cluster])
+        if 0x060 in clear_counts:
+            self.timeout_count = 0
+        else:
+            self.timeout_count = min(COUNT_MAX, self.timeout_count + (dvfs >> 24 & 1))

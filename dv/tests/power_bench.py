@@ -1,0 +1,422 @@
+# ============================================================================
+# power_bench.py : event drive, plant hookup and power readout
+# ============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from model import lns
+from model.limit import LimitModel, LimitResult, LimitSettings, LimitState
+from model.lns import EXT_ULP, ULP, Lns
+from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
+from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, PowerSettings
+
+TARGET_POWER_FINISH  = 200
+TARGET_LIMIT_FINISH  = 319
+TARGET_SETTLE_EPOCHS = 200
+LNS_LATENCY          = 5
+ALOG_LATENCY         = 2
+POWER_FINISH_CYCLE   = 24 + 154 + LNS_LATENCY
+LIMIT_POST_CYCLE     = 264 + LNS_LATENCY + ALOG_LATENCY
+
+# Core powers hold the previous run up to cycle 66 and show the current run
+# from cycle 128, so they are read after 128 and belong to the window before
+CORE_POWER_READ_CYCLE = 130
+
+# One extended ADD is within 16 units of 2^-16 of the exact sum
+EXTENDED_ADD_ERROR = 16 * EXT_ULP
+
+
+# ============================================================================
+# Event increments by epoch
+# ============================================================================
+class EventDriver:
+    """Drives each epoch's event counts as increments in epoch cycles 0 to 255.
+
+    `counts_for(epoch)` is called once, in cycle 0 of the epoch, and returns
+    the counts [core][event] to present in that epoch.
+    """
+
+    def __init__(self, tb, counts_for):
+        self.tb = tb
+        self.counts_for = counts_for
+        self.counts = {}
+        self._blocks = None
+        self._epoch = None
+        tb.cores.set_event_source(self._source)
+
+    def _source(self, cycle):
+        clock = self.tb.clock
+        if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
+            return 0
+        epoch = clock.epoch(cycle)
+        epoch_cycle = clock.epoch_cycle(cycle)
+        if epoch != self._epoch:
+            counts = np.asarray(self.counts_for(epoch), dtype=np.int64)
+            self.counts[epoch] = counts
+            self._blocks = Plant.increment_blocks(counts)
+            self._epoch = epoch
+        if epoch_cycle >= ACTIVE_CYCLES:
+            return 0
+        return self._blocks[epoch_cycle // BLOCK_CYCLES]
+
+
+class PlantDriver(EventDriver):
+    """Closes the plant around the block through the responders and sensors."""
+
+    def __init__(self, tb, plant: Plant):
+        self.plant = plant
+        self.results = {}
+        super().__init__(tb, self._plant_epoch)
+        regulators = tb.regulators
+        regulators.answer_delay = lambda cluster, payload: plant.regulator_cycles(
+            regulators.vcode[cluster], payload[0], payload[1])
+        tb.plls.delay = [plant.config.lock_cycles] * NUM_CLUSTERS
+
+    def _plant_epoch(self, epoch):
+        plant = self.plant
+        for c in range(NUM_CLUSTERS):
+            plant.set_ratio(c, self.tb.plls.ratio[c])
+            plant.set_voltage(c, self.tb.regulators.vcode[c])
+        result = plant.step()
+        self.results[epoch] = result
+        for c in range(NUM_CLUSTERS):
+            self.tb.sensors.set_code(c, result["thermal_codes"][c])
+        return result["counts"]
+
+
+# ============================================================================
+# Settings
+# ============================================================================
+async def program(tb, words: dict):
+    for name, value in words.items():
+        error = await tb.write(name, value)
+        assert not error, f"PSLVERR writing {name}"
+
+
+async def commit(tb) -> int:
+    """Commit and return the first epoch that runs on the new settings."""
+    await tb.commit_and_wait()
+    return tb.epoch()
+
+
+class History:
+    """Value of a setting group by the epoch from which it is active."""
+
+    def __init__(self, initial):
+        self.changes = [(0, initial)]
+
+    def set(self, epoch, value):
+        self.changes.append((epoch, value))
+
+    def at(self, epoch):
+        value = self.changes[0][1]
+        for start, item in self.changes:
+            if start <= epoch:
+                value = item
+        return value
+
+
+# ============================================================================
+# Readout
+# ============================================================================
+@dataclass
+class PowerReadout:
+    epoch: int
+    core: list
+    cluster: list
+    die: int
+    finish_cycle: int
+    overrun: bool
+
+
+async def read_power(tb) -> PowerReadout:
+    """Published powers, which belong to the window two epochs back."""
+    epoch = tb.epoch()
+    cluster = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
+    die = await tb.read("DIE_POWER")
+    state = await tb.read("POWER_STATE")
+    assert tb.epoch() == epoch, "power readout crossed a boundary"
+    return PowerReadout(epoch, [], cluster, die, state & 0x1FF, bool(state >> 16 & 1))
+
+
+async def read_core_power(tb) -> list:
+    """Core powers of the run in this epoch, which belong to the window one epoch back."""
+    epoch = tb.epoch()
+    if tb.epoch_cycle() < CORE_POWER_READ_CYCLE:
+        await tb.until(tb.clock.cycle_of(epoch, CORE_POWER_READ_CYCLE))
+    core = [await tb.read(f"CORE_POWER{n}") for n in range(NUM_CORES)]
+    assert tb.epoch() == epoch, "core power readout crossed a boundary"
+    return core
+
+
+@dataclass
+class LimitReadout:
+    epoch: int
+    average: list
+    headroom: list
+    exceeded: int
+    overrun: bool
+    clamped: int
+    current_limited: int
+    finish_cycle: int
+    log_f: list
+
+
+def signed_log(word: int) -> int:
+    word &= lns.LOG_MASK
+    return word - (1 << lns.LOG_BITS) if word >> (lns.LOG_BITS - 1) else word
+
+
+async def read_limit(tb) -> LimitReadout:
+    epoch = tb.epoch()
+    average = [Lns.unpack_ext(await tb.read(name)) for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
+    headroom = [Lns.unpack(await tb.read(name)) for name in ("HEADROOM_SHORT", "HEADROOM_LONG")]
+    state = await tb.read("LIMIT_STATE")
+    finish = await tb.read("LIMIT_FINISH")
+    log_f = [signed_log(await tb.read(f"LOG_F{c}")) for c in range(NUM_CLUSTERS)]
+    assert tb.epoch() == epoch, "limit readout crossed a boundary"
+    return LimitReadout(epoch, average, headroom, state & 0x3, bool(state >> 3 & 1),
+                        state >> 8 & 0xFF, state >> 16 & 0xFF, finish & 0x1FF, log_f)
+
+
+# ============================================================================
+# Plant calibration
+# ============================================================================
+OP_POINTS     = [(10 + 2 * i, 26 + 4 * i) for i in range(16)]
+RATIO_MIN     = OP_POINTS[0][0]
+RATIO_MAX     = OP_POINTS[-1][0]
+VOLT_OFFSET   = PlantConfig.volt_offset
+VOLT_EXPONENT = PlantConfig.volt_exponent
+
+
+def plant_settings(config: PlantConfig) -> PowerSettings:
+    """Coefficients firmware would calibrate for the plant."""
+    act_exponent = -16
+    log_c = np.log2(config.energy_unit / 1.0e-6) - act_exponent
+    return PowerSettings(
+        mantissa=list(config.mantissa), shift=list(config.shift), act_exponent=act_exponent,
+        volt_exponent=config.volt_exponent, volt_offset=config.volt_offset,
+        leak_b_coef=102, leak_b_shift=4, leak_c_coef=40, leak_c_shift=0,
+        log_c=Lns.from_log2(float(log_c)), leak_a=Lns.from_log2(config.leak_a))
+
+
+def op_table_words() -> dict:
+    return {f"OP_POINT{i}": ratio | (vcode << 8) for i, (ratio, vcode) in enumerate(OP_POINTS)}
+
+
+def manual_words(ratios) -> dict:
+    """Manual mode with one ratio for every cluster or a list of eight."""
+    if isinstance(ratios, int):
+        ratios = [ratios] * NUM_CLUSTERS
+    low = sum(int(ratios[n]) << (8 * n) for n in range(4))
+    high = sum(int(ratios[4 + n]) << (8 * n) for n in range(4))
+    return {"MANUAL_RATIO_LO": low, "MANUAL_RATIO_HI": high, "DVFS_CTRL": 1}
+
+
+async def settled_vcodes(tb, ratios, epochs=8):
+    """Wait for the manual ratios to be applied and return the applied voltage codes."""
+    for _ in range(epochs):
+        await tb.until_epoch_cycle(4)
+        state = await tb.read("DVFS_STATE")
+        applied = await tb.read("DVFS_RATIO_LO") | (await tb.read("DVFS_RATIO_HI") << 32)
+        now = [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+        if state & 0xFF == 0 and now == list(ratios):
+            vcode = await tb.read("DVFS_VCODE_LO") | (await tb.read("DVFS_VCODE_HI") << 32)
+            return [vcode >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+    raise AssertionError(f"DVFS did not settle at ratios {list(ratios)}")
+
+
+# ============================================================================
+# Limit stage
+# ============================================================================
+def cluster_activity(levels) -> np.ndarray:
+    return np.repeat(np.asarray(levels, dtype=np.float64), CORES_PER_CLUSTER)
+
+
+async def start_plant(tb, activity, seed, settings: LimitSettings, power_settings=None):
+    plant = Plant(PlantConfig(), seed=seed)
+    plant.freeze_thermal = True
+    plant.activity[:] = activity
+    driver = PlantDriver(tb, plant)
+    power_settings = power_settings or plant_settings(plant.config)
+    await program(tb, power_settings.registers())
+    await program(tb, op_table_words())
+    await program(tb, settings.registers())
+    start = await commit(tb)
+    return plant, driver, start
+
+
+def voltage_word(vcode) -> Lns:
+    return Lns.from_log2(float(np.log2((vcode + VOLT_OFFSET) * 2.0 ** VOLT_EXPONENT)))
+
+
+def settle_epochs(series, limit, band=0.02):
+    inside = np.abs(np.asarray(series) / limit - 1.0) <= band
+    for index in range(len(inside)):
+        if inside[index:].all():
+            return index
+    return None
+
+
+# ============================================================================
+# One-run prediction from the block's own state
+# ============================================================================
+@dataclass
+class LimitRun:
+    epoch: int
+    model: LimitResult
+    die: Lns
+    cluster: list
+    log_v: list
+    settings: LimitSettings
+
+
+class LimitChecker:
+    """Predicts every run from the state read before it and the powers it reads.
+
+    The published powers are read at epoch cycle 100 and the status of the
+    run at cycle 276, after it has posted and before the next run moves any
+    field. The prediction starts from the status read one epoch earlier.
+    """
+
+    POWER_READ_CYCLE = 100
+    STATUS_READ_CYCLE = 276
+
+    def __init__(self, tb, settings: LimitSettings, log):
+        self.tb = tb
+        self.settings = History(settings)
+        self.log = log
+        self.previous = None
+        self.loaded = None
+        self.errors = []
+        self.finish = []
+        self.runs = 0
+        self.holds = 0
+        self.vcode = {}
+        self.flags = {}
+        tb.clock.listeners.append(self._boundary)
+        tb.dvfs.start(compare_model=False)
+
+    def _boundary(self, cycle):
+        clock = self.tb.clock
+        if clock.release_cycle is None or clock.in_reset:
+            return
+        if clock.epoch_cycle(cycle) == 0:
+            self.vcode[clock.epoch(cycle)] = list(self.tb.regulators.vcode)
+
+    def flag(self, epoch, **flags):
+        """Hot, critical, fault, ext or manual as sampled by the run of `epoch`."""
+        self.flags[epoch] = flags
+
+    async def read_powers(self):
+        die = Lns.unpack(await self.tb.read("DIE_POWER"))
+        cluster = [Lns.unpack(await self.tb.read(f"CLUSTER_POWER{c}"))
+                   for c in range(NUM_CLUSTERS)]
+        return die, cluster
+
+    async def epoch(self):
+        """Check the run of the current epoch. Returns (readout, checked run or None)."""
+        tb = self.tb
+        epoch = tb.epoch()
+        if tb.epoch_cycle() >= self.POWER_READ_CYCLE:
+            epoch += 1
+        await tb.until(tb.clock.cycle_of(epoch, self.POWER_READ_CYCLE))
+        die, cluster = await self.read_powers()
+
+        pending = None
+        settings = self.settings.at(epoch)
+        if self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable:
+            if self.loaded is None:
+                self.loaded = not self.previous.average[1].zero
+            state = LimitState(average=list(self.previous.average),
+                               log_f=list(self.previous.log_f), loaded=self.loaded)
+            model = LimitModel(settings, state)
+            vcode = self.vcode.get(epoch - 1, self.tb.regulators.vcode)
+            log_v = [voltage_word(vcode[c]) for c in range(NUM_CLUSTERS)]
+            result = model.step(die, cluster, log_v, **self.flags.get(epoch, {}))
+            pending = LimitRun(epoch, result, die, cluster, log_v, settings)
+            self.loaded = True
+
+        await tb.until(tb.clock.cycle_of(epoch, self.STATUS_READ_CYCLE))
+        readout = await read_limit(tb)
+        assert tb.epoch() == epoch, "limit readout crossed a boundary"
+        self.finish.append(readout.finish_cycle)
+        if pending is not None:
+            assert readout.finish_cycle < self.STATUS_READ_CYCLE, (
+                f"limit run of epoch {epoch} posted in cycle {readout.finish_cycle}, "
+                f"after the status read")
+            self.compare(pending, readout)
+        elif not settings.enable:
+            self.loaded = False
+            self.compare_hold(epoch, readout)
+        self.previous = readout
+        return readout, pending
+
+    def compare_hold(self, epoch, readout):
+        """With the controller disabled its averages and states hold."""
+        previous = self.previous
+        if previous is None:
+            return
+        self.holds += 1
+        if readout.average != previous.average or readout.log_f != previous.log_f:
+            self.errors.append(f"epoch {epoch}: disabled controller moved its state, averages "
+                               f"{readout.average} log f {readout.log_f}")
+
+    def compare(self, run: LimitRun, readout):
+        model, cluster, log_v, settings = run.model, run.cluster, run.log_v, run.settings
+        problems = []
+        self.runs += 1
+
+        for window in range(2):
+            got, want = readout.average[window], model.average[window]
+            if abs(got.log2 - want.log2) > EXTENDED_ADD_ERROR or got.zero != want.zero:
+                problems.append(f"average[{window}] {got.value():.5f} against {want.value():.5f}")
+            limit = settings.limit[window]
+            room = readout.headroom[window].value() - model.headroom[window].value()
+            if abs(room) > 2 * ULP * np.log(2) * max(limit, want.value()):
+                problems.append(f"headroom[{window}] {readout.headroom[window].value():.4f} "
+                                f"against {model.headroom[window].value():.4f}")
+            near = abs(model.headroom[window].value()) <= 2 * ULP * limit
+            if not near and bool(readout.exceeded >> window & 1) != model.exceeded[window]:
+                problems.append(f"exceeded[{window}] {readout.exceeded >> window & 1}")
+
+        gain = abs(settings.gain_coef) / 2.0 ** settings.gain_shift
+        tolerance = 2 + int(np.ceil(16 * gain))
+        log_current_max = Lns.from_value(settings.current_max).log
+        for c in range(NUM_CLUSTERS):
+            if abs(readout.log_f[c] - model.log_f[c]) > tolerance:
+                problems.append(f"log_f[{c}] {readout.log_f[c]} against {model.log_f[c]} "
+                                f"(tolerance {tolerance})")
+            tie = abs(cluster[c].log - log_current_max - log_v[c].log) <= 1
+            if not tie and bool(readout.current_limited >> c & 1) != model.current_limited[c]:
+                problems.append(f"current_limited[{c}] {readout.current_limited >> c & 1}")
+            if not tie and bool(readout.clamped >> c & 1) != model.clamped[c]:
+                problems.append(f"clamped[{c}] {readout.clamped >> c & 1}")
+
+        for problem in problems:
+            self.errors.append(f"run of epoch {run.epoch}: {problem}")
+
+    async def report(self, exact_finish=False):
+        overruns = await self.tb.read("LIMIT_OVERRUN_COUNT")
+        finish = max(self.finish) if self.finish else None
+        self.log.info(f"limit stage finish cycle: max {finish}, must post before the boundary "
+                      f"({TARGET_LIMIT_FINISH}); {self.runs} runs checked")
+        assert self.runs > 0, "no limit run was checked"
+        assert overruns == 0, f"{overruns} limit stage overruns"
+        assert finish is not None and finish < TARGET_LIMIT_FINISH, (
+            f"limit stage posted in cycle {finish}")
+        assert not self.errors, "\n".join(self.errors[:20])
+        self.tb.dvfs.check()
+        assert not exact_finish or set(self.finish[1:]) == {LIMIT_POST_CYCLE}, (
+            f"finish cycles {sorted(set(self.finish[1:]))}, specified {LIMIT_POST_CYCLE}")
+
+
+def loop_settings(**changes) -> LimitSettings:
+    base = dict(limit=(105.0, 100.0), alpha=(1.0 / 2, 1.0 / 32), current_max=1000.0,
+                weight=(1.0 / NUM_CLUSTERS,) * NUM_CLUSTERS, gain_coef=19, gain_shift=7,
+                ratio_min=RATIO_MIN, ratio_max=RATIO_MAX,
+                ratio_hot=RATIO_MAX, ratio_ext=RATIO_MAX, ratio_safe=RATIO_MIN)
+    base.update(changes)
+    return LimitSettings(**base)

@@ -1,0 +1,405 @@
+# ============================================================================
+# test_dvfs.py : DVFS ordering, timeouts, faults and caps at the top level
+# ============================================================================
+
+import random
+
+from model.dvfs import need
+from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT
+from tb import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest,
+                test)
+
+SEED_MANUAL_TARGETS = 0x5EED_0501
+SEED_TABLE_REWRITE  = 0x5EED_0502
+SEED_DVFS_STRESS    = 0x5EED_0503
+
+VISIT_CYCLES = 8
+DVFS_STATUS  = ["DVFS_STATE", "DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI",
+               "IRQ_STATUS", "DVFS_TIMEOUT_COUNT"]
+
+# Operating points: ratio 8 + 4 i at code 40 + 5 i
+TABLE = [(8 + 4 * index, 40 + 5 * index) for index in range(16)]
+
+
+async def program_dvfs(tb, manual=True, ratios=None, table=TABLE, volt_timeout=40, pll_timeout=30,
+                       drain=20, slew=0, safe=12, hot=30, ext=24):
+    for index, (ratio, vcode) in enumerate(table):
+        await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+    await tb.write("DVFS_TIMEOUT", (pll_timeout << 16) | volt_timeout)
+    await tb.write("DVFS_DRAIN", drain)
+    await tb.write("DVFS_CAP_RATIO", (ext << 16) | (hot << 8) | safe)
+    if ratios is not None:
+        await set_manual_ratios(tb, ratios, commit=False)
+    await tb.write("DVFS_CTRL", (slew << 4) | int(manual))
+    await tb.commit_and_wait()
+
+
+async def set_manual_ratios(tb, ratios, commit=True):
+    low = sum(ratio << (8 * n) for n, ratio in enumerate(ratios[:4]))
+    high = sum(ratio << (8 * n) for n, ratio in enumerate(ratios[4:]))
+    await tb.write("MANUAL_RATIO_LO", low)
+    await tb.write("MANUAL_RATIO_HI", high)
+    if commit:
+        await tb.commit()
+
+
+def start_checkers(tb):
+    tb.fast_path.start()
+    tb.release.start()
+    tb.dvfs.start()
+
+
+def finish(test, tb, errors):
+    for line in errors[:30]:
+        test.logger.error(line)
+    tb.dvfs.check()
+    tb.fast_path.check()
+    tb.release.check()
+    tb.irq.check()
+    test.logger.info(f"{tb.dvfs.ordering.checked} requests checked for ordering, "
+                     f"{len(tb.regulators.log)} regulator and {len(tb.plls.log)} PLL handshakes")
+    assert not errors, f"{len(errors)} DVFS errors"
+
+
+async def wait_quiet(tb, errors, limit=20000):
+    """Wait until no request is high and the model has had nothing pending for four visits."""
+    quiet = 0
+    for _ in range(limit // VISIT_CYCLES):
+        model = tb.dvfs.model
+        busy = any(state.volt_req or state.freq_req or state.drain or state.retry
+                   for state in model.clusters)
+        busy = busy or int(tb.dut.volt_req.value) or int(tb.dut.freq_req.value)
+        quiet = 0 if busy else quiet + 1
+        if quiet >= 4:
+            return
+        await tb.cycles(VISIT_CYCLES)
+    states = [(n, state.ratio, state.vlow, state.volt_req, state.freq_req, state.drain, state.fault)
+              for n, state in enumerate(tb.dvfs.model.clusters)]
+    requests = f"volt_req 0x{int(tb.dut.volt_req.value):02x} freq_req 0x{int(tb.dut.freq_req.value):02x}"
+    errors.append(f"DVFS did not settle: model (cluster, R, VL, vreq, freq, drain, fault) {states}, "
+                  f"{requests}")
+
+
+async def applied_ratios(tb):
+    low = await tb.read("DVFS_RATIO_LO")
+    high = await tb.read("DVFS_RATIO_HI")
+    word = low | (high << 32)
+    return [(word >> (8 * n)) & 0xFF for n in range(NUM_CLUSTERS)]
+
+
+# ============================================================================
+# Ordering
+# ============================================================================
+@test()
+class ManualRandomTargets(ChbTest):
+    """Random manual targets: ordering on the ports and the model cycle by cycle."""
+
+    async def body(self, tb):
+        errors = []
+        rng = random.Random(SEED_MANUAL_TARGETS)
+        start_checkers(tb)
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.delay[cluster] = rng.randrange(2, 30)
+            tb.plls.delay[cluster] = rng.randrange(2, 30)
+        await program_dvfs(tb, ratios=[16] * NUM_CLUSTERS, slew=1)
+        for _ in range(14):
+            ratios = [rng.choice(TABLE)[0] if rng.random() < 0.7 else rng.randrange(8, 69)
+                      for _ in range(NUM_CLUSTERS)]
+            await set_manual_ratios(tb, ratios)
+            await tb.cycles(rng.randrange(100, 700))
+            errors.extend(await tb.compare_status(DVFS_STATUS))
+        await wait_quiet(tb, errors)
+        final = await applied_ratios(tb)
+        if final != ratios:
+            errors.append(f"applied ratios {final}, manual targets {ratios}")
+        finish(self, tb, errors)
+
+
+@test()
+class OpTableRewrittenMidTransaction(ChbTest):
+    """DR-09: the table raises a code while a raise to that ratio is in flight."""
+
+    async def body(self, tb):
+        errors = []
+        rng = random.Random(SEED_TABLE_REWRITE)
+        start_checkers(tb)
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.delay[cluster] = 200
+        await program_dvfs(tb, ratios=[16] * NUM_CLUSTERS, volt_timeout=80)
+        for _ in range(4):
+            ratios = [rng.choice(TABLE[4:])[0] for _ in range(NUM_CLUSTERS)]
+            await set_manual_ratios(tb, ratios)
+            await tb.until_epoch_cycle(60)
+            table = [(ratio, vcode + rng.randrange(0, 12)) for ratio, vcode in TABLE]
+            for index in range(1, 16):
+                table[index] = (table[index][0], max(table[index][1], table[index - 1][1]))
+            for index, (ratio, vcode) in enumerate(table):
+                await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+            await tb.commit()
+            await tb.epochs(3)
+        await wait_quiet(tb, errors)
+        settings = tb.dvfs.previous_settings
+        for cluster, state in enumerate(tb.dvfs.model.clusters):
+            if state.vlow < need(settings, state.ratio):
+                errors.append(f"cluster {cluster}: ratio {state.ratio} at code {state.vlow}")
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Timeouts, retry, faults
+# ============================================================================
+@test()
+class TimeoutRetryFault(ChbTest):
+    """A regulator that never answers: timeout, retry, fault, safe ratio, clear."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        tb.regulators.set_mode(2, NEVER)
+        await tb.write("IRQ_ENABLE", (1 << IRQ_DVFS_FAULT) | (1 << IRQ_DVFS_TIMEOUT))
+        await tb.write("THERMAL_CTRL", (4 << 16) | (0x8 << 8) | 3)
+        await program_dvfs(tb, ratios=[16, 16, 40, 16, 16, 16, 16, 16], volt_timeout=10, drain=6)
+        # The retry waits 255 << slew more visits, since the rail is uncertain after a timeout
+        for _ in range(8):
+            await tb.cycles(VISIT_CYCLES * 40)
+            errors.extend(await tb.compare_status(DVFS_STATUS))
+        state = await tb.read("DVFS_STATE")
+        if not state >> 8 & (1 << 2):
+            errors.append(f"cluster 2 not faulted, DVFS_STATE 0x{state:08x}")
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+        if count != 2:
+            errors.append(f"DVFS_TIMEOUT_COUNT {count}, expected 2")
+        status = await tb.read("IRQ_STATUS")
+        if status & 0x300 != 0x300 or not tb.ports.irq:
+            errors.append(f"IRQ_STATUS 0x{status:03x}, irq {tb.ports.irq}")
+        if not tb.ports.ext_out:
+            errors.append("ext_throttle_out low with a faulted cluster and EXT_OUT_FAULT selected")
+        shakes = tb.regulators.handshakes(2)
+        if len(shakes) != 2 or shakes[0].payload != shakes[1].payload:
+            errors.append(f"cluster 2 regulator requests {[(h.req_cycle, h.payload) for h in shakes]}")
+
+        # Repaired and cleared: the raise completes
+        tb.regulators.set_mode(2, NORMAL)
+        await tb.write("DVFS_FAULT", 1 << 2)
+        await wait_quiet(tb, errors)
+        state = await tb.read("DVFS_STATE")
+        if state & 0xFFFF00:
+            errors.append(f"DVFS_STATE 0x{state:08x} after the clear")
+        ratios = await applied_ratios(tb)
+        if ratios[2] != 40:
+            errors.append(f"cluster 2 at ratio {ratios[2]} after recovery, expected 40")
+        finish(self, tb, errors)
+
+
+@test()
+class PllTimeoutFault(ChbTest):
+    """A PLL that never locks: the rail is taken at the higher ratio, then the fault holds."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        tb.plls.set_mode(6, NEVER)
+        await program_dvfs(tb, ratios=[16] * 6 + [12, 16], pll_timeout=8, drain=4, safe=8)
+        await tb.cycles(VISIT_CYCLES * 120)
+        state = await tb.read("DVFS_STATE")
+        if not state >> 8 & (1 << 6):
+            errors.append(f"cluster 6 not faulted, DVFS_STATE 0x{state:08x}")
+        tb.plls.set_mode(6, NORMAL)
+        await tb.write("DVFS_FAULT", 1 << 6)
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class StuckAcknowledge(ChbTest):
+    """Review rule 5: a done stuck high faults the cluster and throttles it at level 7."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await tb.write("DROOP_TIMING", (1 << 16) | 1)
+        await tb.write("DROOP_SLOT", 1)
+        tb.regulators.set_mode(5, STUCK)
+        await program_dvfs(tb, ratios=[16] * 5 + [40, 16, 16], drain=10)
+        for _ in range(4):
+            await tb.cycles(VISIT_CYCLES * 10)
+            errors.extend(await tb.compare_status(DVFS_STATUS))
+        state = await tb.read("DVFS_STATE")
+        if not state >> 16 & (1 << 5):
+            errors.append(f"cluster 5 not stuck, DVFS_STATE 0x{state:08x}")
+        if tb.ports.cluster_throttle(5) != [7] * 4:
+            errors.append(f"stuck cluster 5 throttle {tb.ports.cluster_throttle(5)}")
+
+        # Clear while still stuck: found again after the drain time
+        await tb.write("DVFS_FAULT", 1 << 5)
+        await tb.cycles(VISIT_CYCLES * 20)
+        state = await tb.read("DVFS_STATE")
+        if not state >> 16 & (1 << 5):
+            errors.append(f"stuck not found again, DVFS_STATE 0x{state:08x}")
+
+        # Repaired, cleared, released
+        tb.regulators.release_stuck(5)
+        await tb.cycles(VISIT_CYCLES * 4)
+        await tb.write("DVFS_FAULT", 1 << 5)
+        await wait_quiet(tb, errors)
+        await tb.cycles(400)
+        if tb.ports.cluster_throttle(5) != [0] * 4:
+            errors.append(f"cluster 5 throttle {tb.ports.cluster_throttle(5)} after the clear")
+        finish(self, tb, errors)
+
+
+@test()
+class RegulatorLateDoubleAfterReset(ChbTest):
+    """DR-08: answers late, twice, and after a reset never complete a later request."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        tb.regulators.set_mode(0, LATE, delay=140)
+        tb.regulators.set_mode(1, DOUBLE)
+        tb.plls.set_mode(3, LATE, delay=100)
+        tb.plls.set_mode(4, DOUBLE)
+        await program_dvfs(tb, ratios=[40, 44, 16, 24, 28, 16, 16, 16], volt_timeout=12,
+                           pll_timeout=10, drain=30)
+        for ratios in ([20, 20, 16, 40, 12, 16, 16, 16], [48, 52, 16, 16, 36, 16, 16, 16]):
+            await tb.epochs(3)
+            await set_manual_ratios(tb, ratios)
+        await tb.epochs(3)
+
+        # A regulator answer started before a reset arrives after it
+        tb.regulators.set_mode(7, AFTER_RESET, delay=30)
+        await set_manual_ratios(tb, [16] * 7 + [60])
+        await tb.epochs(1)
+        await tb.until_epoch_cycle(12)
+        if not int(tb.dut.volt_req.value) >> 7 & 1:
+            errors.append("cluster 7 raise not pending before the reset")
+        await tb.reset(4)
+        await program_dvfs(tb, ratios=[16] * 7 + [60], drain=30)
+        await tb.epochs(2)
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Caps and mode changes
+# ============================================================================
+@test()
+class ManualSwitchedMidTransaction(ChbTest):
+    """Manual mode turned on and off while transactions are in flight."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.delay[cluster] = 120
+        await program_dvfs(tb, manual=False, ratios=[48] * NUM_CLUSTERS, volt_timeout=60)
+        for manual in (1, 0, 1, 0):
+            await tb.write_field("DVFS_CTRL", "MANUAL_ENABLE", manual)
+            await tb.commit()
+            await tb.epochs(1)
+            await tb.until_epoch_cycle(40)
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class CriticalCapsTarget(ChbTest):
+    """DR-07: the ratio never rises while critical, in automatic and manual mode."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await tb.write("THERMAL_CRIT", (600 << 16) | 650)
+        await tb.write("THERMAL_CTRL", (4 << 16) | 0)
+        tb.sensors.set_all(500)
+        for manual in (False, True):
+            await program_dvfs(tb, manual=manual, ratios=[40] * NUM_CLUSTERS, safe=10)
+            await tb.until_epoch_cycle(150)
+            tb.sensors.set_code(2, 700)
+            tb.sensors.set_code(5, 700)
+            critical_from = tb.cycle
+            await tb.epochs(2)
+            for shake in tb.plls.log:
+                if shake.req_cycle > critical_from + 16 and shake.cluster in (2, 5) and shake.payload[0] > 10:
+                    errors.append(f"cluster {shake.cluster} PLL request {shake.payload[0]} "
+                                  f"while critical (cycle {shake.req_cycle})")
+            ratios = await applied_ratios(tb)
+            if ratios[2] > 10 or ratios[5] > 10:
+                errors.append(f"critical clusters at ratios {ratios[2]}, {ratios[5]}")
+            tb.sensors.set_code(2, 500)
+            tb.sensors.set_code(5, 500)
+            await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class HotAndExternalCaps(ChbTest):
+    """Hot and external caps apply at the next visit and restore the target when they clear."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await tb.write("THERMAL_HOT", (550 << 16) | 600)
+        await tb.write("THERMAL_CTRL", (4 << 16) | (1 << 4) | 0)
+        await tb.write("DROOP_LEVEL", 2 << 8)
+        tb.sensors.set_all(500)
+        await program_dvfs(tb, ratios=[48] * NUM_CLUSTERS, hot=28, ext=20)
+        await wait_quiet(tb, errors)
+        tb.sensors.set_code(1, 640)
+        await tb.cycles(600)
+        tb.sensors.set_ext_throttle(1)
+        await tb.cycles(600)
+        tb.sensors.set_code(1, 500)
+        await tb.cycles(600)
+        tb.sensors.set_ext_throttle(0)
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Random traffic
+# ============================================================================
+@test()
+class DvfsRandomStress(ChbTest):
+    """Random targets, responder behaviours, caps, table rewrites and fault clears."""
+
+    async def body(self, tb):
+        errors = []
+        rng = random.Random(SEED_DVFS_STRESS)
+        start_checkers(tb)
+        await tb.write("THERMAL_HOT", (560 << 16) | 580)
+        await tb.write("THERMAL_CRIT", (640 << 16) | 660)
+        await tb.write("THERMAL_CTRL", (4 << 16) | (1 << 4) | 0)
+        tb.sensors.set_all(500)
+        await program_dvfs(tb, ratios=[16] * NUM_CLUSTERS, volt_timeout=20, pll_timeout=16, drain=12,
+                           slew=1)
+        behaviours = [NORMAL] * 6 + [LATE, NEVER, DOUBLE, STUCK]
+        for _ in range(24):
+            for responders in (tb.regulators, tb.plls):
+                for cluster in range(NUM_CLUSTERS):
+                    if responders.mode[cluster] == STUCK and rng.random() < 0.5:
+                        responders.release_stuck(cluster)
+                    elif rng.random() < 0.25:
+                        responders.set_mode(cluster, rng.choice(behaviours))
+                        responders.delay[cluster] = rng.randrange(2, 60)
+                        responders.late_delay[cluster] = rng.randrange(150, 400)
+            choice = rng.random()
+            if choice < 0.6:
+                await set_manual_ratios(tb, [rng.randrange(8, 69) for _ in range(NUM_CLUSTERS)])
+            elif choice < 0.75:
+                table = sorted((rng.randrange(8, 69), rng.randrange(40, 120)) for _ in range(16))
+                vcodes = sorted(vcode for _, vcode in table)
+                for index, ((ratio, _), vcode) in enumerate(zip(table, vcodes)):
+                    await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+                await tb.commit()
+            elif choice < 0.9:
+                tb.sensors.set_code(rng.randrange(NUM_SENSORS), rng.choice([500, 600, 700]))
+                tb.sensors.set_ext_throttle(rng.randrange(2))
+            else:
+                await tb.write("DVFS_FAULT", rng.getrandbits(8))
+            await tb.cycles(rng.randrange(200, 900))
+            errors.extend(await tb.compare_status(DVFS_STATUS))
+        faults = len(tb.dvfs.model.faults)
+        timeouts = len(tb.dvfs.model.timeouts)
+        self.logger.info(f"{timeouts} timeouts and {faults} faults in the model")
+        finish(self, tb, errors)

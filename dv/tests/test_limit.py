@@ -1,0 +1,317 @@
+# ============================================================================
+# test_limit.py : limit controller at the top level
+# ============================================================================
+
+from collections import namedtuple
+
+import numpy as np
+
+from dataclasses import replace
+
+from model import lns
+from model.limit import log_code
+from model.plant import PlantConfig
+from model.power import NUM_CLUSTERS, NUM_CORES
+from power_bench import (RATIO_MAX, LimitChecker, cluster_activity, commit, loop_settings,
+                         plant_settings, program, start_plant)
+from tb import ChbTest, test
+
+SEED_AVERAGE  = 0x5EED_7201
+SEED_SPLIT    = 0x5EED_7202
+SEED_CURRENT  = 0x5EED_7204
+SEED_CAPS     = 0x5EED_7205
+SEED_COMMIT   = 0x5EED_7206
+SEED_ENABLE   = 0x5EED_7207
+SEED_IDLE     = 0x5EED_7208
+
+DR13_BAND     = 0.003
+
+Sample = namedtuple("Sample", "epoch log_f limited clamped current")
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@test()
+class LimitAverageTest(ChbTest):
+    """DR-13: after a power step both averages converge within 0.3% of P at alpha 1/32."""
+
+    EPOCHS_BEFORE   = 20
+    EPOCHS_AFTER    = 200
+    WATCHDOG_CYCLES = (EPOCHS_BEFORE + EPOCHS_AFTER + 20) * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(500.0, 400.0), alpha=(1.0 / 32, 1.0 / 32),
+                                 gain_coef=0, gain_shift=0)
+        low = np.linspace(0.3, 0.6, NUM_CORES)
+        plant, _, start = await start_plant(tb, low, SEED_AVERAGE, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        step = start + self.EPOCHS_BEFORE
+        die = None
+        while tb.epoch() < step + self.EPOCHS_AFTER:
+            readout, checked = await checker.epoch()
+            if readout.epoch + 1 == step:
+                plant.activity[:] = low * 1.4
+            if checked is not None:
+                die = checked.die
+
+        target = die.value()
+        for window, name in enumerate(("short", "long")):
+            value = readout.average[window].value()
+            offset = value / target - 1.0
+            self.logger.info(f"{name} average {value:.4f} W against P {target:.4f} W, "
+                             f"{100 * offset:+.3f}% (band 0.3%)")
+            assert abs(offset) <= DR13_BAND, f"{name} average off P by {100 * offset:.3f}%"
+        await checker.report()
+
+
+@test()
+class LimitSplitTest(ChbTest):
+    """Averages, binding error and the budget split by weight, run by run."""
+
+    EPOCHS = 60
+    WATCHDOG_CYCLES = (EPOCHS + 20) * 320
+
+    async def body(self, tb):
+        rng = np.random.default_rng(SEED_SPLIT)
+        weights = rng.uniform(0.5, 2.0, NUM_CLUSTERS)
+        weights = tuple(float(w) for w in weights / weights.sum())
+        settings = loop_settings(limit=(70.0, 60.0), alpha=(1.0 / 4, 1.0 / 16), weight=weights,
+                                 gain_coef=48, gain_shift=7)
+        activity = cluster_activity(rng.uniform(0.4, 1.0, NUM_CLUSTERS))
+        _, _, start = await start_plant(tb, activity, SEED_SPLIT, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        while tb.epoch() < start + self.EPOCHS:
+            readout, checked = await checker.epoch()
+        powers = [word.value() for word in checked.cluster]
+        shares = [p / sum(powers) for p in powers]
+        self.logger.info("weights " + " ".join(f"{w:.3f}" for w in weights))
+        self.logger.info("shares  " + " ".join(f"{s:.3f}" for s in shares))
+        await checker.report(exact_finish=True)
+
+
+@test()
+class LimitCurrentTest(ChbTest):
+    """DR-06: one cluster over the current limit, the other seven at their caps."""
+
+    EPOCHS = 80
+    CURRENT_MAX = 10.0
+    WATCHDOG_CYCLES = (EPOCHS + 20) * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(400.0, 300.0), current_max=self.CURRENT_MAX,
+                                 gain_coef=32, gain_shift=7)
+        activity = cluster_activity([1.0] + [0.2] * 7)
+        _, _, start = await start_plant(tb, activity, SEED_CURRENT, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        history = []
+        while tb.epoch() < start + self.EPOCHS:
+            readout, checked = await checker.epoch()
+            if checked is not None:
+                current = checked.cluster[0].value() / checked.log_v[0].value()
+                history.append(Sample(checked.epoch, readout.log_f[0],
+                                      bool(readout.current_limited & 1), readout.clamped, current))
+
+        assert any(sample.clamped >> 1 == 0x7F for sample in history[10:]), (
+            "the seven other clusters never sat clamped at their caps")
+        over_limit = self.CURRENT_MAX * 1.002
+        assert any(sample.current > over_limit for sample in history), (
+            "cluster 0 never exceeded the current limit")
+        for previous, sample in zip(history, history[1:]):
+            if sample.current > over_limit:
+                assert sample.log_f <= previous.log_f, (
+                    f"run of epoch {sample.epoch}: cluster 0 rose from log f {previous.log_f} "
+                    f"to {sample.log_f} while over the current limit")
+                assert sample.limited, f"run of epoch {sample.epoch}: current_limited not set"
+        # One ratio step moves the current by several percent, so the cluster
+        # dithers around the limit. Its mean over the last runs must sit at it.
+        tail = [sample.current for sample in history[-30:]]
+        mean = float(np.mean(tail))
+        self.logger.info(f"cluster 0 current over the last 30 runs: mean {mean:.2f} A, "
+                         f"max {max(tail):.2f} A, limit {self.CURRENT_MAX} A")
+        self.logger.info("log f of cluster 0: "
+                         + " ".join(str(sample.log_f) for sample in history[-30:]))
+        assert mean <= self.CURRENT_MAX * 1.02, "cluster 0 stayed over the current limit"
+        await checker.report()
+
+
+@test()
+class LimitCapsTest(ChbTest):
+    """Hot, external, critical and manual caps on the log-frequency state."""
+
+    WATCHDOG_CYCLES = 100 * 320
+    RATIO_HOT = 20
+    RATIO_EXT = 24
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(400.0, 300.0), gain_coef=64, gain_shift=7,
+                                 ratio_hot=self.RATIO_HOT, ratio_ext=self.RATIO_EXT)
+        plant, _, start = await start_plant(tb, np.full(NUM_CORES, 0.3), SEED_CAPS, settings)
+        code_per_c = plant.config.code_per_c
+        checker = LimitChecker(tb, settings, self.logger)
+        high = log_code(RATIO_MAX)
+
+        async def run_until(epoch):
+            readout = None
+            while tb.epoch() < epoch:
+                readout, _ = await checker.epoch()
+            return readout
+
+        # Under budget every cluster climbs to its maximum
+        readout = await run_until(start + 20)
+        assert readout.log_f == [high] * NUM_CLUSTERS, (
+            f"log f did not reach the maximum: {readout.log_f}")
+        assert readout.clamped == 0xFF
+
+        # Sensor 2 hot caps cluster 2
+        await tb.write("THERMAL_HOT", 500 | (480 << 16))
+        await tb.until_epoch_cycle(200)
+        plant.clusters[2].temperature_c = 600 / code_per_c
+        for epoch in range(tb.epoch() + 1, tb.epoch() + 40):
+            checker.flag(epoch, hot=[c == 2 for c in range(NUM_CLUSTERS)])
+        readout = await run_until(tb.epoch() + 4)
+        thermal = await tb.read("THERMAL_STATE")
+        assert thermal & 0xFF == 1 << 2, f"THERMAL_STATE 0x{thermal:08x}, not sensor 2 alone hot"
+        assert readout.log_f[2] == log_code(self.RATIO_HOT), f"hot cap: log f {readout.log_f[2]}"
+        assert [f for c, f in enumerate(readout.log_f) if c != 2] == [high] * 7
+
+        # External throttle caps every cluster
+        await tb.write("THERMAL_CTRL", 0x00040003 | (1 << 4))
+        await tb.until_epoch_cycle(200)
+        tb.sensors.set_ext_throttle(1)
+        first = tb.epoch() + 1
+        for epoch in range(first, first + 40):
+            checker.flag(epoch, hot=[c == 2 for c in range(NUM_CLUSTERS)], ext=True)
+        readout = await run_until(first + 3)
+        expected = [min(log_code(self.RATIO_EXT), log_code(self.RATIO_HOT) if c == 2 else high)
+                    for c in range(NUM_CLUSTERS)]
+        assert readout.log_f == expected, f"external cap: log f {readout.log_f}"
+
+        # Sensor 5 critical takes cluster 5 to the safe frequency
+        await tb.write("THERMAL_CRIT", 650 | (630 << 16))
+        await tb.until_epoch_cycle(200)
+        plant.clusters[5].temperature_c = 700 / code_per_c
+        first = tb.epoch() + 1
+        for epoch in range(first, first + 40):
+            checker.flag(epoch, hot=[c in (2, 5) for c in range(NUM_CLUSTERS)], ext=True,
+                         critical=[c == 5 for c in range(NUM_CLUSTERS)])
+        readout = await run_until(first + 3)
+        thermal = await tb.read("THERMAL_STATE")
+        assert thermal >> 8 & 0xFF == 1 << 5, (
+            f"THERMAL_STATE 0x{thermal:08x}, not sensor 5 alone critical")
+        assert readout.log_f[5] == log_code(settings.ratio_safe), (
+            f"safe cap: log f {readout.log_f[5]}")
+
+        # Manual mode freezes the state and marks every cluster clamped
+        tb.sensors.set_ext_throttle(0)
+        plant.clusters[2].temperature_c = 300 / code_per_c
+        plant.clusters[5].temperature_c = 300 / code_per_c
+        held = list(readout.log_f)
+        await program(tb, {"DVFS_CTRL": 1})
+        manual_from = await commit(tb)
+        for epoch in range(manual_from, manual_from + 40):
+            checker.flag(epoch, manual=True)
+        readout = await run_until(manual_from + 4)
+        assert readout.log_f == held, f"manual mode moved log f: {readout.log_f}"
+        assert readout.clamped == 0xFF
+        await checker.report()
+
+
+@test()
+class LimitCommitTest(ChbTest):
+    """A limit written early in an epoch applies from the next boundary only."""
+
+    EPOCHS = 40
+    WATCHDOG_CYCLES = (EPOCHS + 20) * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(70.0, 60.0), alpha=(1.0 / 4, 1.0 / 16))
+        lowered = loop_settings(limit=(50.0, 40.0), alpha=(1.0 / 4, 1.0 / 16))
+        _, _, start = await start_plant(tb, np.full(NUM_CORES, 0.6), SEED_COMMIT, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        while tb.epoch() < start + 20:
+            readout, _ = await checker.epoch()
+
+        # Both limits and the commit are accepted before the run divides by them
+        change = readout.epoch + 1
+        await tb.until(tb.clock.cycle_of(change, 2))
+        await tb.write("LIMIT_SHORT", lowered.limit_word(0).pack())
+        await tb.write("LIMIT_LONG", lowered.limit_word(1).pack())
+        await tb.commit()
+        written = tb.apb.transfers[-1].cycle
+        assert tb.epoch_cycle(written) < 20, (
+            f"commit accepted in epoch cycle {tb.epoch_cycle(written)}")
+        checker.settings.set(change + 1, lowered)
+
+        headroom = {}
+        while tb.epoch() < start + self.EPOCHS:
+            readout, checked = await checker.epoch()
+            headroom[readout.epoch] = readout.headroom[1].value()
+        self.logger.info(f"long headroom around the commit: epoch {change} "
+                         f"{headroom[change]:.3f} W, "
+                         f"epoch {change + 1} {headroom[change + 1]:.3f} W")
+        await checker.report()
+
+
+@test()
+class LimitEnableTest(ChbTest):
+    """A disabled controller holds its state and reloads its averages when enabled again."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(70.0, 60.0), alpha=(1.0 / 4, 1.0 / 16))
+        disabled = replace(settings, enable=False)
+        plant, _, start = await start_plant(tb, np.full(NUM_CORES, 0.6), SEED_ENABLE, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        async def switch(enable, new_settings):
+            epoch = tb.epoch() + 1
+            await tb.until(tb.clock.cycle_of(epoch, 2))
+            await tb.write("LIMIT_CTRL", int(enable))
+            await tb.commit()
+            checker.settings.set(epoch + 1, new_settings)
+            return epoch + 1
+
+        while tb.epoch() < start + 12:
+            await checker.epoch()
+        off = await switch(False, disabled)
+        plant.activity[:] = 0.8
+        while tb.epoch() < off + 6:
+            await checker.epoch()
+        on = await switch(True, settings)
+        while tb.epoch() < on + 6:
+            await checker.epoch()
+
+        self.logger.info(f"controller off from epoch {off}, on again from epoch {on}, "
+                         f"{checker.holds} epochs held")
+        assert checker.holds >= 5, f"only {checker.holds} disabled epochs were checked"
+        await checker.report()
+
+
+@test()
+class LimitIdleTest(ChbTest):
+    """A cluster with zero power keeps its log frequency."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(70.0, 60.0), alpha=(1.0 / 4, 1.0 / 16))
+        power_settings = replace(plant_settings(PlantConfig()), leak_a=lns.ZERO)
+        activity = cluster_activity([0.8] * 7 + [0.0])
+        _, _, start = await start_plant(tb, activity, SEED_IDLE, settings, power_settings)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        held = set()
+        while tb.epoch() < start + 24:
+            readout, checked = await checker.epoch()
+            if checked is not None:
+                assert checked.cluster[7].zero, "cluster 7 published a non-zero power"
+                held.add(readout.log_f[7])
+        self.logger.info(f"log f of the idle cluster: {sorted(held)}, others {readout.log_f[:7]}")
+        assert held == {4096}, f"idle cluster moved its log frequency: {sorted(held)}"
+        await checker.report()

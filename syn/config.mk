@@ -12,10 +12,13 @@ export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
-export ABC_AREA            = 1
 export ADDER_MAP_FILE      :=
 export SYNTH_HIERARCHICAL  = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
+export SYNTH_MINIMUM_KEEP_SIZE = 100
+
+# Plain adders instead of the flow's default parallel-prefix map, because the
+# block is far from its clock and cell count is the figure of merit
+export SYNTH_OPERATIONS_ARGS = -booth
 
 export CORNER              = WC
 export CORNERS             = WC BC

@@ -17,7 +17,7 @@ PKG       := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity bench-lns
+                bench-conv bench-activity bench-lns bench-dvfs
 TOP_BENCHES  := top-control top-epoch
 TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                 dv/tests/test_dvfs.py dv/tests/test_power.py
@@ -56,8 +56,9 @@ bench-conv:
 	  --tests dv/unit/conv/test_conv.py --build $(TEST_DIR)/conv
 
 bench-activity:
-	$(SIM) --top activity_harness --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_activity_acc.sv \
-	  dv/unit/activity/activity_harness.sv --tests dv/unit/activity/test_activity.py \
+	$(SIM) --top activity_harness --sources $(PKG) rtl/chb_full_adder.sv rtl/chb_ripple_adder.sv \
+	  rtl/chb_activity_acc.sv dv/unit/activity/activity_harness.sv \
+	  --tests dv/unit/activity/test_activity.py \
 	  --build $(TEST_DIR)/activity
 
 bench-lns:
@@ -69,6 +70,11 @@ top-control:
 
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
+
+bench-dvfs:
+	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
+	  rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
+	  --build $(TEST_DIR)/dvfs
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \

@@ -8,7 +8,10 @@ module chb_droop_seq
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                     clk,
+  // The clock gates also open while rst_n is low
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                                     rst_n,
+  /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_off UNUSEDSIGNAL */
   // The slot length is used by the slot counter in the top level
   input  chb_droop_cfg_t                                           cfg_i,
@@ -76,6 +79,10 @@ module chb_droop_seq
   // The counts form a ring that turns once per slot start, so the head always
   // belongs to the cluster whose slot starts. This relies on slot_index_i
   // stepping by one per slot from 0 after reset, as the top-level slot counter does.
+  // Every hop stores the complement, because the library flops have only a QN
+  // output and a plain shift would need an inverter per bit.
+  localparam bit RING_FLIP = ((NCL - 1) % 2) == 1;
+
   count_t [NCL-1:0] count_q;
   logic   [NCL-1:0] fresh_q;
   logic   [NCL-1:0] step_visit;
@@ -83,8 +90,7 @@ module chb_droop_seq
   logic             ring_clk;
   logic             fresh_slot;
   logic             serve;
-  count_t           count_effective;
-  count_t           dwell_reload;
+  count_t           count_head;
   count_t           count_next;
   logic             expired;
 
@@ -95,23 +101,31 @@ module chb_droop_seq
     end
   end
 
-  // A restart takes the hold at the first visit after it, not when it happens
-  assign count_effective = fresh_slot ? cfg_i.hold : count_q[0];
-  assign expired         = (count_effective == '0);
-  assign dwell_reload    = (cfg_i.dwell == '0) ? '0 : cfg_i.dwell - 1'b1;
+  // A count of 1 or 0 steps at this visit. A restart takes the hold at the
+  // first visit after it, not when it happens.
+  assign count_head = RING_FLIP ? ~count_q[0] : count_q[0];
+  assign expired    = fresh_slot ? (cfg_i.hold == '0) : (count_head[COUNT_W-1:1] == '0);
 
-  assign step_visit      = visit & ~restart;
-  assign step            = expired ? step_visit : '0;
-  assign serve           = |step_visit;
+  assign step_visit = visit & ~restart;
+  assign step       = expired ? step_visit : '0;
+  assign serve      = |step_visit;
 
   always_comb begin
-    count_next = count_q[0];
-    if (serve) count_next = expired ? dwell_reload : count_effective - 1'b1;
+    count_next = count_head;
+    if (serve) begin
+      if (expired) begin
+        count_next = cfg_i.dwell;
+      end else if (fresh_slot) begin
+        count_next = cfg_i.hold;
+      end else begin
+        count_next = count_head - 1'b1;
+      end
+    end
   end
 
   chb_clock_gate u_ring_gate (
     .clk      (clk),
-    .en_i     (slot_start_i),
+    .en_i     (slot_start_i || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (ring_clk)
   );
@@ -120,7 +134,7 @@ module chb_droop_seq
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= {count_next, count_q[NCL-1:1]};
+      count_q <= {count_next, ~count_q[NCL-1:1]};
     end
   end
 

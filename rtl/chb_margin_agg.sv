@@ -8,7 +8,10 @@ module chb_margin_agg
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                    clk,
+  // The clock gates also open while rst_n is low
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                                    rst_n,
+  /* verilator lint_on SYNCASYNCNET */
   input  chb_margin_cfg_t                                         cfg_i,
   input  logic               [   CFG.num_cores-1:0][MARGIN_W-1:0] code_i,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -34,36 +37,41 @@ module chb_margin_agg
   typedef logic [EVENT_W-1:0] event_t;
 
   // ==========================================================================
-  // Input register and comparators
+  // Comparators and input register
   // ==========================================================================
-  logic  [ NC-1:0][MARGIN_W-1:0] code_q;
-  logic  [NCL-1:0]               raw_warning;
-  logic  [NCL-1:0]               emergency;
-  code_t [NCL-1:0]               cluster_min;
-
-  // Reset to the highest code so that no threshold is met before the first sample
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      code_q <= '1;
-    end else begin
-      code_q <= code_i;
-    end
-  end
+  code_t [NCL-1:0] code_min;
+  code_t [NCL-1:0] cluster_min;
+  logic  [NCL-1:0] raw_warning;
+  logic  [NCL-1:0] emergency;
 
   // Thresholds are compared with the cluster minimum instead of every channel,
   // which gives the same flags with two comparators per cluster
   always_comb begin
     code_t [CPC-1:0] tree;
     for (int c = 0; c < NCL; c++) begin
-      for (int k = 0; k < CPC; k++) tree[k] = code_q[c*CPC+k];
+      for (int k = 0; k < CPC; k++) tree[k] = code_i[c*CPC+k];
       for (int span = 1; span < CPC; span *= 2) begin
         for (int k = 0; k + span < CPC; k += 2 * span) begin
           if (tree[k+span] < tree[k]) tree[k] = tree[k+span];
         end
       end
-      cluster_min[c] = tree[0];
-      raw_warning[c] = cluster_min[c] <= cfg_i.warn_threshold[c];
-      emergency[c]   = cluster_min[c] <= cfg_i.emerg_threshold[c];
+      code_min[c] = tree[0];
+    end
+  end
+
+  // The register holds the minimum and both flags per cluster instead of all
+  // 32 codes, so the comparison is made before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cluster_min <= '1;
+      raw_warning <= '0;
+      emergency   <= '0;
+    end else begin
+      cluster_min <= code_min;
+      for (int c = 0; c < NCL; c++) begin
+        raw_warning[c] <= code_min[c] <= cfg_i.warn_threshold[c];
+        emergency[c]   <= code_min[c] <= cfg_i.emerg_threshold[c];
+      end
     end
   end
 
@@ -132,27 +140,30 @@ module chb_margin_agg
     end
   end
 
+  // Start times are stored inverted. The library flops have only a QN output,
+  // so this moves the inverters from the 184 bank outputs to the 23 shared
+  // timestamp bits.
   for (genvar c = 0; c < NCL; c++) begin : g_event_time
 
-    logic [DROOP_TIME_W-1:0] time_q;
+    logic [DROOP_TIME_W-1:0] time_n_q;
 
     chb_clock_gate u_start_gate (
       .clk      (clk),
-      .en_i     (event_start[c]),
+      .en_i     (event_start[c] || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (start_clk[c])
     );
 
     always_ff @(posedge start_clk[c] or negedge rst_n) begin
       if (!rst_n) begin
-        time_q <= '0;
+        time_n_q <= '1;
       end else begin
-        time_q <= timestamp_i[DROOP_TIME_W+2:3];
+        time_n_q <= ~timestamp_i[DROOP_TIME_W+2:3];
       end
     end
 
-    assign event_time[c] = time_q;
-    assign last_event[c] = {time_q, event_min[c]};
+    assign event_time[c] = ~time_n_q;
+    assign last_event[c] = {event_time[c], event_min[c]};
 
   end
 
@@ -160,27 +171,31 @@ module chb_margin_agg
   // Record output
   // ==========================================================================
   logic           [      NCL-1:0] pending;
+  logic           [      NCL-1:0] first;
   logic           [      NCL-1:0] take;
   logic           [CLUSTER_W-1:0] take_index;
+  event_t                         take_event;
   logic                           rec_load;
   logic                           rec_valid_q;
   logic                           rec_clk;
   chb_droop_rec_t                 rec_q;
 
-  // Lowest-numbered pending cluster first
+  // Lowest-numbered pending cluster first, read through a one-hot AND-OR
+  // instead of an indexed multiplexer
+  assign first = pending & ~(pending - 1'b1);
+
   always_comb begin
     take_index = '0;
-    for (int c = NCL - 1; c >= 0; c--) begin
-      if (pending[c]) take_index = CLUSTER_W'(c);
+    take_event = '0;
+    for (int c = 0; c < NCL; c++) begin
+      if (first[c]) take_index = take_index | CLUSTER_W'(c);
+      take_event = take_event | (last_event[c] & {EVENT_W{first[c]}});
     end
   end
 
   assign rec_load = (|pending) && (!rec_valid_q || rec_ready_i);
 
-  always_comb begin
-    take = '0;
-    if (rec_load) take[take_index] = 1'b1;
-  end
+  assign take = rec_load ? first : '0;
 
   // A record still pending when its cluster starts again is dropped, because
   // the start overwrites the time and minimum that the record is read from
@@ -196,7 +211,7 @@ module chb_margin_agg
 
   chb_clock_gate u_rec_gate (
     .clk      (clk),
-    .en_i     (rec_load),
+    .en_i     (rec_load || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (rec_clk)
   );
@@ -205,7 +220,7 @@ module chb_margin_agg
     if (!rst_n) begin
       rec_q <= '0;
     end else begin
-      rec_q <= {take_index, event_time[take_index], event_min[take_index]};
+      rec_q <= {take_index, take_event};
     end
   end
 

@@ -8,7 +8,10 @@ module chb_thermal
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                      clk,
+  // The clock gates also open while rst_n is low
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                                      rst_n,
+  /* verilator lint_on SYNCASYNCNET */
   input  chb_thermal_cfg_t                                          cfg_i,
   input  logic                [ CFG.num_sensors-1:0][THERMAL_W-1:0] code_i,
   input  logic                [ CFG.num_sensors-1:0]                valid_i,
@@ -37,207 +40,222 @@ module chb_thermal
   typedef logic [FILTER_W-1:0] filter_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  // The filter is stored with a bias of one half so that its top bits are the
-  // rounded temperature and no rounding adder is needed
-  typedef struct packed {
-    filter_t filter;
-    logic    primed;
-    logic    hot;
-    logic    critical;
-    count_t  invalid_count;
-    logic    invalid;
-  } sensor_state_t;
-
-  // Fields seen at the ports stay in place, one bank per sensor
-  typedef struct packed {
-    code_t temperature;
-    logic  hot;
-    logic  critical;
-    logic  invalid;
-  } shown_t;
-
   // Fields only the engine reads travel in a ring
   typedef struct packed {
     logic [FRACTION_W-1:0] fraction;
-    logic                  primed;
     count_t                invalid_count;
   } hidden_t;
 
   localparam sensor_index_t SENSOR_LAST = SENSOR_W'(NS - 1);
   localparam filter_t       HALF        = filter_t'(1) << (FRACTION_W - 1);
 
-  shown_t  [NS-1:0] shown_q;
-  hidden_t [NS-1:0] ring_q;
-  logic    [NS-1:0] invalid_q;
+  // Every sensor bank has its own gated clock
+  /* verilator lint_off MULTIDRIVEN */
+  code_t         [NS-1:0] temperature_q;
+  logic          [NS-1:0] hot_q;
+  logic          [NS-1:0] critical_q;
+  logic          [NS-1:0] invalid_q;
+  /* verilator lint_on MULTIDRIVEN */
+  hidden_t       [NS-1:0] ring_q;
 
   // ==========================================================================
   // Sample register
   // ==========================================================================
   sensor_index_t          scan_index;
+  code_t                  scan_code;
+  logic                   scan_valid;
   sensor_index_t          sample_index;
   code_t                  sample_code;
   logic                   sample_ok;
   logic                   sample_live;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_index   <= '0;
-      sample_index <= '0;
-      sample_code  <= '0;
-      sample_ok    <= 1'b0;
-      sample_live  <= 1'b0;
-    end else begin
-      scan_index   <= (scan_index == SENSOR_LAST) ? '0 : scan_index + 1'b1;
-      sample_index <= scan_index;
-      sample_code  <= code_i[scan_index];
-      sample_ok    <= valid_i[scan_index] && code_i[scan_index] != '0 && code_i[scan_index] != '1;
-      sample_live  <= 1'b1;
+  // A loop of compares instead of code_i[scan_index], which would build a
+  // shifter over all 80 code bits
+  always_comb begin
+    scan_code  = code_i[0];
+    scan_valid = valid_i[0];
+    for (int s = 1; s < NS; s++) begin
+      if (scan_index == SENSOR_W'(s)) begin
+        scan_code  = code_i[s];
+        scan_valid = valid_i[s];
+      end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_index  <= '0;
+      sample_code <= '0;
+      sample_ok   <= 1'b0;
+      sample_live <= 1'b0;
+    end else begin
+      scan_index  <= (scan_index == SENSOR_LAST) ? '0 : scan_index + 1'b1;
+      sample_code <= scan_code;
+      sample_ok   <= scan_valid && scan_code != '0 && scan_code != '1;
+      sample_live <= 1'b1;
+    end
+  end
+
+  assign sample_index = (scan_index == '0) ? SENSOR_LAST : scan_index - 1'b1;
 
   // ==========================================================================
   // Filter engine
   // ==========================================================================
-  sensor_state_t              entry_old;
-  sensor_state_t              entry_new;
-  shown_t                     shown_old;
-  logic                       clear_old;
-  filter_t                    filter_sample;
-  logic signed   [FILTER_W:0] filter_delta;
+  // The filter is stored with a bias of one half so that its top bits are the
+  // rounded temperature and no rounding adder is needed. A primed filter holds
+  // at least one whole code, so a zero temperature marks a sensor that has not
+  // had a valid sample yet.
+  localparam bit RING_FLIP = ((NS - 1) % 2) == 1;
+
+  hidden_t                  hidden_old;
+  code_t                    temperature_old;
+  logic                     hot_old;
+  logic                     critical_old;
+  logic                     invalid_old;
+  logic                     clear_old;
+  logic                     primed_old;
+  filter_t                  filter_old;
+  filter_t                  filter_sample;
+  filter_t                  filter_new;
+  logic signed [FILTER_W:0] filter_delta;
+  logic signed [FILTER_W:0] filter_step;
   /* verilator lint_off UNUSEDSIGNAL */
   // The sum lies between the old value and the sample, so its sign bit is always 0
-  logic signed   [FILTER_W:0] filter_sum;
+  logic signed [FILTER_W:0] filter_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  code_t                      temperature;
-  count_t                     invalid_last;
-  logic          [    NS-1:0] clear_pending_q;
+  code_t                    temperature;
+  count_t                   count_next;
+  logic                     hot_new;
+  logic                     critical_new;
+  logic                     invalid_new;
+  count_t                   invalid_count_new;
+  logic        [    NS-1:0] clear_pending_q;
 
   always_comb begin
-    shown_old = shown_q[0];
-    clear_old = clear_pending_q[0] || sensor_clear_i[0];
+    temperature_old = temperature_q[0];
+    hot_old         = hot_q[0];
+    critical_old    = critical_q[0];
+    invalid_old     = invalid_q[0];
+    clear_old       = clear_pending_q[0] || sensor_clear_i[0];
     for (int s = 1; s < NS; s++) begin
       if (sample_index == SENSOR_W'(s)) begin
-        shown_old = shown_q[s];
-        clear_old = clear_pending_q[s] || sensor_clear_i[s];
+        temperature_old = temperature_q[s];
+        hot_old         = hot_q[s];
+        critical_old    = critical_q[s];
+        invalid_old     = invalid_q[s];
+        clear_old       = clear_pending_q[s] || sensor_clear_i[s];
       end
     end
-
-    entry_old = '{
-      filter:        {shown_old.temperature, ring_q[0].fraction},
-      primed:        ring_q[0].primed,
-      hot:           shown_old.hot,
-      critical:      shown_old.critical,
-      invalid_count: ring_q[0].invalid_count,
-      invalid:       shown_old.invalid
-    };
   end
+
+  // Ring head, complemented once per hop
+  assign hidden_old = RING_FLIP ? ~ring_q[0] : ring_q[0];
+  assign primed_old = (temperature_old != '0);
+  assign filter_old = {temperature_old, hidden_old.fraction};
 
   // The step is an arithmetic shift, so a rising input settles up to 2^shift - 1
   // fraction steps short of the code
   assign filter_sample = {sample_code, FRACTION_W'(0)} | HALF;
-  assign filter_delta  = $signed({1'b0, filter_sample}) - $signed({1'b0, entry_old.filter});
-  assign filter_sum    = $signed({1'b0, entry_old.filter}) + (filter_delta >>> cfg_i.filter_shift);
+  assign filter_delta  = $signed({1'b0, filter_sample}) - $signed({1'b0, filter_old});
 
-  assign invalid_last  = (cfg_i.invalid_limit == '0) ? '0 : cfg_i.invalid_limit - 1'b1;
+  // Three fixed stages, which map to fewer cells than a variable shift
+  always_comb begin
+    filter_step = filter_delta;
+    for (int b = 0; b < 3; b++) begin
+      if (cfg_i.filter_shift[b]) filter_step = filter_step >>> (1 << b);
+    end
+  end
+
+  assign filter_sum = $signed({1'b0, filter_old}) + filter_step;
 
   always_comb begin
-    entry_new = entry_old;
+    filter_new = filter_old;
+    if (sample_ok) filter_new = primed_old ? filter_sum[FILTER_W-1:0] : filter_sample;
+  end
 
-    if (sample_ok) begin
-      entry_new.filter = entry_old.primed ? filter_sum[FILTER_W-1:0] : filter_sample;
-      entry_new.primed = 1'b1;
-    end
+  assign temperature = filter_new[FILTER_W-1:FRACTION_W];
 
-    temperature = entry_new.filter[FILTER_W-1:FRACTION_W];
+  // Set wins over clear when the thresholds overlap, and a sensor that is
+  // still unprimed keeps both flags low
+  assign hot_new = (temperature != '0)
+                && ((temperature >= cfg_i.hot_set)
+                 || (hot_old && !(temperature <= cfg_i.hot_clear)));
+  assign critical_new = (temperature != '0)
+                     && ((temperature >= cfg_i.crit_set)
+                      || (critical_old && !(temperature <= cfg_i.crit_clear)));
 
-    // Set wins over clear when the thresholds overlap
-    entry_new.hot = (temperature >= cfg_i.hot_set)
-                 || (entry_old.hot && !(temperature <= cfg_i.hot_clear));
-    entry_new.critical = (temperature >= cfg_i.crit_set)
-                      || (entry_old.critical && !(temperature <= cfg_i.crit_clear));
+  // The count stops below INVALID_LIMIT, so one more still fits and a limit
+  // of 0 acts as 1 without a special case
+  assign count_next = hidden_old.invalid_count + 1'b1;
 
-    // Unprimed sensors keep their flags low
-    if (!entry_new.primed) begin
-      entry_new.hot      = 1'b0;
-      entry_new.critical = 1'b0;
-    end
-
-    // A clear meeting an update drops that sample from the count
+  always_comb begin
+    invalid_count_new = hidden_old.invalid_count;
+    invalid_new       = invalid_old;
     if (clear_old) begin
-      entry_new.invalid_count = '0;
-      entry_new.invalid       = 1'b0;
+      invalid_count_new = '0;
+      invalid_new       = 1'b0;
     end else if (sample_ok) begin
-      entry_new.invalid_count = '0;
-    end else if (!entry_old.invalid) begin
-      entry_new.invalid_count = entry_old.invalid_count + 1'b1;
-      entry_new.invalid       = (entry_old.invalid_count >= invalid_last);
+      invalid_count_new = '0;
+    end else if (!invalid_old) begin
+      invalid_count_new = count_next;
+      invalid_new       = (count_next >= cfg_i.invalid_limit);
     end
   end
 
   // ==========================================================================
   // Sensor state
   // ==========================================================================
-  logic [NS-1:0] state_write;
-  logic [NS-1:0] state_clk;
-  logic [NS-1:0] invalid_next;
-  logic          ring_clk;
-  shown_t        shown_new;
-  hidden_t       hidden_new;
+  logic    [NS-1:0] state_write;
+  logic    [NS-1:0] state_clk;
+  logic             ring_clk;
+  hidden_t          hidden_new;
 
-  assign shown_new = '{
-    temperature: entry_new.filter[FILTER_W-1:FRACTION_W],
-    hot:         entry_new.hot,
-    critical:    entry_new.critical,
-    invalid:     entry_new.invalid
-  };
-
-  assign hidden_new = '{
-    fraction:      entry_new.filter[FRACTION_W-1:0],
-    primed:        entry_new.primed,
-    invalid_count: entry_new.invalid_count
-  };
+  assign hidden_new = '{fraction: filter_new[FRACTION_W-1:0], invalid_count: invalid_count_new};
 
   for (genvar s = 0; s < NS; s++) begin : g_sensor_bank
-
-    shown_t bank_q;
 
     assign state_write[s] = sample_live && sample_index == SENSOR_W'(s);
 
     chb_clock_gate u_state_gate (
       .clk      (clk),
-      .en_i     (state_write[s]),
+      .en_i     (state_write[s] || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (state_clk[s])
     );
 
     always_ff @(posedge state_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
-        bank_q <= '0;
+        temperature_q[s] <= '0;
+        hot_q[s]         <= 1'b0;
+        critical_q[s]    <= 1'b0;
+        invalid_q[s]     <= 1'b0;
       end else begin
-        bank_q <= shown_new;
+        temperature_q[s] <= temperature;
+        hot_q[s]         <= hot_new;
+        critical_q[s]    <= critical_new;
+        invalid_q[s]     <= invalid_new;
       end
     end
-
-    assign shown_q[s]      = bank_q;
-    assign invalid_q[s]    = bank_q.invalid;
-    assign invalid_next[s] = state_write[s] ? entry_new.invalid : bank_q.invalid;
 
   end
 
   // The ring turns in every update, so the head is always the sensor being
-  // updated and the engine needs no read multiplexer for these fields
+  // updated. Every hop stores the complement, because the library flops have
+  // only a QN output and a plain shift would need an inverter per bit.
   chb_clock_gate u_ring_gate (
     .clk      (clk),
-    .en_i     (sample_live),
+    .en_i     (sample_live || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (ring_clk)
   );
 
   always_ff @(posedge ring_clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_q <= '0;
+      for (int p = 0; p < NS; p++) begin
+        ring_q[p] <= ((NS - 1 - p) % 2 == 1) ? '1 : '0;
+      end
     end else begin
-      ring_q <= {hidden_new, ring_q[NS-1:1]};
+      ring_q <= {hidden_new, ~ring_q[NS-1:1]};
     end
   end
 
@@ -253,10 +271,7 @@ module chb_thermal
   // ==========================================================================
   // Outputs and rise pulses
   // ==========================================================================
-  logic [NS-1:0] hot_now;
   logic [NS-1:0] critical_now;
-  logic [NS-1:0] hot_next;
-  logic [NS-1:0] critical_next;
   logic          hot_rise_q;
   logic          critical_rise_q;
   logic          invalid_rise_q;
@@ -264,22 +279,14 @@ module chb_thermal
   logic          ext_out_q;
   logic          ext_out_next;
 
-  always_comb begin
-    for (int s = 0; s < NS; s++) begin
-      hot_now[s]       = shown_q[s].hot;
-      critical_now[s]  = shown_q[s].critical || invalid_q[s];
-      hot_next[s]      = state_write[s] ? entry_new.hot : hot_now[s];
-      critical_next[s] = state_write[s] ? entry_new.critical || entry_new.invalid
-                                        : critical_now[s];
-      temperature_o[s] = shown_q[s].temperature;
-    end
-  end
+  assign critical_now = critical_q | invalid_q;
 
   assign ext_out_next = (cfg_i.ext_out_select[EXT_OUT_CRIT] && (|critical_now))
                      || (cfg_i.ext_out_select[EXT_OUT_EMERG] && emergency_i)
                      || (cfg_i.ext_out_select[EXT_OUT_LIMIT] && limit_exceeded_i)
                      || (cfg_i.ext_out_select[EXT_OUT_FAULT] && dvfs_fault_i);
 
+  // Only the sensor being updated can change, so its old and new flags give the rises
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hot_rise_q      <= 1'b0;
@@ -288,24 +295,26 @@ module chb_thermal
       ext_active_q    <= 1'b0;
       ext_out_q       <= 1'b0;
     end else begin
-      hot_rise_q      <= |(hot_next & ~hot_now);
-      critical_rise_q <= |(critical_next & ~critical_now);
-      invalid_rise_q  <= |(invalid_next & ~invalid_q);
+      hot_rise_q      <= sample_live && hot_new && !hot_old;
+      critical_rise_q <= sample_live && (critical_new || invalid_new)
+                      && !(critical_old || invalid_old);
+      invalid_rise_q  <= sample_live && invalid_new && !invalid_old;
       ext_active_q    <= ext_in_i && cfg_i.ext_in_enable;
       ext_out_q       <= ext_out_next;
     end
   end
 
-  assign hot_o        = hot_now[NCL-1:0];
-  assign critical_o   = critical_now[NCL-1:0];
-  assign ext_active_o = ext_active_q;
-  assign ext_out_o    = ext_out_q;
+  assign temperature_o = temperature_q;
+  assign hot_o         = hot_q[NCL-1:0];
+  assign critical_o    = critical_now[NCL-1:0];
+  assign ext_active_o  = ext_active_q;
+  assign ext_out_o     = ext_out_q;
 
   always_comb begin
     status_o = '0;
     for (int s = 0; s < NS; s++) begin
-      status_o.temperature[s] = temperature_o[s];
-      status_o.hot[s]         = hot_now[s];
+      status_o.temperature[s] = temperature_q[s];
+      status_o.hot[s]         = hot_q[s];
       status_o.critical[s]    = critical_now[s];
       status_o.invalid[s]     = invalid_q[s];
     end
@@ -329,12 +338,15 @@ module chb_thermal
 
   a_filter_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sample_live && entry_new.primed |-> temperature != '0 && temperature != '1);
+    sample_live && primed_old |-> temperature != '0 && temperature != '1);
 
   a_unprimed_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sample_live && !entry_old.primed |-> entry_old.filter == '0 && !entry_old.hot
-                                         && !entry_old.critical);
+    sample_live && !primed_old |-> !hot_old && !critical_old);
+
+  a_count_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_live && !invalid_old |-> hidden_old.invalid_count != '1);
 `endif
 
 endmodule

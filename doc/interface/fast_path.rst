@@ -17,18 +17,21 @@ cycle k, so the new value is seen in cycle k + 1.
 Margin aggregator
 ~~~~~~~~~~~~~~~~~
 
-The aggregator registers all 32 margin codes on every edge (the input register). A channel is in
-emergency when its registered code is less than or equal to its cluster's ``EMERG_THRESHOLD`` and in
-warning when the code is less than or equal to the cluster's ``WARN_THRESHOLD``. The two comparisons
-are independent, so an emergency is not also a warning unless its code meets both thresholds. A
-cluster has a raw warning when any of its four channels is in warning and an emergency when any of
-them is in emergency.
+The aggregator compares the 32 margin codes on ``code_i`` with their cluster's thresholds as they
+enter the input register. A channel is in emergency when its code is less than or equal to its
+cluster's ``EMERG_THRESHOLD`` and in warning when the code is less than or equal to the cluster's
+``WARN_THRESHOLD``. The two comparisons are independent, so an emergency is not also a warning unless
+its code meets both thresholds. A cluster has a raw warning when any of its four channels is in
+warning and an emergency when any of them is in emergency. The input register loads on every edge
+and holds, per cluster, the smallest of the four codes (the cluster minimum), the raw warning and the
+emergency. A code and the thresholds present in cycle k therefore give the flags and the cluster
+minimum of cycle k + 1, so a new threshold on ``cfg_i`` in cycle k is first seen in the flags of
+cycle k + 1.
 
-The emergency output is taken from the input register comparators without a further register. A code
-present on ``code_i`` in cycle k is in the input register in cycle k + 1, so ``emergency_o`` is high
-in cycle k + 1 and the droop sequencer shows level 7 and clock stretch in cycle k + 2. At the top
-level an emergency code on ``margin_code`` in cycle k gives ``issue_throttle`` code 7 on all four
-cores of the cluster and ``clock_stretch`` high in cycle k + 2.
+``emergency_o`` is the emergency flag of the input register. A code present on ``code_i`` in cycle k
+gives ``emergency_o`` high in cycle k + 1, and the droop sequencer shows level 7 and clock stretch in
+cycle k + 2. At the top level an emergency code on ``margin_code`` in cycle k gives
+``issue_throttle`` code 7 on all four cores of the cluster and ``clock_stretch`` high in cycle k + 2.
 
 Warnings are debounced per cluster by a down-counter. Let N be ``DEBOUNCE``, where 0 acts as 1. On
 every edge the raw warning is compared with the debounced state ``warning_o``. If they are equal, the
@@ -47,9 +50,9 @@ A droop event of a cluster starts in the first cycle (the start cycle) in which 
 raw warning or an emergency and no event of the cluster is running. It continues while the cluster
 has a raw warning, an emergency or a debounced warning. The first cycle with none of the three is
 the end cycle, and it is not part of the event. The minimum code of an event is the smallest
-registered code of the cluster's four channels over every cycle from the start cycle to the cycle
-before the end cycle. The start time is bits 25:3 of ``timestamp_i`` in the start cycle, in units of
-8 cycles. At the top level a code driven on ``margin_code`` in cycle k is in the input register in
+cluster minimum in the input register over every cycle from the start cycle to the cycle before the
+end cycle. The start time is bits 25:3 of ``timestamp_i`` in the start cycle, in units of
+8 cycles. At the top level a code driven on ``margin_code`` in cycle k reaches the input register in
 cycle k + 1, so an event started by it has start time (k + 1) >> 3, modulo 2^23.
 
 ``status_o.event_end[c]`` is high in the end cycle e only. ``status_o.last_event[c]`` shows the most
@@ -110,7 +113,7 @@ The aggregator ports are listed in the following table.
    * - ``emergency_o``
      - 8
      - out
-     - Emergency per cluster, from the input register comparators
+     - Emergency per cluster, from the input register
    * - ``warning_o``
      - 8
      - out
@@ -362,8 +365,8 @@ per bit.
      - Flops
      - Gated
    * - Margin aggregator
-     - Input register (32 x 6)
-     - 192
+     - Input register (8 x 8: cluster minimum, raw warning, emergency)
+     - 64
      - no
    * - Margin aggregator
      - Debounced warnings and debounce counts (8 x 9)
@@ -394,15 +397,15 @@ per bit.
      - 104
      - yes
    * - Thermal unit
-     - Engine ring (8 x 16: filter fraction bits, first-sample flag, invalid count)
-     - 128
+     - Engine ring (8 x 15: filter fraction bits, invalid count)
+     - 120
      - yes
    * - Thermal unit
      - Scan index, sample register, pending clears, rise pulses and pin registers
-     - 31
+     - 28
      - no
 
-The totals are 545 flops for the margin aggregator, 168 for the droop sequencer and 263 for the
+The totals are 417 flops for the margin aggregator, 168 for the droop sequencer and 252 for the
 thermal unit.
 
 Reset state
@@ -417,7 +420,7 @@ The state of the fast path after reset is listed in the following table.
    * - State
      - Value after reset
    * - Margin input register
-     - Every code 63
+     - Every cluster minimum 63, raw warnings and emergencies low
    * - Debounced warnings, debounce counts, droop events, pending records
      - Low or 0
    * - ``last_event``, ``event_end``, ``rec_valid_o``

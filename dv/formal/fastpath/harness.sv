@@ -151,9 +151,9 @@ module chb_fastpath_formal
   // ==========================================================================
   // Monitors
   // ==========================================================================
-  // The harness keeps its own copy of the input register and its own
-  // comparison, so the latency is checked against the port codes
-  logic [NC-1:0][MARGIN_W-1:0]   code_seen;
+  // The harness keeps its own comparison and input register, so the latency
+  // is checked against the port codes
+  logic [NCL-1:0]                emergency_code;
   logic [NCL-1:0]                emergency_seen;
   logic [NCL-1:0]                emergency_past;
   logic                          past_valid;
@@ -164,16 +164,16 @@ module chb_fastpath_formal
 
   always_comb begin
     for (int c = 0; c < NCL; c++) begin
-      emergency_seen[c] = 1'b0;
+      emergency_code[c] = 1'b0;
       for (int k = 0; k < CPC; k++) begin
-        if (code_seen[c*CPC+k] <= emerg_threshold[c]) emergency_seen[c] = 1'b1;
+        if (code[c*CPC+k] <= emerg_threshold[c]) emergency_code[c] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_seen      <= '1;
+      emergency_seen <= '0;
       emergency_past <= '0;
       past_valid     <= 1'b0;
       throttle_past  <= '0;
@@ -181,7 +181,7 @@ module chb_fastpath_formal
       rec_held_past  <= 1'b0;
       rec_past       <= '0;
     end else begin
-      code_seen      <= code;
+      emergency_seen <= emergency_code;
       emergency_past <= emergency_seen;
       past_valid     <= 1'b1;
       throttle_past  <= throttle;

@@ -81,7 +81,9 @@ class MarginModel:
     """Cycle model of the margin aggregator at its own ports."""
 
     def __init__(self):
-        self.code = [MARGIN_MAX] * NUM_CORES
+        self.lowest = [MARGIN_MAX] * NUM_CLUSTERS
+        self.raw = [0] * NUM_CLUSTERS
+        self.emergency = [0] * NUM_CLUSTERS
         self.warning = [0] * NUM_CLUSTERS
         self.count = [0] * NUM_CLUSTERS
         self.active = [0] * NUM_CLUSTERS
@@ -93,16 +95,20 @@ class MarginModel:
         self.records = []
         self.lost = 0
 
-    def cluster_codes(self, cluster):
-        return self.code[cluster * CORES_PER_CLUSTER:(cluster + 1) * CORES_PER_CLUSTER]
+    @staticmethod
+    def register(code, cfg):
+        """Cluster minimum and flags loaded into the input register from the port codes."""
+        channels = [code[c * CORES_PER_CLUSTER:(c + 1) * CORES_PER_CLUSTER]
+                    for c in range(NUM_CLUSTERS)]
+        lowest = [min(codes) for codes in channels]
+        raw = [int(any(value <= cfg["warn_threshold"][c] for value in channels[c]))
+               for c in range(NUM_CLUSTERS)]
+        emergency = [int(any(value <= cfg["emerg_threshold"][c] for value in channels[c]))
+                     for c in range(NUM_CLUSTERS)]
+        return lowest, raw, emergency
 
     def comparisons(self, cfg):
-        raw = [int(any(code <= cfg["warn_threshold"][c] for code in self.cluster_codes(c)))
-               for c in range(NUM_CLUSTERS)]
-        emergency = [int(any(code <= cfg["emerg_threshold"][c]
-                             for code in self.cluster_codes(c)))
-                     for c in range(NUM_CLUSTERS)]
-        return raw, emergency
+        return list(self.raw), list(self.emergency)
 
     def outputs(self, cfg):
         raw, emergency = self.comparisons(cfg)
@@ -151,7 +157,7 @@ class MarginModel:
             if self.pending[c] and c != take and start[c]:
                 self.lost += 1
             self.pending[c] = int((self.pending[c] and c != take and not start[c]) or finish[c])
-            lowest = min(self.cluster_codes(c))
+            lowest = self.lowest[c]
             if start[c]:
                 self.start_time[c] = (timestamp >> 3) & ((1 << 23) - 1)
                 self.minimum[c] = lowest
@@ -160,7 +166,7 @@ class MarginModel:
             self.active[c] = int(start[c] or (self.active[c] and not finish[c]))
 
         self.warning = warning
-        self.code = list(code)
+        self.lowest, self.raw, self.emergency = self.register(code, cfg)
 
 
 # ============================================================================

@@ -140,6 +140,31 @@ async def test_emergency_every_channel(dut):
 
 
 # ============================================================================
+# Threshold change against a steady code
+# ============================================================================
+@cocotb.test()
+async def test_threshold_change_timing(dut):
+    """A threshold raised in cycle j flags a steady code from cycle j + 1, not j."""
+    bench = await started(dut)
+    bench.cfg["debounce"] = 200
+    cluster = 5
+    code = 15
+    bench.codes = [MARGIN_MAX] * NUM_CORES
+    bench.codes[cluster * CORES_PER_CLUSTER + 2] = code
+    for _ in range(3):
+        await bench.cycle_step()
+    bench.cfg["emerg_threshold"][cluster] = code
+    changed = bench.cycle
+    for _ in range(2):
+        await bench.cycle_step()
+    bench.cfg["emerg_threshold"][cluster] = code - 1
+    for _ in range(2):
+        await bench.cycle_step()
+    seen = [entry["emergency"][cluster] for entry in bench.history[changed:changed + 4]]
+    assert seen == [0, 1, 1, 0], f"emergency around the threshold change: {seen}"
+
+
+# ============================================================================
 # Debounce edges
 # ============================================================================
 @cocotb.test()

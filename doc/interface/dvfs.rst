@@ -1,0 +1,334 @@
+DVFS sequencer
+--------------
+
+The DVFS sequencer (``chb_dvfs_seq``) moves every cluster between operating points with ordered
+voltage and frequency transactions. A raise requests the voltage first and the frequency after the
+voltage is done, and a lower requests the frequency first and the voltage after lock. One engine
+serves all clusters in turn. Each cluster keeps the state listed in the following table, and the
+engine reads and rewrites the state of one cluster per cycle. The control state of every cluster
+rotates past the engine, and the pins and status of each cluster are held in registers of their own
+that the engine reads and rewrites at each visit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - State
+     - Bits
+     - Reset value
+     - Meaning
+   * - R
+     - 8
+     - ``CFG.boot_ratio``
+     - Applied ratio, the higher of the old and new ratio after a PLL timeout
+   * - VL
+     - 8
+     - ``CFG.boot_vcode``
+     - Lowest code the rail may hold, the last completed code unless a voltage request timed out
+   * - U
+     - 1
+     - 0
+     - The rail may be anywhere between VL and the code of the request that timed out
+   * - S
+     - 8
+     - ``CFG.boot_ratio``
+     - Source target, ``target_ratio_i[c]`` latched in a cycle with ``target_valid_i`` high
+   * - E
+     - 17
+     - 0
+     - Elapsed visits since the request or the drain wait started
+   * - retry
+     - 1
+     - 0
+     - The request that just timed out is raised once more after its drain
+   * - lowered
+     - 1
+     - 0
+     - A frequency lower has locked and the voltage may follow it down
+   * - fault, stuck
+     - 1, 1
+     - 0, 0
+     - Cluster fault and stuck acknowledge, cleared by firmware
+
+Computation settings are the active copies and change only on a committed boundary. The names
+used below are the fields of ``chb_dvfs_cfg_t`` in upper case.
+
+Visit schedule
+~~~~~~~~~~~~~~
+
+Let N be ``CFG.num_clusters`` (8 in the product). Cluster c is visited in every cycle t with
+t >= 2 and t mod N = c, counting cycles from 0 in the first cycle after reset. Nothing is visited in
+cycles 0 and 1, so the synchronized acknowledges are valid before the engine first looks at them. A
+visit samples the inputs of cycle t and loads its results on edge t, so a request, payload,
+``vcode_o``, ``fault_o``, ``stuck_o`` or status field of cluster c changes only in cycle t + 1 of one
+of its visits.
+
+Acknowledges reach the sequencer through two synchronizer flops in ``chb_top``. An acknowledge that
+rises on the ``freq_lock`` or ``volt_done`` pin in cycle k is seen by visits in cycle k + 2 and
+later. Timers and timeouts count visits, and one visit unit is N cycles (8 in the product).
+
+Effective target
+~~~~~~~~~~~~~~~~
+
+Let F be the fault flag of the visited cluster after any clear of the same visit (see faults). The
+effective target T of cluster c is recomputed at every visit as the smallest of the values in the
+following table that apply in the visit cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Value
+     - Applies when
+   * - ``MANUAL_RATIO[c]``
+     - ``MANUAL_ENABLE`` is set
+   * - S
+     - ``MANUAL_ENABLE`` is clear
+   * - ``SAFE_RATIO``
+     - F is set, or ``critical_i[c]`` is high
+   * - ``EXT_RATIO``
+     - ``ext_active_i`` is high
+   * - ``HOT_RATIO``
+     - ``hot_i[c]`` is high
+   * - ``OP_RATIO[15]``
+     - always
+
+Caps are applied afresh at each visit and never replace S, so a cap that clears restores the
+source target at the next visit. A target posted in the cycle of a visit is used from the next
+visit of the cluster.
+
+Operating-point table
+~~~~~~~~~~~~~~~~~~~~~
+
+The table holds 16 entries (``OP_RATIO[i]``, ``OP_VCODE[i]``). The code needed by a ratio x,
+need(x), is ``OP_VCODE[i]`` of the smallest index i < 15 with ``OP_RATIO[i]`` >= x, and
+``OP_VCODE[15]`` when there is none. The table is read afresh at every visit, so a change is used
+from the first visit after the boundary that makes it active. One lookup is made per visit.
+
+Firmware must keep both columns in non-descending order, so that need(max(a, b)) is the larger of
+need(a) and need(b). The decisions below rely on this, and the ordering invariants hold only for
+such a table.
+
+Decisions
+~~~~~~~~~
+
+A cluster is ready at a visit when no request of its own is high, no drain wait or retry is pending,
+and both of its synchronized acknowledges are low. Let X be T when F is set and max(R, T)
+otherwise, and V = need(X). A ready cluster takes the first rule of the following table that holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - Rule
+     - Condition
+     - Action on edge t
+   * - 1
+     - F is clear and VL < V
+     - Voltage request to V
+   * - 2
+     - T differs from R and V <= VL
+     - Frequency request to T
+   * - 3
+     - F is clear, lowered is set, T equals R, and VL > V or U is set
+     - Voltage request to V
+   * - 4
+     - none of the above
+     - No request
+
+A voltage request drives ``volt_target_o[c]`` with its code and ``volt_slew_o[c]`` with
+``VOLT_SLEW``, raises ``volt_req_o[c]``, clears E and clears lowered. A frequency request drives
+``freq_ratio_o[c]`` with T, raises ``freq_req_o[c]`` and clears E, and it clears lowered when T is
+above R. Payloads stay unchanged until the next request of the same rail. The voltage is therefore
+never lowered except right after a frequency lower, and a target that changes while a transaction
+runs is taken up at the next ready visit.
+
+Handshakes
+~~~~~~~~~~
+
+Both rails use a four-phase handshake. The request rises with its payload, the acknowledge rises,
+the request falls and the acknowledge falls. At most one request of a cluster is high at a time. At
+a visit with a request high, the acknowledge is checked before the timer, so an acknowledge seen at
+the visit that would time out completes the request. Completion has the effects in the following
+table and then lowers the request on edge t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request
+     - Effect of its acknowledge
+   * - Voltage
+     - VL takes ``volt_target_o[c]``, and U and retry clear
+   * - Frequency
+     - lowered is set if ``freq_ratio_o[c]`` is below R, then R takes ``freq_ratio_o[c]`` and retry
+       clears
+
+After a request falls, whether by acknowledge or by timeout, the cluster waits for the acknowledge
+of that rail to be low (the drain wait) and E is cleared on the same edge. At the first visit that
+sees it low the drain ends. Without a pending retry the cluster is then handled at the same visit
+as one with no request and no drain wait, so it is ready unless its other acknowledge is high. A pending retry is raised again at that visit when it still holds. A
+retried voltage request still holds when F is clear and its code is at least need(R). A retried
+frequency request still holds when need of its ratio is at most VL. A retry keeps the payload of the
+first attempt and clears E. A retry that no longer holds is dropped, and the cluster is ready from
+its next visit.
+
+An acknowledge that is high at a visit of a cluster with no request high and no drain wait (after
+reset, a double acknowledge or a spurious one) starts a drain wait on that rail, the voltage rail
+first when both are high. No request is raised until it falls.
+
+Timeouts, retry and drain
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At each visit in which the awaited event has not happened, the wait expires when E >= B, and
+otherwise E increases by one. A wait that starts on edge t therefore expires at the (B + 1)-th visit
+after cycle t, and a request that times out is high for N x (B + 1) cycles. The bounds B are listed
+in the following table, evaluated at every visit with the active settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Wait
+     - Bound B in visits
+   * - Voltage request
+     - ``VOLT_TIMEOUT`` + (D << ``volt_slew_o[c]``), with P the request code and D = \|P - VL\|, or
+       D = 255 while U is set
+   * - Frequency request
+     - ``PLL_TIMEOUT``
+   * - Drain wait
+     - ``DRAIN_TIME``
+
+A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
+rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
+min(VL, P) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). The first timeout
+sets retry. A timeout with retry already set clears it and faults the cluster. The drain
+wait follows in both cases.
+
+A drain wait that expires with the acknowledge still high faults the cluster and sets stuck, clears
+retry and ends the wait, so the next visit starts a new drain wait. ``stuck_o[c]`` makes the droop
+sequencer request level 7 for the cluster.
+
+Faults
+~~~~~~
+
+A faulted cluster has ``fault_o[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage request.
+It still issues frequency requests by rule 2, so it falls to the safe ratio when the voltage allows
+and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in cycle t + 1 when
+the fault flag of any cluster rises on edge t.
+
+A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster, or applied at once when
+it comes in a visit cycle. The visit clears fault and stuck before anything else, and events of the
+same visit can set them again, so a stuck acknowledge that is still high sets stuck again when the
+next drain wait expires. VL, U and R keep the uncertainty of a timeout until a later acknowledge
+completes a request on that rail.
+
+Ordering invariants
+~~~~~~~~~~~~~~~~~~~
+
+The following rules hold in every cycle while the table is in order, and they are checked by
+assertions and by the formal proof.
+
+- A frequency request that rises on edge t has a ratio whose need in the table of cycle t is at most
+  VL.
+- A voltage request that rises on edge t has a code at least need(R) in the table of cycle t.
+- At most one request of a cluster is high.
+- A request never stays high for more than N x (B + 1) cycles, and a drain wait ends or faults the
+  cluster within N x (``DRAIN_TIME`` + 1) cycles.
+
+Ports and status
+~~~~~~~~~~~~~~~~
+
+The sequencer ports are listed in the following table. Per-cluster ports have N entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 8 50
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``cfg_i``
+     - ``chb_dvfs_cfg_t``
+     - in
+     - Active DVFS settings
+   * - ``target_valid_i``
+     - 1
+     - in
+     - Loads S of every cluster from ``target_ratio_i``
+   * - ``target_ratio_i``
+     - N x 8
+     - in
+     - Frequency targets from the limit controller
+   * - ``hot_i``, ``critical_i``
+     - N, N
+     - in
+     - Thermal caps per cluster
+   * - ``ext_active_i``
+     - 1
+     - in
+     - External throttle cap
+   * - ``fault_clear_i``
+     - N
+     - in
+     - Clears fault and stuck, one-cycle pulse
+   * - ``freq_ratio_o``, ``freq_req_o``
+     - N x 8, N
+     - out
+     - PLL request payload and request
+   * - ``freq_lock_i``
+     - N
+     - in
+     - PLL lock acknowledge, synchronized
+   * - ``volt_target_o``, ``volt_slew_o``, ``volt_req_o``
+     - N x 8, N x 3, N
+     - out
+     - Regulator request payload and request
+   * - ``volt_done_i``
+     - N
+     - in
+     - Regulator done acknowledge, synchronized
+   * - ``vcode_o``
+     - N x 8
+     - out
+     - VL per cluster, for the power model
+   * - ``fault_o``, ``stuck_o``
+     - N, N
+     - out
+     - Fault and stuck flags per cluster
+   * - ``status_o``
+     - ``chb_dvfs_status_t``
+     - out
+     - Status fields below
+
+The status fields are listed in the following table. Entries for clusters at or above N read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``ratio[c]``
+     - R
+   * - ``vcode[c]``
+     - VL
+   * - ``busy[c]``
+     - A request or a drain wait of the cluster is pending
+   * - ``fault[c]``, ``stuck[c]``
+     - ``fault_o[c]``, ``stuck_o[c]``
+   * - ``timeout_pulse``
+     - One cycle after any request times out
+   * - ``fault_rise``
+     - One cycle after any fault flag rises
+
+Reset
+~~~~~
+
+Every register of the sequencer is reset with the block. After reset each cluster is idle with the
+reset values above, both requests are low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
+``volt_target_o`` is ``CFG.boot_vcode`` and ``volt_slew_o`` is 0. The platform must hold its
+regulators and PLLs at the boot point while the block is in reset. An acknowledge still high after
+reset is treated as described under handshakes, so it starts a drain wait at the first visit and
+faults the cluster as stuck if it stays high for ``DRAIN_TIME`` + 1 visits.

@@ -1,0 +1,28 @@
+# ============================================================================
+# dvfs.sby : DVFS ordering and progress proofs at two clusters
+# ============================================================================
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+# With multiclock every clock cycle takes two steps, so 30 steps are 15 cycles
+bmc: depth 30
+multiclock on
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
+prep -top chb_dvfs_formal
+
+[files]
+../../../rtl/chb_pkg.sv
+../../../rtl/chb_clock_gate.sv
+../../../rtl/chb_dvfs_seq.sv
+harness.sv

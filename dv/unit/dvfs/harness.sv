@@ -1,0 +1,124 @@
+// ============================================================================
+// harness.sv : DVFS sequencer unit harness with acknowledge synchronizers
+// ============================================================================
+
+module chb_dvfs_harness
+  import chb_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // Settings
+  input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+  input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
+  input logic [       SLEW_W-1:0]              volt_slew,
+  input logic [             15:0]              volt_timeout,
+  input logic [             15:0]              pll_timeout,
+  input logic [             15:0]              drain_time,
+  input logic [      RATIO_W-1:0]              safe_ratio,
+  input logic [      RATIO_W-1:0]              hot_ratio,
+  input logic [      RATIO_W-1:0]              ext_ratio,
+  input logic                                  manual_enable,
+  input logic [ NUM_CLUSTERS-1:0][RATIO_W-1:0] manual_ratio,
+
+  // Targets and caps
+  input logic                                 target_valid,
+  input logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] target_ratio,
+  input logic [NUM_CLUSTERS-1:0]              hot,
+  input logic [NUM_CLUSTERS-1:0]              critical,
+  input logic                                 ext_active,
+  input logic [NUM_CLUSTERS-1:0]              fault_clear,
+
+  // Platform pins
+  output logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] freq_ratio,
+  output logic [NUM_CLUSTERS-1:0]              freq_req,
+  input  logic [NUM_CLUSTERS-1:0]              freq_lock,
+  output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] volt_target,
+  output logic [NUM_CLUSTERS-1:0][ SLEW_W-1:0] volt_slew_out,
+  output logic [NUM_CLUSTERS-1:0]              volt_req,
+  input  logic [NUM_CLUSTERS-1:0]              volt_done,
+
+  // Results
+  output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] vcode,
+  output logic [NUM_CLUSTERS-1:0]              fault,
+  output logic [NUM_CLUSTERS-1:0]              stuck,
+  output logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] status_ratio,
+  output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] status_vcode,
+  output logic [NUM_CLUSTERS-1:0]              status_busy,
+  output logic [NUM_CLUSTERS-1:0]              status_fault,
+  output logic [NUM_CLUSTERS-1:0]              status_stuck,
+  output logic                                 status_timeout,
+  output logic                                 status_fault_rise
+);
+
+  chb_dvfs_cfg_t                       cfg;
+  chb_dvfs_status_t                    status;
+  logic             [NUM_CLUSTERS-1:0] freq_lock_sync;
+  logic             [NUM_CLUSTERS-1:0] volt_done_sync;
+
+  always_comb begin
+    cfg               = '0;
+    cfg.op_ratio      = op_ratio;
+    cfg.op_vcode      = op_vcode;
+    cfg.volt_slew     = volt_slew;
+    cfg.volt_timeout  = volt_timeout;
+    cfg.pll_timeout   = pll_timeout;
+    cfg.drain_time    = drain_time;
+    cfg.safe_ratio    = safe_ratio;
+    cfg.hot_ratio     = hot_ratio;
+    cfg.ext_ratio     = ext_ratio;
+    cfg.manual_enable = manual_enable;
+    cfg.manual_ratio  = manual_ratio;
+  end
+
+  // Same synchronizers as the top level
+  chb_sync #(
+    .WIDTH(NUM_CLUSTERS)
+  ) u_sync_lock (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d_i  (freq_lock),
+    .q_o  (freq_lock_sync)
+  );
+
+  chb_sync #(
+    .WIDTH(NUM_CLUSTERS)
+  ) u_sync_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d_i  (volt_done),
+    .q_o  (volt_done_sync)
+  );
+
+  chb_dvfs_seq u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg_i         (cfg),
+    .target_valid_i(target_valid),
+    .target_ratio_i(target_ratio),
+    .hot_i         (hot),
+    .critical_i    (critical),
+    .ext_active_i  (ext_active),
+    .fault_clear_i (fault_clear),
+    .freq_ratio_o  (freq_ratio),
+    .freq_req_o    (freq_req),
+    .freq_lock_i   (freq_lock_sync),
+    .volt_target_o (volt_target),
+    .volt_slew_o   (volt_slew_out),
+    .volt_req_o    (volt_req),
+    .volt_done_i   (volt_done_sync),
+    .vcode_o       (vcode),
+    .fault_o       (fault),
+    .stuck_o       (stuck),
+    .status_o      (status)
+  );
+
+  assign status_ratio      = status.ratio;
+  assign status_vcode      = status.vcode;
+  assign status_busy       = status.busy;
+  assign status_fault      = status.fault;
+  assign status_stuck      = status.stuck;
+  assign status_timeout    = status.timeout_pulse;
+  assign status_fault_rise = status.fault_rise;
+
+endmodule

@@ -1,0 +1,631 @@
+// ============================================================================
+// chb_dvfs_seq.sv : ordered voltage and frequency transaction sequencer
+// ============================================================================
+
+module chb_dvfs_seq
+  import chb_pkg::*;
+#(
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+) (
+  input  logic                                                 clk,
+  input  logic                                                 rst_n,
+  input  chb_dvfs_cfg_t                                        cfg_i,
+  input  logic                                                 target_valid_i,
+  input  logic             [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
+  input  logic             [CFG.num_clusters-1:0]              hot_i,
+  input  logic             [CFG.num_clusters-1:0]              critical_i,
+  input  logic                                                 ext_active_i,
+  input  logic             [CFG.num_clusters-1:0]              fault_clear_i,
+  output logic             [CFG.num_clusters-1:0][RATIO_W-1:0] freq_ratio_o,
+  output logic             [CFG.num_clusters-1:0]              freq_req_o,
+  input  logic             [CFG.num_clusters-1:0]              freq_lock_i,
+  output logic             [CFG.num_clusters-1:0][VCODE_W-1:0] volt_target_o,
+  output logic             [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
+  output logic             [CFG.num_clusters-1:0]              volt_req_o,
+  input  logic             [CFG.num_clusters-1:0]              volt_done_i,
+  output logic             [CFG.num_clusters-1:0][VCODE_W-1:0] vcode_o,
+  output logic             [CFG.num_clusters-1:0]              fault_o,
+  output logic             [CFG.num_clusters-1:0]              stuck_o,
+  output chb_dvfs_status_t                                     status_o
+);
+
+  localparam int unsigned NCL     = CFG.num_clusters;
+  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
+  localparam int unsigned TIMER_W = 17;
+  localparam int unsigned TOP_OP  = NUM_OP_POINTS - 1;
+
+  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(NCL - 1);
+  localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
+  localparam logic [VCODE_W-1:0] BOOT_VCODE = VCODE_W'(CFG.boot_vcode);
+
+  typedef enum logic [2:0] {
+    ST_IDLE       = 3'd0,
+    ST_VOLT_REQ   = 3'd1,
+    ST_FREQ_REQ   = 3'd2,
+    ST_VOLT_DRAIN = 3'd3,
+    ST_FREQ_DRAIN = 3'd4
+  } state_e;
+
+  // Control state of a cluster, carried round the ring
+  typedef struct packed {
+    state_e             state;
+    logic [TIMER_W-1:0] elapsed;
+    logic               retry;
+    logic               lowered;
+    logic               uncertain;
+  } control_t;
+
+  // Everything the engine reads and writes at a visit
+  typedef struct packed {
+    state_e             state;
+    logic [TIMER_W-1:0] elapsed;
+    logic               retry;
+    logic               lowered;
+    logic               fault;
+    logic               stuck;
+    logic               uncertain;
+    logic [RATIO_W-1:0] ratio;
+    logic [VCODE_W-1:0] vcode;
+    logic [RATIO_W-1:0] freq_ratio;
+    logic [VCODE_W-1:0] volt_target;
+    logic [SLEW_W-1:0]  volt_slew;
+  } engine_t;
+
+  // Pins and status of a cluster, held between its visits
+  typedef struct packed {
+    logic               freq_req;
+    logic [RATIO_W-1:0] freq_ratio;
+    logic               volt_req;
+    logic [VCODE_W-1:0] volt_target;
+    logic [SLEW_W-1:0]  volt_slew;
+    logic [RATIO_W-1:0] ratio;
+    logic [VCODE_W-1:0] vcode;
+    logic               busy;
+    logic               fault;
+    logic               stuck;
+  } pins_t;
+
+  localparam control_t CONTROL_RESET = '{
+    state:     ST_IDLE,
+    elapsed:   '0,
+    retry:     1'b0,
+    lowered:   1'b0,
+    uncertain: 1'b0
+  };
+
+  localparam pins_t PINS_RESET = '{
+    freq_req:    1'b0,
+    freq_ratio:  BOOT_RATIO,
+    volt_req:    1'b0,
+    volt_target: BOOT_VCODE,
+    volt_slew:   '0,
+    ratio:       BOOT_RATIO,
+    vcode:       BOOT_VCODE,
+    busy:        1'b0,
+    fault:       1'b0,
+    stuck:       1'b0
+  };
+
+  // First entry whose ratio reaches the argument, else the top entry, which
+  // therefore needs no comparator of its own
+  function automatic logic [VCODE_W-1:0] need_code(
+    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
+    input logic [RATIO_W-1:0]                    ratio
+  );
+    logic seen;
+    logic first;
+    seen      = 1'b0;
+    need_code = '0;
+    for (int i = 0; i < TOP_OP; i++) begin
+      first = !seen && (op_ratio[i] >= ratio);
+      seen  = seen || first;
+      need_code |= first ? op_vcode[i] : '0;
+    end
+    need_code |= seen ? '0 : op_vcode[TOP_OP];
+  endfunction
+
+  function automatic logic [RATIO_W-1:0] min_ratio(
+    input logic [RATIO_W-1:0] a,
+    input logic [RATIO_W-1:0] b
+  );
+    min_ratio = (a < b) ? a : b;
+  endfunction
+
+  // ==========================================================================
+  // Visit counter
+  // ==========================================================================
+  // Acknowledges come through two synchronizer flops that leave reset low, so
+  // the visits of the first two cycles change nothing.
+  logic [1:0]         warmup_q;
+  logic               engine_on;
+  logic [INDEX_W-1:0] visit;
+
+  assign engine_on = warmup_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warmup_q <= '0;
+      visit    <= '0;
+    end else begin
+      warmup_q <= {warmup_q[0], 1'b1};
+      visit    <= (visit == INDEX_LAST) ? '0 : visit + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Cluster state
+  // ==========================================================================
+  // Control state rotates one place per cycle, so the visited cluster is always
+  // at the head. Fields the pins hold anyway are read back from them.
+  control_t                       ring          [NCL];
+  engine_t                        current;
+  engine_t                        next;
+  pins_t                          pins          [NCL];
+  pins_t                          pins_next;
+  logic    [NCL-1:0][RATIO_W-1:0] source_q;
+  logic    [NCL-1:0]              clear_pending;
+  logic    [NCL-1:0]              visiting;
+  logic                           target_clk;
+
+  always_comb begin
+    current.state       = ring[0].state;
+    current.elapsed     = ring[0].elapsed;
+    current.retry       = ring[0].retry;
+    current.lowered     = ring[0].lowered;
+    current.uncertain   = ring[0].uncertain;
+    current.fault       = pins[visit].fault;
+    current.stuck       = pins[visit].stuck;
+    current.ratio       = pins[visit].ratio;
+    current.vcode       = pins[visit].vcode;
+    current.freq_ratio  = pins[visit].freq_ratio;
+    current.volt_target = pins[visit].volt_target;
+    current.volt_slew   = pins[visit].volt_slew;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NCL; i++) begin
+        ring[i] <= CONTROL_RESET;
+      end
+    end else begin
+      for (int i = 0; i < NCL - 1; i++) begin
+        ring[i] <= ring[i+1];
+      end
+      ring[NCL-1].state     <= next.state;
+      ring[NCL-1].elapsed   <= next.elapsed;
+      ring[NCL-1].retry     <= next.retry;
+      ring[NCL-1].lowered   <= next.lowered;
+      ring[NCL-1].uncertain <= next.uncertain;
+    end
+  end
+
+  // Gates stay open during reset, so the banks behind them are reset even when
+  // reset is already low at power-up and no reset edge ever reaches them.
+  for (genvar c = 0; c < NCL; c++) begin : g_cluster
+    logic  pins_clk;
+    pins_t pins_q;
+
+    assign visiting[c] = (visit == INDEX_W'(c));
+
+    chb_clock_gate u_pins_gate (
+      .clk      (clk),
+      .en_i     (visiting[c] || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (pins_clk)
+    );
+
+    always_ff @(posedge pins_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pins_q <= PINS_RESET;
+      end else begin
+        pins_q <= pins_next;
+      end
+    end
+
+    assign pins[c] = pins_q;
+
+    // Clears are one-cycle pulses and visits come every NCL cycles
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clear_pending[c] <= 1'b0;
+      end else begin
+        clear_pending[c] <= (clear_pending[c] || fault_clear_i[c]) && !(visiting[c] && engine_on);
+      end
+    end
+  end
+
+  chb_clock_gate u_target_gate (
+    .clk      (clk),
+    .en_i     (target_valid_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (target_clk)
+  );
+
+  always_ff @(posedge target_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_q <= {NCL{BOOT_RATIO}};
+    end else begin
+      source_q <= target_ratio_i;
+    end
+  end
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+  logic               ack_volt;
+  logic               ack_freq;
+  logic               clear;
+  logic               fault_now;
+  logic [RATIO_W-1:0] source;
+  logic [RATIO_W-1:0] cap;
+  logic [RATIO_W-1:0] target;
+
+  assign ack_volt  = volt_done_i[visit];
+  assign ack_freq  = freq_lock_i[visit];
+  assign clear     = clear_pending[visit] || fault_clear_i[visit];
+  assign fault_now = current.fault && !clear;
+
+  // Effective target
+  always_comb begin
+    source = cfg_i.manual_enable ? cfg_i.manual_ratio[visit] : source_q[visit];
+    cap    = cfg_i.op_ratio[TOP_OP];
+    if (fault_now || critical_i[visit]) begin
+      cap = min_ratio(cap, cfg_i.safe_ratio);
+    end
+    if (ext_active_i) begin
+      cap = min_ratio(cap, cfg_i.ext_ratio);
+    end
+    if (hot_i[visit]) begin
+      cap = min_ratio(cap, cfg_i.hot_ratio);
+    end
+    target = min_ratio(source, cap);
+  end
+
+  // Table lookup, one per visit
+  logic               volt_retry;
+  logic               freq_retry;
+  logic [RATIO_W-1:0] lookup_ratio;
+  logic [VCODE_W-1:0] need;
+
+  assign volt_retry = (current.state == ST_VOLT_DRAIN) && current.retry;
+  assign freq_retry = (current.state == ST_FREQ_DRAIN) && current.retry;
+
+  // With the table in ascending order need(max(R, T)) is the larger of the two needs
+  always_comb begin
+    if (volt_retry) begin
+      lookup_ratio = current.ratio;
+    end else if (freq_retry) begin
+      lookup_ratio = current.freq_ratio;
+    end else if (fault_now) begin
+      lookup_ratio = target;
+    end else begin
+      lookup_ratio = (target > current.ratio) ? target : current.ratio;
+    end
+  end
+
+  assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
+
+  // Wait bounds in visits
+  logic [VCODE_W-1:0] distance;
+  logic [TIMER_W-1:0] bound;
+  logic               expired;
+
+  always_comb begin
+    if (current.uncertain) begin
+      distance = '1;
+    end else if (current.volt_target >= current.vcode) begin
+      distance = current.volt_target - current.vcode;
+    end else begin
+      distance = current.vcode - current.volt_target;
+    end
+
+    unique case (current.state)
+      ST_VOLT_REQ: begin
+        bound = TIMER_W'(cfg_i.volt_timeout) + (TIMER_W'(distance) << current.volt_slew);
+      end
+      ST_FREQ_REQ: begin
+        bound = TIMER_W'(cfg_i.pll_timeout);
+      end
+      default: begin
+        bound = TIMER_W'(cfg_i.drain_time);
+      end
+    endcase
+  end
+
+  assign expired = (current.elapsed >= bound);
+
+  // Decision rules
+  logic rule_raise;
+  logic rule_freq;
+  logic rule_lower;
+
+  assign rule_raise = !fault_now && (current.vcode < need);
+  assign rule_freq  = (target != current.ratio) && (need <= current.vcode);
+  assign rule_lower = !fault_now && current.lowered && (target == current.ratio)
+                    && (current.vcode > need || current.uncertain);
+
+  // Next state of the visited cluster
+  logic timeout_event;
+  logic ready;
+
+  always_comb begin
+    next          = current;
+    next.fault    = fault_now;
+    next.stuck    = current.stuck && !clear;
+    timeout_event = 1'b0;
+    ready         = 1'b0;
+
+    unique case (current.state)
+      ST_IDLE: begin
+        ready = 1'b1;
+      end
+
+      ST_VOLT_REQ: begin
+        if (ack_volt) begin
+          next.vcode     = current.volt_target;
+          next.uncertain = 1'b0;
+          next.retry     = 1'b0;
+          next.state     = ST_VOLT_DRAIN;
+          next.elapsed   = '0;
+        end else if (expired) begin
+          timeout_event  = 1'b1;
+          next.vcode     = (current.volt_target < current.vcode) ? current.volt_target
+                                                                 : current.vcode;
+          next.uncertain = 1'b1;
+          next.retry     = !current.retry;
+          next.fault     = fault_now || current.retry;
+          next.state     = ST_VOLT_DRAIN;
+          next.elapsed   = '0;
+        end else begin
+          next.elapsed = current.elapsed + 1'b1;
+        end
+      end
+
+      ST_FREQ_REQ: begin
+        if (ack_freq) begin
+          next.lowered = current.lowered || (current.freq_ratio < current.ratio);
+          next.ratio   = current.freq_ratio;
+          next.retry   = 1'b0;
+          next.state   = ST_FREQ_DRAIN;
+          next.elapsed = '0;
+        end else if (expired) begin
+          timeout_event = 1'b1;
+          next.ratio    = (current.freq_ratio > current.ratio) ? current.freq_ratio : current.ratio;
+          next.retry    = !current.retry;
+          next.fault    = fault_now || current.retry;
+          next.state    = ST_FREQ_DRAIN;
+          next.elapsed  = '0;
+        end else begin
+          next.elapsed = current.elapsed + 1'b1;
+        end
+      end
+
+      ST_VOLT_DRAIN, ST_FREQ_DRAIN: begin
+        if (current.state == ST_VOLT_DRAIN ? !ack_volt : !ack_freq) begin
+          next.retry = 1'b0;
+          next.state = ST_IDLE;
+          if (!current.retry) begin
+            ready = 1'b1;
+          end else if (volt_retry && !fault_now && (current.volt_target >= need)) begin
+            next.retry   = 1'b1;
+            next.state   = ST_VOLT_REQ;
+            next.elapsed = '0;
+          end else if (freq_retry && (need <= current.vcode)) begin
+            next.retry   = 1'b1;
+            next.state   = ST_FREQ_REQ;
+            next.elapsed = '0;
+          end
+        end else if (expired) begin
+          next.fault = 1'b1;
+          next.stuck = 1'b1;
+          next.retry = 1'b0;
+          next.state = ST_IDLE;
+        end else begin
+          next.elapsed = current.elapsed + 1'b1;
+        end
+      end
+
+      default: begin
+        next.state = ST_IDLE;
+        next.retry = 1'b0;
+      end
+    endcase
+
+    // Decision of a ready cluster
+    if (ready) begin
+      if (ack_volt) begin
+        next.state   = ST_VOLT_DRAIN;
+        next.elapsed = '0;
+      end else if (ack_freq) begin
+        next.state   = ST_FREQ_DRAIN;
+        next.elapsed = '0;
+      end else if (rule_raise || rule_lower) begin
+        next.volt_target = need;
+        next.volt_slew   = cfg_i.volt_slew;
+        next.lowered     = 1'b0;
+        next.state       = ST_VOLT_REQ;
+        next.elapsed     = '0;
+      end else if (rule_freq) begin
+        next.freq_ratio = target;
+        next.lowered    = current.lowered && (target < current.ratio);
+        next.state      = ST_FREQ_REQ;
+        next.elapsed    = '0;
+      end
+    end
+
+    if (!engine_on) begin
+      next = current;
+    end
+  end
+
+  // Pins and status of the visited cluster
+  always_comb begin
+    pins_next.freq_req    = (next.state == ST_FREQ_REQ);
+    pins_next.freq_ratio  = next.freq_ratio;
+    pins_next.volt_req    = (next.state == ST_VOLT_REQ);
+    pins_next.volt_target = next.volt_target;
+    pins_next.volt_slew   = next.volt_slew;
+    pins_next.ratio       = next.ratio;
+    pins_next.vcode       = next.vcode;
+    pins_next.busy        = (next.state != ST_IDLE);
+    pins_next.fault       = next.fault;
+    pins_next.stuck       = next.stuck;
+  end
+
+  // ==========================================================================
+  // Event pulses
+  // ==========================================================================
+  logic timeout_q;
+  logic fault_rise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_q    <= 1'b0;
+      fault_rise_q <= 1'b0;
+    end else begin
+      timeout_q    <= engine_on && timeout_event;
+      fault_rise_q <= engine_on && next.fault && !current.fault;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  always_comb begin
+    status_o               = '0;
+    status_o.timeout_pulse = timeout_q;
+    status_o.fault_rise    = fault_rise_q;
+    for (int c = 0; c < NCL; c++) begin
+      freq_ratio_o[c]   = pins[c].freq_ratio;
+      freq_req_o[c]     = pins[c].freq_req;
+      volt_target_o[c]  = pins[c].volt_target;
+      volt_slew_o[c]    = pins[c].volt_slew;
+      volt_req_o[c]     = pins[c].volt_req;
+      vcode_o[c]        = pins[c].vcode;
+      fault_o[c]        = pins[c].fault;
+      stuck_o[c]        = pins[c].stuck;
+      status_o.ratio[c] = pins[c].ratio;
+      status_o.vcode[c] = pins[c].vcode;
+      status_o.busy[c]  = pins[c].busy;
+      status_o.fault[c] = pins[c].fault;
+      status_o.stuck[c] = pins[c].stuck;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (NCL >= 2 && NCL <= NUM_CLUSTERS)
+    else $error("chb_dvfs_seq: two to eight clusters");
+  end
+
+  // Written apart from need_code so the checks do not share its structure
+  function automatic logic [VCODE_W-1:0] table_need(
+    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
+    input logic [RATIO_W-1:0]                    ratio
+  );
+    table_need = op_vcode[TOP_OP];
+    for (int i = TOP_OP; i >= 0; i--) begin
+      if (op_ratio[i] >= ratio) begin
+        table_need = op_vcode[i];
+      end
+    end
+  endfunction
+
+  // Requests are decided on the table of the cycle before they rise
+  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio_past;
+  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode_past;
+
+  always_ff @(posedge clk) begin
+    op_ratio_past <= cfg_i.op_ratio;
+    op_vcode_past <= cfg_i.op_vcode;
+  end
+
+  function automatic logic table_ordered(
+    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode
+  );
+    table_ordered = 1'b1;
+    for (int i = 0; i < TOP_OP; i++) begin
+      table_ordered &= (op_ratio[i] <= op_ratio[i+1]) && (op_vcode[i] <= op_vcode[i+1]);
+    end
+  endfunction
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN});
+
+  for (genvar c = 0; c < NCL; c++) begin : g_assert_cluster
+    logic [INDEX_W:0]   offset;
+    logic [INDEX_W-1:0] position;
+
+    // Voltage and frequency ordering
+    a_freq_supported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(freq_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
+      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= vcode_o[c]);
+
+    a_volt_sufficient :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(volt_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
+      |-> volt_target_o[c] >= table_need(op_ratio_past, op_vcode_past, status_o.ratio[c]));
+
+    a_one_rail :
+    assert property (@(posedge clk) disable iff (!rst_n) !(freq_req_o[c] && volt_req_o[c]));
+
+    // Four-phase handshakes
+    a_volt_rise_ack_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(volt_req_o[c]) |-> !$past(volt_done_i[c]));
+
+    a_freq_rise_ack_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(freq_req_o[c]) |-> !$past(freq_lock_i[c]));
+
+    a_volt_payload_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      volt_req_o[c] && $past(volt_req_o[c]) |-> $stable(volt_target_o[c]) && $stable(volt_slew_o[c]));
+
+    a_freq_payload_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      freq_req_o[c] && $past(freq_req_o[c]) |-> $stable(freq_ratio_o[c]));
+
+    // Bounded waits
+    a_volt_request_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && (current.state == ST_VOLT_REQ) && !volt_done_i[c] && expired
+      |=> !volt_req_o[c]);
+
+    a_freq_request_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && (current.state == ST_FREQ_REQ) && !freq_lock_i[c] && expired
+      |=> !freq_req_o[c]);
+
+    a_volt_drain_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && (current.state == ST_VOLT_DRAIN) && volt_done_i[c] && expired
+      |=> stuck_o[c]);
+
+    a_freq_drain_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && (current.state == ST_FREQ_DRAIN) && freq_lock_i[c] && expired
+      |=> stuck_o[c]);
+
+    // Pins match the control state wherever it is on the ring
+    assign offset   = (INDEX_W + 1)'(c + NCL) - {1'b0, visit};
+    assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
+                                                                : offset);
+
+    a_pins_follow_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (volt_req_o[c] == (ring[position].state == ST_VOLT_REQ))
+      && (freq_req_o[c] == (ring[position].state == ST_FREQ_REQ))
+      && (status_o.busy[c] == (ring[position].state != ST_IDLE)));
+  end
+`endif
+
+endmodule

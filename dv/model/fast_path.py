@@ -90,7 +90,9 @@ class FastPathModel:
         self.reset()
 
     def reset(self):
-        self.input_register = [MARGIN_RESET] * NUM_CORES
+        self.minimum_register = [MARGIN_RESET] * NUM_CLUSTERS
+        self.warning_register = [0] * NUM_CLUSTERS
+        self.emergency_register = [0] * NUM_CLUSTERS
         self.warning = [0] * NUM_CLUSTERS
         self.debounce_count = [0] * NUM_CLUSTERS
         self.level = [0] * NUM_CLUSTERS
@@ -117,16 +119,13 @@ class FastPathModel:
     # Combinational views of the current cycle
     # ========================================================================
     def cluster_minimum(self):
-        codes = self.input_register
-        return [min(codes[base:base + CORES_PER_CLUSTER]) for base in range(0, NUM_CORES, CORES_PER_CLUSTER)]
+        return list(self.minimum_register)
 
     def emergency(self):
-        thresholds = self.settings["emerg_threshold"]
-        return [int(low <= limit) for low, limit in zip(self.cluster_minimum(), thresholds)]
+        return list(self.emergency_register)
 
     def raw_warning(self):
-        thresholds = self.settings["warn_threshold"]
-        return [int(low <= limit) for low, limit in zip(self.cluster_minimum(), thresholds)]
+        return list(self.warning_register)
 
     def event_end(self):
         """Droop event end of every cluster in this cycle."""
@@ -255,7 +254,12 @@ class FastPathModel:
         self.ext_sync = [ext_pin, self.ext_sync[0]]
 
         # Registers
-        self.input_register = list(margin)
+        self.minimum_register = [min(margin[base:base + CORES_PER_CLUSTER])
+                                 for base in range(0, NUM_CORES, CORES_PER_CLUSTER)]
+        self.emergency_register = [int(low <= limit) for low, limit
+                                   in zip(self.minimum_register, cfg["emerg_threshold"])]
+        self.warning_register = [int(low <= limit) for low, limit
+                                 in zip(self.minimum_register, cfg["warn_threshold"])]
         self.warning = warning_next
         self.level = level_next
         self.stretch = stretch_next

@@ -5,11 +5,13 @@
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.triggers import Timer
 from pyuvm import uvm_component
 
-NUM_CLUSTERS = 8
-BOOT_RATIO   = 16
-BOOT_VCODE   = 64
+NUM_CLUSTERS    = 8
+BOOT_RATIO      = 16
+BOOT_VCODE      = 64
+CLOCK_PERIOD_PS = 3126
 
 # Responder behaviours
 NORMAL      = "normal"
@@ -58,6 +60,8 @@ class FourPhaseResponder(uvm_component):
         self.phase = ["idle"] * NUM_CLUSTERS
         self.ack = [0] * NUM_CLUSTERS
         self.req_prev = 0
+        self.phase_rng = None
+        self.captured = 0
         self._driven = None
 
     def connect(self, clock):
@@ -83,10 +87,8 @@ class FourPhaseResponder(uvm_component):
         return ()
 
     def ack_word(self):
-        word = 0
-        for cluster in range(NUM_CLUSTERS):
-            word |= self.ack[cluster] << cluster
-        return word
+        """Acknowledge pins as the synchronizers capture them at the end of this cycle."""
+        return self.captured
 
     def handshakes(self, cluster=None):
         return [h for h in self.log if cluster is None or h.cluster == cluster]
@@ -194,9 +196,26 @@ class FourPhaseResponder(uvm_component):
         word = 0
         for cluster in range(NUM_CLUSTERS):
             word |= self.ack[cluster] << cluster
-        if word != self._driven:
+        if self._driven is not None and self._driven != self.captured:
+            self.captured = self._driven
+        if word == self._driven:
+            return
+        if self.phase_rng is None:
             getattr(self.dut, self.ACK).value = word
-            self._driven = word
+            self.captured = word
+        else:
+            # A change placed after the next rising edge is captured one cycle later
+            half = CLOCK_PERIOD_PS // 2
+            offset = self.phase_rng.choice([self.phase_rng.randrange(1, half - 2),
+                                            self.phase_rng.randrange(half + 2, CLOCK_PERIOD_PS - 2)])
+            if offset < half:
+                self.captured = word
+            cocotb.start_soon(self._drive_later(offset, word))
+        self._driven = word
+
+    async def _drive_later(self, offset, word):
+        await Timer(offset, unit="ps")
+        getattr(self.dut, self.ACK).value = word
 
 
 class RegulatorResponder(FourPhaseResponder):

@@ -12,6 +12,7 @@ from tb import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENS
 SEED_MANUAL_TARGETS = 0x5EED_0501
 SEED_TABLE_REWRITE  = 0x5EED_0502
 SEED_DVFS_STRESS    = 0x5EED_0503
+SEED_ACK_PHASE      = 0x5EED_0504
 
 VISIT_CYCLES = 8
 DVFS_STATUS  = ["DVFS_STATE", "DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI",
@@ -402,4 +403,28 @@ class DvfsRandomStress(ChbTest):
         faults = len(tb.dvfs.model.faults)
         timeouts = len(tb.dvfs.model.timeouts)
         self.logger.info(f"{timeouts} timeouts and {faults} faults in the model")
+        finish(self, tb, errors)
+
+
+@test()
+class AsyncAcknowledgePhase(ChbTest):
+    """Acknowledges change at a random point inside the clock period."""
+
+    async def body(self, tb):
+        errors = []
+        rng = random.Random(SEED_ACK_PHASE)
+        start_checkers(tb)
+        tb.regulators.phase_rng = random.Random(SEED_ACK_PHASE + 1)
+        tb.plls.phase_rng = random.Random(SEED_ACK_PHASE + 2)
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.delay[cluster] = rng.randrange(2, 20)
+            tb.plls.delay[cluster] = rng.randrange(2, 20)
+            tb.regulators.fall_delay[cluster] = rng.randrange(1, 4)
+            tb.plls.fall_delay[cluster] = rng.randrange(1, 4)
+        await program_dvfs(tb, ratios=[16] * NUM_CLUSTERS, slew=1)
+        for _ in range(12):
+            await set_manual_ratios(tb, [rng.randrange(8, 69) for _ in range(NUM_CLUSTERS)])
+            await tb.cycles(rng.randrange(200, 600))
+            errors.extend(await tb.compare_status(DVFS_STATUS))
+        await wait_quiet(tb, errors)
         finish(self, tb, errors)

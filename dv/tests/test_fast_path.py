@@ -338,6 +338,25 @@ class DebounceEdges(ChbTest):
 
 
 @test()
+class ThresholdAtCodeEdge(ChbTest):
+    """A threshold written in the cycles around a code change."""
+
+    async def body(self, tb):
+        await program(tb, hold=0, dwell=1)
+        start_checkers(tb)
+        for offset in (-2, -1, 0, 1, 2):
+            for low, high in ((8, 12), (12, 8)):
+                await tb.write("MARGIN_THRESHOLD4", (low << 8) | WARN_THRESHOLD)
+                access = tb.cycle + 12
+                tb.cores.schedule_margin(access + offset, 17, 10)
+                tb.cores.schedule_margin(access + offset + 3, 17, 63)
+                await tb.apb.write_accepted_in(access, 0x130, (high << 8) | WARN_THRESHOLD)
+                await tb.cycles(8)
+                await wait_idle(tb)
+        finish(self, tb, [])
+
+
+@test()
 class MinimumCodeHold(ChbTest):
     """The last-event record keeps the minimum code and the start time."""
 
@@ -419,6 +438,49 @@ class ThermalHysteresis(ChbTest):
             tb.sensors.set_code(4, code)
             await tb.cycles(16)
             await compare_thermal_status(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class ThermalSlowApproach(ChbTest):
+    """A step from 780 to 810 must carry the filter past CRIT_SET 800, not stall short of it."""
+
+    async def body(self, tb):
+        errors = []
+        await program(tb, crit_level=5, hold=0, dwell=1)
+        await tb.write("THERMAL_CRIT", (790 << 16) | 800)
+        for index in range(16):
+            await tb.write(f"OP_POINT{index}", (64 << 8) | (8 + 4 * index))
+        await tb.write("DVFS_CAP_RATIO", 0x101000 | 12)
+        await tb.write("MANUAL_RATIO_LO", 0x28282828)
+        await tb.write("DVFS_CTRL", 1)
+        await tb.commit_and_wait()
+        start_checkers(tb)
+        tb.dvfs.start()
+        for shift in (4, 6):
+            await tb.write("THERMAL_CTRL", (4 << 16) | shift)
+            tb.sensors.set_code(3, 780)
+            await tb.cycles(8 * (12 << shift))
+            await compare_thermal_status(tb, errors)
+            step = tb.cycle
+            tb.sensors.set_code(3, 810)
+            await tb.cycles(8 * (8 << shift))
+            rise = next((cycle for cycle, codes in tb.ports.throttle_log
+                         if cycle > step and codes[12] == 5), None)
+            temperature = await tb.read("THERMAL_TEMP3")
+            self.logger.info(f"FILTER_SHIFT {shift}: critical {rise - step if rise else None} cycles "
+                             f"after the step, filtered temperature {temperature}")
+            if rise is None or temperature != 810:
+                errors.append(f"FILTER_SHIFT {shift}: critical after {rise}, temperature {temperature}")
+            await compare_thermal_status(tb, errors)
+            ratios = await tb.read("DVFS_RATIO_LO")
+            if ratios >> 24 != 12:
+                errors.append(f"FILTER_SHIFT {shift}: cluster 3 ratio {ratios >> 24} while critical, "
+                              f"expected the safe ratio 12")
+            tb.sensors.set_code(3, 600)
+            await tb.cycles(8 * (8 << shift))
+            await wait_idle(tb)
+        tb.dvfs.check()
         finish(self, tb, errors)
 
 
@@ -516,13 +578,16 @@ class FastPathRandom(ChbTest):
             elif choice < 0.8:
                 tb.sensors.set_ext_throttle(rng.randrange(2))
             elif choice < 0.9:
-                register = rng.choice(["MARGIN_DEBOUNCE", "DROOP_LEVEL", "DROOP_TIMING", "DROOP_SLOT"])
+                register = rng.choice(["MARGIN_DEBOUNCE", "DROOP_LEVEL", "DROOP_TIMING", "DROOP_SLOT",
+                                       "MARGIN_THRESHOLD"])
+                if register == "MARGIN_THRESHOLD":
+                    register += str(rng.randrange(NUM_CLUSTERS))
                 value = {
                     "MARGIN_DEBOUNCE": rng.randrange(0, 8),
                     "DROOP_LEVEL": rng.getrandbits(11) & 0x777,
                     "DROOP_TIMING": (rng.randrange(0, 4) << 16) | rng.randrange(0, 4),
                     "DROOP_SLOT": rng.randrange(0, 4),
-                }[register]
+                }.get(register, (rng.randrange(4, 16) << 8) | rng.randrange(20, 40))
                 await tb.write(register, value)
             elif choice < 0.95:
                 await tb.write("SENSOR_INVALID", rng.getrandbits(8))

@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_sync.sv
 rtl/chb_reset_sync.sv
 rtl/chb_clock_gate.sv
+rtl/chb_full_adder.sv
+rtl/chb_ripple_adder.sv
 rtl/chb_arb_fixed.sv
 rtl/chb_apb_slave.sv
 rtl/chb_regs_decode.sv

@@ -24,6 +24,7 @@ module chb_activity_acc
   localparam int unsigned CLOSE_CYCLE = CFG.epoch_cycles - ROUND;
 
   localparam int unsigned COUNT_W     = 8;
+  localparam int unsigned LOW_W       = 3;
   localparam int unsigned MANTISSA_W  = 4;
   localparam int unsigned SHIFT_MAX   = 7;
   localparam int unsigned PRODUCT_W   = COUNT_W + MANTISSA_W;
@@ -33,34 +34,26 @@ module chb_activity_acc
   localparam int unsigned WEIGHTED_W  = TERM_W + $clog2(NUM_EVENTS);
   localparam int unsigned TOTAL_W     = ACTIVITY_W + 1;
 
-  localparam logic [ACTIVITY_W-1:0] SUM_MAX = '1;
+  localparam logic [ACTIVITY_W-1:0] SUM_MAX         = '1;
+  localparam logic [   COUNT_W-1:0] STORED_INVERTED = 8'b0000_0010;
   // verilog_format: on
 
   typedef logic [NUM_EVENTS-1:0][COUNT_W-1:0] core_counts_t;
 
-  // count x mantissa x 2^shift by shift and add
-  function automatic logic [TERM_W-1:0] weigh(logic [COUNT_W-1:0] count,
-                                              logic [MANTISSA_W-1:0] mantissa, logic [2:0] shift);
-    logic [PRODUCT_W-1:0] product;
-    product = '0;
-    for (int bit_index = 0; bit_index < MANTISSA_W; bit_index++) begin
-      if (mantissa[bit_index]) product = product + (PRODUCT_W'(count) << bit_index);
-    end
-    return TERM_W'(product) << shift;
-  endfunction
-
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  core_counts_t [    NC-1:0] count_q;
-  logic         [CORE_W-1:0] visit_core;
-  logic         [    NC-1:0] visit_hot;
-  logic                      visit_valid;
-  logic                      starting;
+  logic [    NC-1:0][NUM_EVENTS-1:0][COUNT_W-1:0] stored;
+  logic [CORE_W-1:0]                              visit_core;
+  logic [    NC-1:0]                              visit_hot;
+  logic [    NC-1:0]                              clear;
+  logic                                           visit_valid;
+  logic                                           starting;
 
   assign visit_core  = epoch_cycle_i[CORE_W-1:0];
   assign visit_hot   = NC'(1) << visit_core;
   assign visit_valid = (32'(visit_core) < NC);
+  assign clear       = visit_hot | {NC{starting}};
 
   // Counters carry no reset. The first cycle after reset clears them all instead,
   // which costs no gate beyond the clear the visit already needs.
@@ -69,49 +62,127 @@ module chb_activity_acc
     else starting <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    for (int core = 0; core < NC; core++) begin
-      for (int event_index = 0; event_index < NUM_EVENTS; event_index++) begin
-        count_q[core][event_index] <=
-            ((starting || visit_hot[core]) ? '0 : count_q[core][event_index])
-            + COUNT_W'(event_inc_i[core][event_index]);
+  // Bits 1 and 2 are full adders and bits 3 to 7 an increment by the carry.
+  // Bit 1 is stored inverted so that neither adder needs an inverter on its
+  // operand, and the read corrects it with STORED_INVERTED.
+  for (genvar core = 0; core < NC; core++) begin : g_core
+    logic keep;
+
+    assign keep = !clear[core];
+
+    for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : g_event
+      logic [  EVENT_INC_W-1:0] increment;
+      logic [      COUNT_W-1:0] stored_q;
+      logic [COUNT_W-LOW_W-1:0] high;
+      logic                     sum_0;
+      logic                     carry_1;
+      logic                     sum_1_n;
+      logic                     carry_2_n;
+      logic                     sum_2;
+      logic                     carry_3;
+
+      assign increment = event_inc_i[core][event_index];
+
+      assign sum_0 = (stored_q[0] && keep) ^ increment[0];
+      assign carry_1 = stored_q[0] && keep && increment[0];
+
+      chb_full_adder u_bit_1 (
+          .a_i      (!(stored_q[1] || clear[core])),
+          .b_i      (increment[1]),
+          .carry_i  (carry_1),
+          .carry_n_o(carry_2_n),
+          .sum_n_o  (sum_1_n)
+      );
+
+      chb_full_adder u_bit_2 (
+          .a_i      (!(stored_q[2] && keep)),
+          .b_i      (!increment[2]),
+          .carry_i  (carry_2_n),
+          .carry_n_o(carry_3),
+          .sum_n_o  (sum_2)
+      );
+
+      assign high = (stored_q[COUNT_W-1:LOW_W] & {(COUNT_W - LOW_W) {keep}})
+                  + (COUNT_W - LOW_W)'(carry_3);
+
+      always_ff @(posedge clk) begin
+        stored_q <= {high, sum_2, sum_1_n, sum_0};
       end
+
+      assign stored[core][event_index] = stored_q;
     end
   end
 
   // ==========================================================================
-  // Visit: read counts, weigh, add in pairs
+  // Visit: read counts and form count x mantissa
   // ==========================================================================
-  core_counts_t                              visit_counts;
-  logic         [NUM_EVENTS-1:0][TERM_W-1:0] term;
-  logic         [     PAIRS-1:0][PAIR_W-1:0] pair;
+  core_counts_t                                 visit_stored;
+  core_counts_t                                 visit_counts;
+  logic         [NUM_EVENTS-1:0][PRODUCT_W-1:0] product;
 
-  logic                                      s1_valid;
-  logic                                      s1_first;
-  logic                                      s1_close;
-  logic         [    CORE_W-1:0]             s1_core;
-  logic         [     PAIRS-1:0][PAIR_W-1:0] s1_pair;
+  logic                                         s1_valid;
+  logic                                         s1_first;
+  logic                                         s1_close;
+  logic         [    CORE_W-1:0]                s1_core;
+  logic         [NUM_EVENTS-1:0][PRODUCT_W-1:0] s1_product;
+  logic         [NUM_EVENTS-1:0][          2:0] s1_shift;
 
   // AND-OR select on the one-hot visit maps to half the cells of an indexed mux
   always_comb begin
-    visit_counts = '0;
+    visit_stored = '0;
     for (int core = 0; core < NC; core++) begin
-      visit_counts = visit_counts | (count_q[core] & {$bits(core_counts_t) {visit_hot[core]}});
+      visit_stored = visit_stored | (stored[core] & {$bits(core_counts_t) {visit_hot[core]}});
     end
   end
 
-  // A garbage read in the first cycle is weighed with mantissa 0
-  always_comb begin
-    for (int event_index = 0; event_index < NUM_EVENTS; event_index++) begin
-      term[event_index] = weigh(
-        visit_counts[event_index],
-        starting ? '0 : cfg_i.mantissa[event_index],
-        cfg_i.shift[event_index]
-      );
+  assign visit_counts = visit_stored ^ {NUM_EVENTS{STORED_INVERTED}};
+
+  // Product as (row 0 + 2 row 1) + 4 (row 2 + 2 row 3). A garbage read in the
+  // first cycle after reset is weighed with mantissa 0.
+  for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : g_product
+    logic [MANTISSA_W-1:0][COUNT_W-1:0] row;
+    logic [   COUNT_W+1:0]              low_pair;
+    logic [   COUNT_W+1:0]              high_pair;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The top bit stays clear because 255 x 15 fits in PRODUCT_W bits
+    logic [   COUNT_W+2:0]              sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar bit_index = 0; bit_index < MANTISSA_W; bit_index++) begin : g_row
+      assign row[bit_index] = visit_counts[event_index]
+                            & {COUNT_W{cfg_i.mantissa[event_index][bit_index] && !starting}};
     end
-    for (int pair_index = 0; pair_index < PAIRS; pair_index++) begin
-      pair[pair_index] = PAIR_W'(term[2*pair_index]) + PAIR_W'(term[2*pair_index+1]);
-    end
+
+    chb_ripple_adder #(
+        .A_W(COUNT_W),
+        .B_W(COUNT_W - 1)
+    ) u_low_pair (
+        .a_i  (row[1]),
+        .b_i  (row[0][COUNT_W-1:1]),
+        .sum_o(low_pair[COUNT_W+1:1])
+    );
+
+    chb_ripple_adder #(
+        .A_W(COUNT_W),
+        .B_W(COUNT_W - 1)
+    ) u_high_pair (
+        .a_i  (row[3]),
+        .b_i  (row[2][COUNT_W-1:1]),
+        .sum_o(high_pair[COUNT_W+1:1])
+    );
+
+    chb_ripple_adder #(
+        .A_W(COUNT_W + 2),
+        .B_W(COUNT_W)
+    ) u_sum (
+        .a_i  (high_pair),
+        .b_i  (low_pair[COUNT_W+1:2]),
+        .sum_o(sum)
+    );
+
+    assign low_pair[0]          = row[0][0];
+    assign high_pair[0]         = row[2][0];
+    assign product[event_index] = {sum[PRODUCT_W-3:0], low_pair[1:0]};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,20 +195,64 @@ module chb_activity_acc
     end
   end
 
+  // The shift travels with the product because the closing visit of core 31
+  // falls in cycle 319 and must not see the next epoch's weights
   always_ff @(posedge clk) begin
-    s1_first <= (32'(epoch_cycle_i) < ROUND);
-    s1_core  <= visit_core;
-    s1_pair  <= pair;
+    s1_first   <= (32'(epoch_cycle_i) < ROUND);
+    s1_core    <= visit_core;
+    s1_product <= product;
+    s1_shift   <= cfg_i.shift;
   end
 
   // ==========================================================================
-  // Sum of pairs
+  // Shift and sum of terms
   // ==========================================================================
-  logic                  s2_valid;
-  logic                  s2_first;
-  logic                  s2_close;
-  logic [    CORE_W-1:0] s2_core;
-  logic [WEIGHTED_W-1:0] s2_weighted;
+  logic [NUM_EVENTS-1:0][TERM_W-1:0] term;
+  logic [     PAIRS-1:0][PAIR_W-1:0] pair;
+  logic [           1:0][  PAIR_W:0] quad;
+  logic [WEIGHTED_W-1:0]             weighted;
+
+  logic                              s2_valid;
+  logic                              s2_first;
+  logic                              s2_close;
+  logic [    CORE_W-1:0]             s2_core;
+  logic [WEIGHTED_W-1:0]             s2_weighted;
+
+  for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : g_term
+    assign term[event_index] = TERM_W'(s1_product[event_index]) << s1_shift[event_index];
+  end
+
+  for (genvar pair_index = 0; pair_index < PAIRS; pair_index++) begin : g_pair
+    chb_ripple_adder #(
+        .A_W(TERM_W),
+        .B_W(TERM_W)
+    ) u_adder (
+        .a_i  (term[2*pair_index]),
+        .b_i  (term[2*pair_index+1]),
+        .sum_o(pair[pair_index])
+    );
+  end
+
+  for (genvar quad_index = 0; quad_index < 2; quad_index++) begin : g_quad
+    chb_ripple_adder #(
+        .A_W  (PAIR_W),
+        .B_W  (PAIR_W),
+        .PHASE(1'b1)
+    ) u_adder (
+        .a_i  (pair[2*quad_index]),
+        .b_i  (pair[2*quad_index+1]),
+        .sum_o(quad[quad_index])
+    );
+  end
+
+  chb_ripple_adder #(
+      .A_W(PAIR_W + 1),
+      .B_W(PAIR_W + 1)
+  ) u_weighted (
+      .a_i  (quad[0]),
+      .b_i  (quad[1]),
+      .sum_o(weighted)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,52 +265,38 @@ module chb_activity_acc
   end
 
   always_ff @(posedge clk) begin
-    s2_first <= s1_first;
-    s2_core <= s1_core;
-    s2_weighted <= WEIGHTED_W'(s1_pair[0]) + WEIGHTED_W'(s1_pair[1])
-                 + WEIGHTED_W'(s1_pair[2]) + WEIGHTED_W'(s1_pair[3]);
+    s2_first    <= s1_first;
+    s2_core     <= s1_core;
+    s2_weighted <= weighted;
   end
 
   // ==========================================================================
   // Partial sums
   // ==========================================================================
-  logic [        NC-1:0][ACTIVITY_W-1:0] partial;
-  logic [        NC-1:0]                 update_hot;
+  logic [     ROUND-1:0][ACTIVITY_W-1:0] partial_q;
   logic [ACTIVITY_W-1:0]                 partial_read;
   logic [   TOTAL_W-1:0]                 total;
   logic [ACTIVITY_W-1:0]                 saturated;
-  logic                                  partial_write;
 
-  assign update_hot = NC'(1) << s2_core;
-
-  always_comb begin
-    partial_read = '0;
-    for (int core = 0; core < NC; core++) begin
-      partial_read = partial_read | (partial[core] & {ACTIVITY_W{update_hot[core] && !s2_first}});
-    end
+  // The partial sums circulate in a ring of one entry per visit slot, so the
+  // entry at the head always belongs to the core in stage 2 and needs no
+  // select or write decode. The first visit of a window ignores the head.
+  always_ff @(posedge clk) begin
+    partial_q <= {saturated, partial_q[ROUND-1:1]};
   end
 
-  assign total         = TOTAL_W'(partial_read) + TOTAL_W'(s2_weighted);
-  assign saturated     = total[ACTIVITY_W] ? SUM_MAX : total[ACTIVITY_W-1:0];
-  assign partial_write = s2_valid && !s2_close;
+  assign partial_read = s2_first ? '0 : partial_q[0];
 
-  for (genvar core = 0; core < NC; core++) begin : g_partial
-    logic                  gated_clk;
-    logic [ACTIVITY_W-1:0] value_q;
+  chb_ripple_adder #(
+      .A_W(ACTIVITY_W),
+      .B_W(WEIGHTED_W)
+  ) u_total (
+      .a_i  (partial_read),
+      .b_i  (s2_weighted),
+      .sum_o(total)
+  );
 
-    chb_clock_gate u_gate (
-        .clk      (clk),
-        .en_i     (partial_write && update_hot[core]),
-        .test_en_i(1'b0),
-        .clk_o    (gated_clk)
-    );
-
-    always_ff @(posedge gated_clk) begin
-      value_q <= saturated;
-    end
-
-    assign partial[core] = value_q;
-  end
+  assign saturated = total[ACTIVITY_W] ? SUM_MAX : total[ACTIVITY_W-1:0];
 
   // ==========================================================================
   // Closed window output
@@ -223,6 +324,7 @@ module chb_activity_acc
 
   logic                   closing_started;
   logic [EPOCH_CYCLE_W:0] output_slot;
+  logic [EPOCH_CYCLE_W:0] next_slot;
   logic                   counts_in_range;
 
   initial begin
@@ -254,17 +356,25 @@ module chb_activity_acc
     end
   end
 
+  assign next_slot = (32'(output_slot) == CFG.epoch_cycles - 1) ? '0 : output_slot + 1'b1;
+
+  // Random power-up state can pass for a clock edge at time 0, so every check
+  // is started one edge before it looks at registered state. The reset that
+  // follows power-up then cancels the attempt.
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    visit_valid && !starting |-> counts_in_range);
+    !starting |=> !visit_valid || counts_in_range);
 
   a_close_in_its_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sum_valid_o |-> output_slot == (EPOCH_CYCLE_W + 1)'(sum_core_o));
+    s2_valid && s2_close |=> sum_valid_o && output_slot == (EPOCH_CYCLE_W + 1)'(sum_core_o));
+
+  a_close_only_at_close :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s2_valid && s2_close) |=> !sum_valid_o);
 
   a_close_every_core :
   assert property (@(posedge clk) disable iff (!rst_n)
-    closing_started && 32'(output_slot) < NC |-> sum_valid_o);
+    closing_started && 32'(next_slot) < NC |=> sum_valid_o);
 
   a_saturate :
   assert property (@(posedge clk) disable iff (!rst_n)

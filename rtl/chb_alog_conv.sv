@@ -135,21 +135,25 @@ module chb_alog_conv
   // ==========================================================================
 `ifndef SYNTHESIS
   // verilog_format: off
+  // Random power-up state can pass for a clock edge at time 0, so every check
+  // is started one edge before it looks at registered state. The reset that
+  // follows power-up then cancels the attempt.
   a_value_normalized :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && !s1_zero |-> value[VALUE_W-1]);
+    req_valid_i |=> s1_zero || value[VALUE_W-1]);
 
   a_significand_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && !s1_zero && s1_right == '0 |-> significand[ALOG_SIG_W-1]);
+    req_valid_i |=> s1_zero || s1_right != '0 || significand[ALOG_SIG_W-1]);
 
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o |-> $past(req_valid_i, 2));
+    !req_valid_i |-> ##2 !rsp_valid_o);
 
   a_tag_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o |-> rsp_o.tag == $past(req_i.tag, 2) && rsp_o.src == $past(req_i.src, 2));
+    req_valid_i |-> ##2 rsp_valid_o && rsp_o.tag == $past(req_i.tag, 2)
+                        && rsp_o.src == $past(req_i.src, 2));
   // verilog_format: on
 `endif
 

@@ -8,7 +8,7 @@ module chb_limit_ctrl
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                  clk,
-  // The assertion samplers read rst_n as data
+  // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
   input  logic                                                  rst_n,
   /* verilator lint_on SYNCASYNCNET */
@@ -561,7 +561,7 @@ module chb_limit_ctrl
 
   chb_clock_gate u_gate_request (
       .clk      (clk),
-      .en_i     (form),
+      .en_i     (form || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (request_clk)
   );
@@ -642,14 +642,14 @@ module chb_limit_ctrl
 
     chb_clock_gate u_gate_average (
         .clk      (clk),
-        .en_i     (hit(DST_AVERAGE) && result_index[0] == 1'(w)),
+        .en_i     ((hit(DST_AVERAGE) && result_index[0] == 1'(w)) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (average_clk)
     );
 
     chb_clock_gate u_gate_headroom (
         .clk      (clk),
-        .en_i     (hit(DST_HEADROOM) && result_index[0] == 1'(w)),
+        .en_i     ((hit(DST_HEADROOM) && result_index[0] == 1'(w)) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (headroom_clk)
     );
@@ -689,7 +689,7 @@ module chb_limit_ctrl
 
     chb_clock_gate u_gate_weight (
         .clk      (clk),
-        .en_i     (hit(DST_WEIGHT) && result_index == 3'(i)),
+        .en_i     ((hit(DST_WEIGHT) && result_index == 3'(i)) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (weight_clk)
     );
@@ -723,21 +723,21 @@ module chb_limit_ctrl
 
     chb_clock_gate u_gate_cap (
         .clk      (clk),
-        .en_i     (hit(DST_CAP) && selected),
+        .en_i     ((hit(DST_CAP) && selected) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (cap_clk)
     );
 
     chb_clock_gate u_gate_share (
         .clk      (clk),
-        .en_i     ((hit(DST_SHARE) || hit(DST_GRANT)) && selected),
+        .en_i     (((hit(DST_SHARE) || hit(DST_GRANT)) && selected) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (share_clk)
     );
 
     chb_clock_gate u_gate_temp (
         .clk      (clk),
-        .en_i     ((hit(DST_DECAY) || hit(DST_TERM) || hit(DST_TEMP)) && selected),
+        .en_i     (((hit(DST_DECAY) || hit(DST_TERM) || hit(DST_TEMP)) && selected) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (temp_clk)
     );

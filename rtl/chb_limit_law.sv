@@ -8,7 +8,7 @@ module chb_limit_law
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                    clk,
-  // The assertion samplers read rst_n as data
+  // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
   input  logic                                                    rst_n,
   /* verilator lint_on SYNCASYNCNET */
@@ -186,7 +186,7 @@ module chb_limit_law
 
     chb_clock_gate u_gate_log_f (
         .clk      (clk),
-        .en_i     (step_valid_i && (cluster_i == 3'(c))),
+        .en_i     ((step_valid_i && (cluster_i == 3'(c))) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (log_f_clk)
     );
@@ -213,7 +213,7 @@ module chb_limit_law
 
   chb_clock_gate u_gate_alog (
       .clk      (clk),
-      .en_i     (step_valid_i),
+      .en_i     (step_valid_i || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (alog_clk)
   );
@@ -254,7 +254,7 @@ module chb_limit_law
 
     chb_clock_gate u_gate_ratio (
         .clk      (clk),
-        .en_i     (alog_hit && (alog_rsp_i.tag[2:0] == 3'(c))),
+        .en_i     ((alog_hit && (alog_rsp_i.tag[2:0] == 3'(c))) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (ratio_clk)
     );

@@ -140,25 +140,28 @@ module chb_log_conv
   // ==========================================================================
 `ifndef SYNTHESIS
   // verilog_format: off
+  // Random power-up state can pass for a clock edge at time 0, so every check
+  // is started one edge before it looks at registered state. The reset that
+  // follows power-up then cancels the attempt.
   a_fraction_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid |-> fraction <= FRACTION_W'(1 << LNS_FRAC_W));
+    req_valid_i |=> fraction <= FRACTION_W'(1 << LNS_FRAC_W));
 
   a_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o |-> !(rsp_o.overflow && rsp_o.underflow));
+    s1_valid |=> !(rsp_o.overflow && rsp_o.underflow));
 
   a_zero_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o && rsp_o.res.zero |-> rsp_o.res.log_mag == '0 && !rsp_o.res.sign);
+    s1_valid |=> !rsp_o.res.zero || (rsp_o.res.log_mag == '0 && !rsp_o.res.sign));
 
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o |-> $past(req_valid_i, 2));
+    !req_valid_i |-> ##2 !rsp_valid_o);
 
   a_tag_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o |-> rsp_o.tag == $past(req_i.tag, 2));
+    req_valid_i |-> ##2 rsp_valid_o && rsp_o.tag == $past(req_i.tag, 2));
   // verilog_format: on
 `endif
 

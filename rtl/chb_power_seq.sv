@@ -8,7 +8,7 @@ module chb_power_seq
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                   clk,
-  // The assertion samplers read rst_n as data
+  // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
   input  logic                                                   rst_n,
   /* verilator lint_on SYNCASYNCNET */
@@ -153,7 +153,7 @@ module chb_power_seq
 
   chb_clock_gate u_gate_sample (
       .clk      (clk),
-      .en_i     (run_start),
+      .en_i     (run_start || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (sample_clk)
   );
@@ -352,21 +352,21 @@ module chb_power_seq
 
   chb_clock_gate u_gate_act (
       .clk      (clk),
-      .en_i     (act_push || act_rotate),
+      .en_i     (act_push || act_rotate || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (act_clk)
   );
 
   chb_clock_gate u_gate_even (
       .clk      (clk),
-      .en_i     ((core_push && !lns_rsp_i.tag[0]) || pair_rotate),
+      .en_i     ((core_push && !lns_rsp_i.tag[0]) || pair_rotate || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (even_clk)
   );
 
   chb_clock_gate u_gate_odd (
       .clk      (clk),
-      .en_i     ((core_push && lns_rsp_i.tag[0]) || pair_rotate),
+      .en_i     ((core_push && lns_rsp_i.tag[0]) || pair_rotate || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (odd_clk)
   );
@@ -421,28 +421,28 @@ module chb_power_seq
 
     chb_clock_gate u_gate_volt (
         .clk      (clk),
-        .en_i     (log_rsp_valid_i && (log_rsp_i.tag == TAG_VOLT + CONV_TAG_W'(c))),
+        .en_i     ((log_rsp_valid_i && (log_rsp_i.tag == TAG_VOLT + CONV_TAG_W'(c))) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (volt_clk)
     );
 
     chb_clock_gate u_gate_first (
         .clk      (clk),
-        .en_i     (selected && result_banks[2]),
+        .en_i     ((selected && result_banks[2]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (first_clk)
     );
 
     chb_clock_gate u_gate_second (
         .clk      (clk),
-        .en_i     (selected && result_banks[1]),
+        .en_i     ((selected && result_banks[1]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (second_clk)
     );
 
     chb_clock_gate u_gate_cluster (
         .clk      (clk),
-        .en_i     (selected && result_banks[0]),
+        .en_i     ((selected && result_banks[0]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (cluster_clk)
     );
@@ -473,7 +473,7 @@ module chb_power_seq
 
   chb_clock_gate u_gate_die (
       .clk      (clk),
-      .en_i     (die_done),
+      .en_i     (die_done || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (die_clk)
   );
@@ -632,7 +632,7 @@ module chb_power_seq
 
   chb_clock_gate u_gate_request (
       .clk      (clk),
-      .en_i     (form),
+      .en_i     (form || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (request_clk)
   );
@@ -648,7 +648,7 @@ module chb_power_seq
 
   chb_clock_gate u_gate_publish (
       .clk      (clk),
-      .en_i     (publish),
+      .en_i     (publish || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (publish_clk)
   );

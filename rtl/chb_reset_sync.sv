@@ -20,7 +20,9 @@ module chb_reset_sync #(
     end
   end
 
-  assign rst_n_o = stage_q[STAGES-1];
+  // Assert through the gate as a level. A reset that is low from time zero gives
+  // the flops no falling edge in simulation, and they could power up released.
+  assign rst_n_o = stage_q[STAGES-1] && rst_n_i;
 
 `ifndef SYNTHESIS
   a_assert_at_once :

@@ -7,7 +7,7 @@ export DESIGN_NAME         = chb_top
 export DESIGN_NICKNAME     = chambal
 
 export VERILOG_FILES       = $(addprefix $(CHB_ROOT)/,$(shell grep -v '^\s*$$' $(CHB_ROOT)/rtl/chb.f))
-export VERILOG_DEFINES     = -D CHB_CLOCK_GATE_CELL -D OPENROAD_CLKGATE
+export VERILOG_DEFINES     = -D CHB_CLOCK_GATE_CELL -D CHB_ADDER_CELL -D OPENROAD_CLKGATE
 export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang

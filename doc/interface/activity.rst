@@ -108,8 +108,10 @@ gives 32 sums of 16,777,215.
 Flops
 ~~~~~
 
-The flops of the unit are listed in the following table. The partial sums are clocked through one
-clock gate per core, which is enabled only in that core's update cycle.
+The flops of the unit are listed in the following table. The partial sums circulate in a ring of
+32 entries that moves one place every cycle, so the entry of the core in the update stage is always
+at its head and no clock gate, select or write decode is needed. Counters and data flops carry no
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -123,9 +125,9 @@ clock gate per core, which is enabled only in that core's update cycle.
      - ``clk``
    * - Partial sums, 32 x 24
      - 768
-     - Gated per core
+     - ``clk``
    * - Weighting pipeline
-     - 119
+     - 159
      - ``clk``
    * - Output registers
      - 30

@@ -123,6 +123,9 @@ formal:
 	  done; \
 	done
 
+mutants:
+	$(PYTHON) dv/mutants/run.py dv/mutants/mutants.tsv
+
 tables:
 	$(PYTHON) rtl/gen/table_bits.py
 

@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draw one-line RTL faults for the mutant table
+# ============================================================================
+"""Usage: draw.py COUNT TABLE
+
+Draws COUNT new lines with shuf from a fixed random source, half from control
+logic and half from datapath logic, picks each one's fault from a fixed list of
+operators and appends the rows to TABLE. Earlier rows are kept as they are.
+"""
+
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+SEED_MUTANT_DRAW = "chambal-mutant-draw"
+
+SKIP_FILES = {"chb_pkg.sv", "chb_top.sv", "chb_sync.sv", "chb_reset_sync.sv",
+              "chb_clock_gate.sv"}
+
+# Fixed operator list, tried in this order on each drawn line
+CONTROL_FAULTS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^<])", "<"),
+    (r">=", ">"),
+    (r"(?<![<-])<(?![<=])", "<="),
+    (r"(?<![->])>(?![>=])", ">="),
+    (r"if \(!", "if ("),
+    (r"if \(", "if (!"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+]
+DATA_FAULTS = [
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r">>>", ">>"),
+    (r"<<", ">>"),
+    (r">>", "<<"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"1'b1", "1'b0"),
+    (r"'1\b", "'0"),
+]
+
+CONTROL_HINT = re.compile(r"\bif \(|==|!=|&&|\|\||\bstate\b|_valid|_ready|_req\b")
+DATA_HINT = re.compile(r"(?<![<=!>])[-+^](?!=)|<<|>>")
+STATEMENT = re.compile(r"(<=|=)\s*.*;|\bif \(")
+
+
+def candidate_lines():
+    control, data = [], []
+    for path in sorted((ROOT / "rtl").glob("chb_*.sv")):
+        if path.name in SKIP_FILES or "table" in path.name:
+            continue
+        in_assertions = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assertions = True
+            if in_assertions:
+                if stripped.startswith("`endif"):
+                    in_assertions = False
+                continue
+            if stripped.startswith("//") or not STATEMENT.search(stripped):
+                continue
+            if any(word in stripped for word in ("localparam", "parameter", "assert", "rst_n")):
+                continue
+            key = f"{path.relative_to(ROOT)}:{number}"
+            if CONTROL_HINT.search(stripped) and pick_fault(stripped, CONTROL_FAULTS):
+                control.append(key)
+            elif DATA_HINT.search(stripped) and pick_fault(stripped, DATA_FAULTS):
+                data.append(key)
+    return control, data
+
+
+NONBLOCKING = re.compile(r"^\s*[\w.\[\]:'+\-*() ]+?\s(<=)\s")
+
+
+def searchable(code):
+    """Blank out index and width expressions and the non-blocking operator."""
+    masked, depth = [], 0
+    for char in code:
+        depth += char == "["
+        masked.append(" " if depth else char)
+        depth -= char == "]"
+    match = NONBLOCKING.match(code)
+    if match:
+        masked[match.start(1):match.end(1)] = "  "
+    return "".join(masked)
+
+
+def pick_fault(text, faults):
+    code = text.split("//")[0]
+    masked = searchable(code)
+    for pattern, replacement in faults:
+        match = re.search(pattern, masked)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def shuffle(items, salt):
+    with tempfile.NamedTemporaryFile("wb") as source:
+        source.write((SEED_MUTANT_DRAW + salt).encode() * 4096)
+        source.flush()
+        result = subprocess.run(["shuf", f"--random-source={source.name}"],
+                                input="\n".join(items), capture_output=True, text=True,
+                                check=True)
+    return result.stdout.split()
+
+
+def main():
+    count, table = int(sys.argv[1]), Path(sys.argv[2])
+    rows = [line for line in table.read_text().splitlines()] if table.exists() else []
+    taken = {tuple(line.split("\t")[1:3]) for line in rows if line and not line.startswith("#")}
+    next_id = 1 + sum(1 for line in rows if line and not line.startswith("#"))
+
+    control, data = candidate_lines()
+    drawn = []
+    for kind, pool, faults in (("control", control, CONTROL_FAULTS), ("data", data, DATA_FAULTS)):
+        picks = [key for key in shuffle(pool, kind) if tuple(key.split(":")) not in taken]
+        drawn += [(kind, key, faults) for key in picks[:count // 2]]
+
+    if not rows:
+        rows = ["# Deliberate test bugs: one-line RTL faults applied to a copy of rtl/, never to",
+                "# the product. Columns: id, file, line, class, old text, new text, test that",
+                "# must catch it (make target of a testbench, or waived with a reason)."]
+    for kind, key, faults in drawn:
+        file_name, line = key.split(":")
+        text = (ROOT / file_name).read_text().splitlines()[int(line) - 1]
+        rows.append("\t".join([f"M{next_id:02d}", file_name, line, kind, text.strip(),
+                               pick_fault(text, faults).strip(), "-"]))
+        next_id += 1
+    table.write_text("\n".join(rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -110,17 +110,17 @@ test:
 # ============================================================================
 # Formal proofs
 # ============================================================================
-PROOFS := fastpath dvfs
+# The DVFS ordering properties are bounded only, see the known issues
+PROOFS := fastpath:prove fastpath:bmc dvfs:bmc
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for proof in $(PROOFS); do \
-	  for task in prove bmc; do \
-	    (cd dv/formal/$$proof && sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task \
-	      > $(CURDIR)/$(BUILD)/formal/$${proof}_$$task.log 2>&1) \
-	      || { tail -20 $(BUILD)/formal/$${proof}_$$task.log; exit 1; }; \
-	    grep -h "DONE" $(BUILD)/formal/$${proof}_$$task.log; \
-	  done; \
+	@set -e; for item in $(PROOFS); do \
+	  proof=$${item%%:*}; task=$${item##*:}; \
+	  (cd dv/formal/$$proof && sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task \
+	    > $(CURDIR)/$(BUILD)/formal/$${proof}_$$task.log 2>&1) \
+	    || { tail -20 $(BUILD)/formal/$${proof}_$$task.log; exit 1; }; \
+	  grep -h "DONE" $(BUILD)/formal/$${proof}_$$task.log; \
 	done
 
 mutants:

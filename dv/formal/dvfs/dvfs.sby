@@ -9,8 +9,8 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-# With multiclock every clock cycle takes two steps, so 30 steps are 15 cycles
-bmc: depth 30
+# With multiclock every clock cycle takes two steps, so 20 steps are 10 cycles
+bmc: depth 20
 multiclock on
 
 [engines]

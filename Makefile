@@ -139,12 +139,12 @@ SYNTH_NETLIST := $(BUILD)/flow/results/asap7/chambal/base/1_2_yosys.v
 
 synth:
 	$(FLOW_MAKE) synth
-	$(PYTHON) syn/synth_report.py $(BUILD)/flow
 	@for corner in WC BC; do \
 	  STA_LIBS="$$($(FLOW_MAKE) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
 	  STA_NETLIST=$(SYNTH_NETLIST) STA_SDC=syn/constraint.sdc STA_CORNER=$$corner \
 	  sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
 	done
+	$(PYTHON) syn/synth_report.py $(BUILD)/flow
 
 pnr:
 	$(FLOW_MAKE)

@@ -63,6 +63,8 @@ def run(row):
         copy = prepare(row)
     except ValueError as error:
         return row["id"], "stale", str(error)
+    if row["test"].startswith("eqy:"):
+        return prove_equivalent(row, copy)
     bench, _, testcase = row["test"].partition(":")
     command = ["make", "--no-print-directory", "-C", str(copy), bench, "TEST_DIR=build/mutant"]
     if testcase:
@@ -84,6 +86,21 @@ def run(row):
     return row["id"], "survived", row["test"]
 
 
+def prove_equivalent(row, copy):
+    script = (ROOT / row["test"][len("eqy:"):]).read_text()
+    script = script.replace("GOLD/", f"{ROOT / 'rtl'}/").replace("GATE/", f"{copy / 'rtl'}/")
+    (copy / "mutant.eqy").write_text(script)
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", str(copy / "eqy"), str(copy / "mutant.eqy")],
+                                capture_output=True, text=True, timeout=WALL_LIMIT_SECONDS)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", "equivalence check did not finish"
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return row["id"], "equivalent", "proved by eqy"
+    return row["id"], "survived", "equivalence not proved"
+
+
 def main():
     table = Path(sys.argv[1])
     wanted = set(sys.argv[2:])
@@ -94,9 +111,10 @@ def main():
     for ident, outcome, detail in outcomes:
         print(f"{ident:5s} {outcome:9s} {detail}")
         bad += outcome in ("survived", "no-build", "stale", "timeout")
-    killed = sum(1 for _, outcome, _ in outcomes if outcome == "killed")
-    print(f"{killed} killed, {bad} not killed, "
-          f"{sum(1 for _, o, _ in outcomes if o == 'waived')} waived")
+    def count(name):
+        return sum(1 for _, outcome, _ in outcomes if outcome == name)
+    print(f"{count('killed')} killed, {count('equivalent')} proved equivalent, "
+          f"{bad} not killed, {count('waived')} waived")
     return 1 if bad else 0
 
 

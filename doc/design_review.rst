@@ -1,0 +1,176 @@
+=============
+Design Review
+=============
+
+.. sectnum::
+
+Findings
+========
+
+The plan was worked through by reviewers who had no part in it, using concrete cases (operations
+meeting on one state, limits, errors and resets in mid-operation) and recomputed budgets. Every
+finding below was shown with a failing case and the plan was fixed before its RTL was written. The
+following table gives each finding with the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - SUB with r = -307/1024. Taking r2 as the low five bits of a negative r gives r2 = +13/1024,
+       the sb form of the co-transformation no longer holds and the result is 108 ulp off. The
+       r1 = 0 bypass never fires.
+     - high
+     - r1 is r rounded toward zero to a multiple of 1/32, so r2 lies in (-1/32, 0].
+     - ``test_lns_unit.test_db_exhaustive`` and ``test_lns_unit.test_directed`` (r = -307/1024 and the other edges), ``make bench-lns``
+   * - DR-02
+     - An emergency code present for one cycle. The output took the force for one edge, but the
+       droop level loaded 7 one edge later through a registered event, so the port ran 7, 0, 7 and
+       clock stretch dropped mid-droop.
+     - high
+     - The droop level loads 7 from the same comparator outputs on the same edge as the output
+       register.
+     - ``test_fast_path.EmergencyPulses`` on every channel, ``make top-control``, and the droop proof of ``make formal``
+   * - DR-03
+     - External throttle at level 6 released, or thermal critical cleared. The port code was the
+       maximum of the sources, so all 32 cores fell 6/8 in one cycle, eight clusters stepping in
+       the same slot.
+     - high
+     - Every throttle source is a level request into the droop sequencer, which alone releases, one
+       step per slot. The invariant is stated on the ports.
+     - ``test_fast_path.ReleaseEachSource``, ``make top-control``, and the release proof of ``make formal``
+   * - DR-04
+     - The activity count of a 1 us window already scales with f, and the model multiplied by the
+       ratio again. From ratio 30 to 24 the modelled power dropped to 0.64 while real power fell to
+       0.8, so real power settled 25% over the limit.
+     - high
+     - Activity is events per core cycle, the epoch count carries f, and the ratio does not enter
+       the dynamic term again. The plant generates events per core cycle.
+     - ``test_power.PowerPlantTest`` at ratios 20 and 32, ``make top-control``
+   * - DR-05
+     - With log f re-derived from the applied integer ratio and rounded down, steps smaller than
+       one ratio were lost and the round trip was biased down. The long average stalled 3.5% under
+       the limit or limit-cycled.
+     - high
+     - log f per cluster is controller state, and the posted ratio is its antilog rounded to
+       nearest.
+     - ``test_closed_loop.ClosedLoopStepTest``, ``make top-epoch``
+   * - DR-06
+     - A current-capped cluster was the only unclamped cluster and received the whole returned
+       pool, so its frequency rose while over the current limit.
+     - high
+     - A current-limited cluster counts as clamped, and the current cap is applied last.
+     - ``test_limit.LimitCurrentTest``, ``make top-epoch``
+   * - DR-07
+     - Thermal critical posted the safe ratio to DVFS, and the next limit target replaced it, so a
+       critical cluster was raised every epoch. Manual targets met the same race.
+     - high
+     - The DVFS effective target is recomputed on every visit from the source target limited by
+       fault, critical, external and hot caps, which are states.
+     - ``test_dvfs.CriticalCapsTarget`` and ``test_limit.LimitCapsTest``
+   * - DR-08
+     - A voltage request timed out and was raised again, and the late done of the first request was
+       taken for a later request to another code, so a frequency raise went out while the rail was
+       low. A stale done after reset did the same.
+     - high
+     - Four-phase handshake, a drain wait for the acknowledge low before a retry, and after a
+       timeout the rail is taken to be anywhere between the old and the new point.
+     - ``test_dvfs.RegulatorLateDoubleAfterReset`` and ``test_dvfs.TimeoutRetryFault``, ``make top-control``
+   * - DR-09
+     - Firmware raised an operating point's voltage while a raise to that ratio was in flight, and
+       the frequency request then broke the ordering against the active table.
+     - medium
+     - The active table is checked on every visit and before every frequency request, and a voltage
+       raise comes first whenever the present voltage is short.
+     - ``test_dvfs.OpTableRewrittenMidTransaction``, ``make top-control``
+   * - DR-10
+     - The unit budgets added to 39,000 cells, not 38,000, leaving 2.5% reserve while each unit
+       could overrun by 20%.
+     - medium
+     - Budgets rebuilt to 36,500 cells with 3,500 in reserve, and a unit is redesigned when its
+       overrun exceeds what is left of the reserve.
+     - ``make synth``, cells per unit in the README. The budgets are missed (known issue).
+   * - DR-11
+     - 256 event counters of 12 bits with a 96-bit read mux and engine came to 13k to 17k cells
+       against a budget of 10,000.
+     - high
+     - The engine visits each core every 32 cycles, so counters are 8 bits with 24-bit partial
+       sums, and rarely loaded banks use clock gates.
+     - ``make synth``. The accumulator misses its budget (known issue).
+   * - DR-12
+     - Full duplicate shadow copies, 41-bit droop log entries and the operand store came to about
+       49k to 51k cells. A 41-bit entry also cannot be read through one 32-bit register.
+     - high
+     - Clock-gated register banks instead of a hold mux per bit, a trimmed settings list, and 32-bit
+       droop log entries.
+     - ``make synth``. The block misses 40,000 cells (known issue).
+   * - DR-13
+     - Averaging in the 10-bit fraction loses updates below half an ulp, which leaves an error floor
+       of 1.1% at alpha = 1/32 and up to 2.7% where sb misrounds.
+     - medium
+     - The averages carry 6 extra fraction bits through MUL and ADD.
+     - ``test_limit.LimitAverageTest`` and ``test_limit_ctrl.test_average_converges``
+   * - DR-14
+     - Saturating energy counters stop after about 80 days at 40 W per cluster.
+     - medium
+     - Energy counters wrap.
+     - Not built. Telemetry and its energy counters are not yet part of the block.
+
+Second review
+=============
+
+A second reading of the plan against the requirements found the cases below. Each held for the
+plan as written and the plan was changed as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R2-1
+     - Cluster 0 with weight 0.05 is held at its minimum frequency and draws 15 W against a 5 W share
+       of a 100 W limit. The other clusters settle at their shares, so the die settles at 110 W and
+       no term corrects the excess, because only unused share entered the pool.
+     - high
+     - The pool may go negative. A cluster over its share that cannot go lower (minimum frequency or
+       manual mode) adds its excess as a negative amount, which the unclamped clusters absorb by
+       weight.
+     - ``test_closed_loop.ClosedLoopPoolTest``, ``test_closed_loop.ClosedLoopPoolCappedTest`` and ``test_limit_ctrl.test_pool_overdrawn_cluster``
+   * - R2-2
+     - Firmware writes the leakage offset, a boundary passes, then it writes the temperature
+       coefficient. For an epoch the model uses the new offset with the old coefficient and computes
+       512 W of die leakage instead of 32 W.
+     - high
+     - A commit bit. Programming copies are copied to the active copies only at a boundary at which
+       firmware has set CTRL.COMMIT, and the copy clears it.
+     - ``test_regs.ShadowCommit``, ``test_power.PowerCommitTest`` and ``test_limit.LimitCommitTest``
+   * - R2-3
+     - A thermal filter with no fraction bits stops short of its input. At k = 4 with y = 795 and the
+       sensor at 810, (810 - 795) >> 4 = 0, so y never reaches the critical threshold of 800.
+     - high
+     - The filter state holds 7 fraction bits and is rounded to a whole code before it is compared
+       with the thresholds.
+     - ``test_fast_path.ThermalSlowApproach``
+   * - R2-4
+     - Regulator and PLL acknowledges from other clock domains reached several DVFS state bits
+       directly, so a done in the setup window could split the sequencer's decision.
+     - high
+     - Every lock and done acknowledge is declared asynchronous and passes through a two-flop
+       synchronizer, and the platform holds it until the request falls.
+     - ``test_dvfs.AsyncAcknowledgePhase``
+   * - R2-5
+     - A lock acknowledge that sticks high after a completed request blocks every later request on
+       that rail, with no timeout and no fault, so a critical cluster stays at its old ratio.
+     - high
+     - The drain timer runs after every request falls. If it expires with the acknowledge still
+       high, the cluster is faulted, marked stuck and held at full issue throttle.
+     - ``test_dvfs.StuckAcknowledge``

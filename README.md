@@ -1,0 +1,136 @@
+# Chambal-PCU
+
+Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
+eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
+per-core, per-cluster and die power in a 16-bit logarithmic number system, holds the die under two
+running-average power limits and a current limit, and moves each cluster's frequency and voltage in
+a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
+flow.
+
+## Block diagram
+
+```
+ margin codes ---> [margin aggregator] --emergency, warning--> [droop sequencer] ---> issue throttle
+                         |                                       ^  ^  ^                clock stretch
+ thermal codes --> [thermal, ext throttle] --critical, ext-------+  |  |
+ ext throttle in -->     | hot, critical, temperature               |  +-- stuck acknowledge fault
+                         v                                          |
+ event incs ----> [activity accumulator] -> [log conv] -> [power sequencer] <--> [LNS unit]
+                                                                |                    ^
+                                                                v                    |
+                                                        [limit controller] ----------+
+                                                          |  ^ [antilog conv]
+                                                          v
+ APB4 <---> [register block]                       [DVFS sequencer] ---> voltage and PLL requests
+```
+
+## Features
+
+- Emergency margin code to clock stretch and full issue throttle in one cycle from the input
+  register, on every channel and in every state.
+- Per-cluster warning debounce, droop event records with the minimum code, and a droop sequencer that
+  holds and then releases one eighth of issue rate per step, one cluster per release slot.
+- Thermal filtering with seven fraction bits, hot and critical thresholds with hysteresis, invalid
+  sensor handling, and an external throttle input and output.
+- One weighting engine for 256 event counters, with shift-and-add event weights.
+- One shared, pipelined LNS arithmetic unit (MUL, DIV, ADD, SUB, SCALE, with an extended fraction for
+  the running averages), log and antilog converters, all table-interpolated.
+- Power model, two running-average limits, current limit, weighted budget split with a returned and
+  possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state.
+- DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
+  down, four-phase handshakes, timeout, one retry, fault and stuck-acknowledge detection.
+- APB4 register block with shadowed computation settings that change only at a committed epoch
+  boundary.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, table generators in `rtl/gen/` |
+| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/` |
+| `doc/` | `interface.rst` (ports, registers and behaviour) and `design_review.rst` |
+| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `sw/` | C register header `chb_regs.h` and its generator |
+
+## Running
+
+The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs the pinned
+Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front end and
+slang must be on the path. Other targets are `make formal` (SymbiYosys proofs), `make mutants`,
+`make tables` (function table bits), `make synth` (OpenROAD flow synthesis of the whole block) and
+`make pnr` (the whole flow).
+
+## Measured results
+
+The figures below were measured on this tree. Each names the make target that printed it.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Emergency code in the input register to clock stretch and throttle 7, worst over 32 channels, also during release ramps with regulator requests pending | 2 cycles | 1 cycle | `make top-control` |
+| sb, every input: maximum error, share correctly rounded | 1 ulp, 85% | 0.621 ulp, 96.77% | `make bench-lns` |
+| db, every input: maximum error, share correctly rounded | 1 ulp, 85% | 0.680 ulp, 96.88% | `make bench-lns` |
+| Log converter, all 2^24 inputs: maximum error, share correctly rounded | 1 ulp, 85% | 0.661 ulp, 96.21% | `make bench-conv` |
+| Antilog converter, every LNS input: maximum error, share correctly rounded | 1 ulp, 85% | 0.771 ulp, 93.92% | `make bench-conv` |
+| Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
+| Power stage finish cycle | 200 | 183 | `make top-control` |
+| Limit stage finish cycle | before 319 | 271 | `make top-epoch` |
+| Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
+| Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
+| Average against a constant power at alpha 1/32 | 0.3% | 0.068% | `make top-epoch` |
+| Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
+| Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
+| Whole block, cells | 40,000 | 44,874 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |
+| Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
+
+The slack figures come from the synthesized netlist before placement, with ideal clocks, no wire
+load and the reset tree not yet built, so only data pins are timed. The layout flow (`make pnr`)
+and the gate-level simulation have not been run.
+
+The cells per unit from `make synth` are listed below against the unit budgets.
+
+| Unit | Cells | Budget |
+|---|---|---|
+| Register block, APB4 slave | 5,346 | 4,000 |
+| Margin aggregator | 2,580 | 2,000 |
+| Droop response sequencer | 927 | 1,000 |
+| Activity accumulator | 12,340 | 10,500 |
+| Log and antilog converters | 2,312 | 2,500 |
+| LNS arithmetic unit | 4,742 | 5,000 |
+| Power model sequencer | 4,472 | 3,000 |
+| Limit controller | 5,833 | 2,000 |
+| DVFS sequencer | 4,044 | 1,500 |
+| Thermal and external throttle | 1,728 | 1,000 |
+| Telemetry | not built | 3,500 |
+| Top and glue | 550 | 500 |
+| Total | 44,874 | 40,000 |
+
+## Known issues
+
+Each line below is a missed target, a feature not yet built or a known weakness.
+
+- The block is 44,874 cells in `make synth` against the limit of 40,000, before telemetry is added.
+  Seven units are over their budgets (table above). Two rounds of area work were made on every unit
+  over budget; the rest needs architectural changes.
+- Telemetry is not built: no energy counters, no droop log, no interrupt source for a full log. Droop
+  records are dropped at the top level (the per-cluster last event stays readable), the telemetry
+  register range answers with PSLVERR, and the telemetry port of the antilog arbiter is idle. DR-14
+  (wrapping energy counters) is therefore not covered.
+- The DVFS ordering and voltage-request bound properties are not proved unbounded. PDR did not
+  finish; `make formal` runs them as a bounded check of 10 cycles at two clusters. The fast-path
+  proofs (release rule and emergency latency) are unbounded and pass.
+- Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
+  loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
+- Line and branch coverage is not measured yet, and there is no coverage target.
+- `make pnr` and the gate-level simulation from unknown state have not been run.
+- With some simulator seeds (seed 5 of `dv/sim.py`) Verilator gives the randomized clock and reset
+  inputs a clock edge at time zero with reset released, before the testbench drives the ports, and a
+  droop sequencer assertion fires on it. CI runs seed 1; seeds 2 and 6 pass as well.
+- The activity accumulator keeps its partial sums in a ring that shifts every cycle. This saves the
+  clock gates and the select logic but toggles 768 flops every cycle in the always-on island.
+- The architecture changes made for area after the plan review (the settings shared across
+  clusters, the partial-sum ring, the complement storage in the register block) have not had an
+  independent review of their own.
+- `chb_limit_ctrl.sv` holds about 690 lines of logic, above the 600-line split guideline.
+- The RTL is formatted by hand in the Verible layout with aligned columns; `verible-verilog-format`
+  with default options is not applied because it removes the alignment.

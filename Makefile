@@ -102,7 +102,7 @@ elab:
 # ============================================================================
 # Tests
 # ============================================================================
-test:
+test: tables
 	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
 	-$(MAKE) --no-print-directory -k -j4 $(TOP_BENCHES) $(UNIT_BENCHES)
 	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt

@@ -105,7 +105,8 @@ elab:
 test: tables
 	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
 	-$(MAKE) --no-print-directory -k -j4 $(TOP_BENCHES) $(UNIT_BENCHES)
-	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt
+	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt \
+	  $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
 # ============================================================================
 # Formal proofs

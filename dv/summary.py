@@ -2,7 +2,7 @@
 # ============================================================================
 # summary.py : totals of all cocotb result files, known failures apart
 # ============================================================================
-"""Usage: summary.py BUILD_DIR KNOWN_FAILURES_FILE"""
+"""Usage: summary.py BUILD_DIR KNOWN_FAILURES_FILE BENCH_DIR..."""
 
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -19,6 +19,9 @@ def main():
             known[name] = reason.strip()
 
     passed, failed, unexpected = [], [], []
+    missing = [name for name in sys.argv[3:] if not (build / name / "results.xml").exists()]
+    for name in missing:
+        print(f"  FAILED: bench {name} did not build or run")
     for results in sorted(build.rglob("results.xml")):
         for case in ElementTree.parse(results).iter("testcase"):
             name = f"{case.get('classname')}.{case.get('name')}"
@@ -39,7 +42,7 @@ def main():
         print("no test ran")
         return 1
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if unexpected else 0
+    return 1 if unexpected or missing else 0
 
 
 if __name__ == "__main__":

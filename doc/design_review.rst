@@ -7,9 +7,10 @@ Design Review
 Findings
 ========
 
-The plan was worked through by reviewers who had no part in it, using concrete cases (operations
-meeting on one state, limits, errors and resets in mid-operation) and recomputed budgets. Every
-finding below was shown with a failing case and the plan was fixed before its RTL was written. The
+The plan was worked through independently of its writing, before any RTL existed, using concrete
+cases (operations meeting on one state, limits, errors and resets in mid-operation) and recomputed
+budgets. Every finding below was shown with a failing case, and the plan was fixed before its RTL
+was written. The
 following table gives each finding with the test or run that covers it.
 
 .. list-table::

@@ -12,9 +12,9 @@ Chambal-PCU is the droop response and power-capping controller of a 32-core serv
 eight clusters of four cores. It sits in the always-on power-management island and runs on one
 320 MHz clock (``clk``, 3.125 ns) with one active-low asynchronous reset (``rst_n``).
 
-The block has two paths. The fast path compares the margin code of every core against its
-cluster's thresholds each cycle. An emergency forces clock stretch and issue-throttle code 7 on the
-next clock edge, and the droop response sequencer then owns every release, one step at a time and
+The block has two paths. The fast path compares the margin code of every core against its cluster's
+thresholds each cycle. An emergency forces clock stretch and issue-throttle code 7 without waiting
+for a release slot, and the droop response sequencer then owns every release, one step at a time and
 one cluster per release slot. The epoch path runs once per epoch of 320 cycles (1 us). Event counts
 are weighted into per-core activities, the power model turns them into per-core, per-cluster and die
 power, and the limit controller compares the power against two running-average limits and a current
@@ -88,7 +88,7 @@ All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``fr
    * - ``pready``
      - 1
      - out
-     - APB4 ready, low while the block is in reset and in the first cycle after it, high otherwise
+     - APB4 ready
    * - ``prdata``
      - 32
      - out
@@ -187,12 +187,11 @@ Clock, reset and timing base
 Reset
 -----
 
-``rst_n`` asserts asynchronously and every flop of the block takes its reset value at once. The
+``rst_n`` asserts asynchronously, and every flop that has a reset takes its reset value at once. The
 release is synchronized by two flops, so the first cycle out of reset begins at the second rising
-edge of ``clk`` after ``rst_n`` rises. The block has one clock domain, so a reset of the block is a reset of every
-unit together. While in reset and in the first cycle after it ``pready`` is low and no APB transfer
-completes. All requests to
-regulators and PLLs are low in reset, all issue-throttle codes are 0 and clock stretch is low.
+edge of ``clk`` after ``rst_n`` rises. The block has one clock domain, so a reset of the block is a
+reset of every unit together. All requests to regulators and PLLs are low in reset, all
+issue-throttle codes are 0 and clock stretch is low.
 
 Epoch counter and timestamp
 ---------------------------
@@ -207,9 +206,10 @@ Release slots
 
 The droop sequencer releases in eight rotating slots, one per cluster. A slot lasts ``SLOT_LEN``
 cycles (a length of 0 acts as 1). Slot 0 starts in the first cycle out of reset, and slot ``c + 1``
-(modulo 8) starts in the cycle after slot ``c`` ends. A new ``SLOT_LEN`` takes effect at once, and a
-length smaller than the cycles already spent in the current slot ends that slot in the cycle it is
-written. Cluster ``c`` may take a release step only in the first cycle of slot ``c``.
+(modulo 8) starts in the cycle after slot ``c`` ends. A slot ends in the cycle in which its cycle
+count reaches the ``SLOT_LEN`` present in that cycle, so a new length at or below the cycles already
+spent ends the current slot in the first cycle in which the new length is present. Cluster ``c`` may
+take a release step only in the first cycle of slot ``c``.
 
 Data formats
 ============
@@ -227,20 +227,20 @@ are listed in the following table.
    * - Field
      - Bits
      - Meaning
-   * - zero
+   * - ``zero``
      - 16
      - The value is exactly zero, and the other fields are ignored
-   * - sign
+   * - ``sign``
      - 15
      - 1 for a negative value
-   * - log
+   * - ``log_mag``
      - 14:0
      - Two's-complement log2 of the magnitude, 5 integer and 10 fraction bits (Q5.10),
        from -16 to 16 - 2^-10
 
-The value of a word is 0 when zero is set and (-1)^sign x 2^(log / 1024) otherwise. Powers are in
-watts. The ulp of the format is 2^-10 in the log domain. The running averages of the limit
-controller carry 6 more fraction bits (Q5.16). Registers hold an LNS word in bits 16:0.
+The value of a word is 0 when ``zero`` is set and (-1)^sign x 2^(log_mag / 1024) otherwise, and the
+log of a word means its ``log_mag`` field. Powers are in watts. The ulp of the format is 2^-10 in
+the log domain. The running averages of the limit controller carry 6 more fraction bits (Q5.16).
 
 Epoch pipeline
 ==============
@@ -248,19 +248,18 @@ Epoch pipeline
 The epoch path is a software pipeline with three stages. The activity window of epoch ``n`` closes
 during epoch ``n``, the power model of that window runs in epoch ``n + 1`` and publishes its results
 at the boundary that ends epoch ``n + 1``, and the limit controller runs on those results in epoch
-``n + 2``. Frequency targets reach the DVFS sequencer when the limit stage ends. A change of the
-activity at the ports therefore reaches the frequency targets in the third epoch after it. Every
-stage reads the active settings of the epoch it runs in, and settings change only at a boundary.
+``n + 2``. Frequency targets reach the DVFS sequencer when the limit stage ends, so the activity of
+window ``n`` reaches the frequency targets in epoch ``n + 2``. Every stage reads the active settings
+of the epoch it runs in, and settings change only at a boundary.
 
-A stage still running at the boundary that should end it has overrun. Its status bit and interrupt
-are set, the late stage completes and publishes at the next boundary, and the stage due to start is
-skipped for that epoch.
+A stage still running at the boundary that should end it has overrun, and the run of that stage due
+to start at the boundary is skipped. The overrun rules of each stage are given in its section.
 
 Shared resources
 ================
 
-Requests can meet on one resource at the places listed in the following table, which gives the
-outcome of each.
+The two computation stages share the LNS unit, and the limit stage shares the antilog converter with
+telemetry. The outcome of a meeting on each is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -270,18 +269,13 @@ outcome of each.
      - Outcome
    * - LNS unit, power and limit stages
      - Fixed priority. A power-stage request is always accepted. A limit-stage request is accepted
-       only in a cycle without a power-stage request and waits otherwise. Both stages depend only
-       on results returning in order within 8 cycles.
+       only in a cycle without a power-stage request and waits otherwise.
    * - Antilog converter, limit stage and telemetry
      - Fixed priority, the limit stage first. Telemetry is not built, so the limit stage always
        has the converter.
-   * - Computation settings, APB write and boundary
-     - A write changes only the programming copy. The active copy changes only at a boundary at
-       which a commit is pending (section on the register block).
-   * - Fast-path settings, APB write and a running unit
-     - The new value is used from the cycle after the write.
-   * - Status bit, set and write-one-to-clear in one cycle
-     - The set wins and the bit stays set.
+
+An APB write that meets a hardware update of the same register, or a boundary, has the outcome
+given under collisions and settings commit in the register block.
 
 Units
 =====

@@ -92,9 +92,8 @@ other cycle. The outputs are not held after the valid cycle.
 Reset
 ~~~~~
 
-Reset clears the output valid and the pipeline. Increments presented during reset are discarded.
-Epoch 0 starts in the first cycle after reset, so window 0 of core ``c`` contains the increments of
-epoch cycles 0 to ``287 + c`` of epoch 0 only. ``sum_valid_o`` stays low until epoch cycle 291 of
+Reset clears the output valid and the pipeline. Increments presented during reset are discarded,
+so window 0 of core ``c`` contains the increments of epoch cycles 0 to ``287 + c`` of epoch 0 only. ``sum_valid_o`` stays low until epoch cycle 291 of
 epoch 0.
 
 Counter range
@@ -108,10 +107,10 @@ gives 32 sums of 16,777,215.
 Flops
 ~~~~~
 
-The flops of the unit are listed in the following table. The partial sums circulate in a ring of
-32 entries that moves one place every cycle, so the entry of the core in the update stage is always
-at its head and no clock gate, select or write decode is needed. Counters and data flops carry no
-reset.
+The partial sums circulate in a ring of 32 entries that moves one place every cycle, so the entry
+of the core in the update stage is always at its head and no clock gate, select or write decode is
+needed. Counters and data flops carry no reset. The flops of the unit are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1

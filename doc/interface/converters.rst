@@ -11,9 +11,9 @@ and neither holds state other than its pipeline.
 Ports
 ~~~~~
 
-Both converters have the ports listed in the following table. The request and response types are
-``chb_log_req_t`` and ``chb_log_rsp_t`` for the log converter and ``chb_alog_req_t`` and
-``chb_alog_rsp_t`` for the antilog converter.
+The request and response types are ``chb_log_req_t`` and ``chb_log_rsp_t`` for the log converter
+and ``chb_alog_req_t`` and ``chb_alog_rsp_t`` for the antilog converter. Both converters have the
+ports listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +42,7 @@ Both converters have the ports listed in the following table. The request and re
    * - ``rsp_valid_o``
      - 1
      - out
-     - Response valid, high 2 cycles after the request
+     - Response valid
    * - ``rsp_o``
      - ``rsp_t``
      - out
@@ -126,12 +126,11 @@ significand (4096 to 8191) shifted left by ``I + 4``. Results stay below 2^32, s
 Accuracy
 ~~~~~~~~
 
-The measured accuracy of both converters against NumPy float64 is listed in the following table.
-An error is counted in ulp of the result, and a result is correctly rounded when it equals the
-ideal value rounded to the nearest multiple of the ulp. The log converter was run on all 2^24
-values at exponent -12 and on 3,072 random values plus range edges at every exponent. The
-antilog converter was run on every log of both signs. Every miss is written to a list by the
-testbench.
+An error is counted in ulp of the result, and a result is correctly rounded when it equals the ideal
+value rounded to the nearest multiple of the ulp. The log converter was run on all 2^24 values at
+exponent -12 and on 3,072 random values plus range edges at every exponent. The antilog converter
+was run on every log of both signs. Every miss is written to a list by the testbench. The measured
+accuracy of both converters against NumPy float64 is listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +186,7 @@ toward the limit of 8 kbit for all function tables of the block.
 Flops
 ~~~~~
 
-The flops of both converters are listed in the following table. Only the valid bits are reset.
+Only the valid bits are reset. The flops of both converters are listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -4,10 +4,10 @@ DVFS sequencer
 The DVFS sequencer (``chb_dvfs_seq``) moves every cluster between operating points with ordered
 voltage and frequency transactions. A raise requests the voltage first and the frequency after the
 voltage is done, and a lower requests the frequency first and the voltage after lock. One engine
-serves all clusters in turn. Each cluster keeps the state listed in the following table, and the
-engine reads and rewrites the state of one cluster per cycle. The control state of every cluster
-rotates past the engine, and the pins and status of each cluster are held in registers of their own
-that the engine reads and rewrites at each visit.
+serves all clusters in turn and reads and rewrites the state of one cluster per cycle. The control
+state of every cluster rotates past the engine, and the pins and status of each cluster are held in
+registers of their own that the engine reads and rewrites at each visit. Each cluster keeps the
+state listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -50,8 +50,7 @@ that the engine reads and rewrites at each visit.
      - 0, 0
      - Cluster fault and stuck acknowledge, cleared by firmware
 
-Computation settings are the active copies and change only on a committed boundary. The names
-used below are the fields of ``chb_dvfs_cfg_t`` in upper case.
+The settings are the active copies of the DVFS registers.
 
 Visit schedule
 ~~~~~~~~~~~~~~
@@ -146,11 +145,10 @@ runs is taken up at the next ready visit.
 Handshakes
 ~~~~~~~~~~
 
-Both rails use a four-phase handshake. The request rises with its payload, the acknowledge rises,
-the request falls and the acknowledge falls. At most one request of a cluster is high at a time. At
-a visit with a request high, the acknowledge is checked before the timer, so an acknowledge seen at
-the visit that would time out completes the request. Completion has the effects in the following
-table and then lowers the request on edge t.
+Both rails use the four-phase handshake given with the top-level ports. At most one request of a
+cluster is high at a time. At a visit with a request high, the acknowledge is checked before the
+timer, so an acknowledge seen at the visit that would time out completes the request. Completion has
+the effects in the following table and then lowers the request on edge t.
 
 .. list-table::
    :header-rows: 1
@@ -166,12 +164,12 @@ table and then lowers the request on edge t.
 
 After a request falls, whether by acknowledge or by timeout, the cluster waits for the acknowledge
 of that rail to be low (the drain wait) and E is cleared on the same edge. At the first visit that
-sees it low the drain ends. Without a pending retry the cluster is then handled at the same visit
-as one with no request and no drain wait, so it is ready unless its other acknowledge is high. A pending retry is raised again at that visit when it still holds. A
-retried voltage request still holds when F is clear and its code is at least need(R). A retried
-frequency request still holds when need of its ratio is at most VL. A retry keeps the payload of the
-first attempt and clears E. A retry that no longer holds is dropped, and the cluster is ready from
-its next visit.
+sees it low the drain ends. Without a pending retry the cluster is then handled at the same visit as
+one with no request and no drain wait, so it is ready unless its other acknowledge is high. A
+pending retry is raised again at that visit when it still holds. A retried voltage request still
+holds when F is clear and its code is at least need(R). A retried frequency request still holds when
+need of its ratio is at most VL. A retry keeps the payload of the first attempt and clears E. A
+retry that no longer holds is dropped, and the cluster is ready from its next visit.
 
 An acknowledge that is high at a visit of a cluster with no request high and no drain wait (after
 reset, a double acknowledge or a spurious one) starts a drain wait on that rail, the voltage rail
@@ -239,7 +237,7 @@ assertions and by the formal proof.
 Ports and status
 ~~~~~~~~~~~~~~~~
 
-The sequencer ports are listed in the following table. Per-cluster ports have N entries.
+Per-cluster ports have N entries. The sequencer ports are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +300,7 @@ The sequencer ports are listed in the following table. Per-cluster ports have N 
      - out
      - Status fields below
 
-The status fields are listed in the following table. Entries for clusters at or above N read 0.
+Entries for clusters at or above N read 0. The status fields are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +326,6 @@ Reset
 
 Every register of the sequencer is reset with the block. After reset each cluster is idle with the
 reset values above, both requests are low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
-``volt_target_o`` is ``CFG.boot_vcode`` and ``volt_slew_o`` is 0. The platform must hold its
-regulators and PLLs at the boot point while the block is in reset. An acknowledge still high after
+``volt_target_o`` is ``CFG.boot_vcode`` and ``volt_slew_o`` is 0. An acknowledge still high after
 reset is treated as described under handshakes, so it starts a drain wait at the first visit and
 faults the cluster as stuck if it stays high for ``DRAIN_TIME`` + 1 visits.

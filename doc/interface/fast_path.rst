@@ -140,9 +140,9 @@ Droop sequencer
 ~~~~~~~~~~~~~~~
 
 The sequencer keeps one throttle level from 0 to 7 per cluster. Its level registers drive
-``throttle_o`` directly, and core ``n`` shows the level of cluster ``n / 4``. The level requests of
-cluster c in a cycle are listed in the following table. The request level R of the cluster is the
-largest level requested in that cycle, or 0 when there is none.
+``throttle_o`` directly, and core ``n`` shows the level of cluster ``n / 4``. The request level R of
+a cluster is the largest level requested in a cycle, or 0 when there is none. The level requests of
+cluster c are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -178,8 +178,8 @@ cycle itself is not counted). The level falls by exactly one on the edge of visi
 the edges of visits H + 1 + D, H + 1 + 2D and so on, until it reaches 0 or the hold restarts.
 ``throttle_o`` therefore falls only in the cycle after a visit of its cluster. H is read at visit 1
 and D at every step. At the top level the visits of one cluster are P = 8 x ``SLOT_LEN`` cycles
-apart (a slot length of 0 acts as 1), so the first step comes H x P + 1 to (H + 1) x P cycles after
-the last restart cycle and later steps come D x P cycles apart.
+apart, so the first step comes H x P + 1 to (H + 1) x P cycles after the last restart cycle and
+later steps come D x P cycles apart.
 
 ``stretch_o[c]`` rises on the edge of every cycle in which ``emergency_i[c]`` is high and falls on
 the edge at which the level of the cluster falls from 7 to 6. When the emergency is the only request
@@ -352,9 +352,9 @@ The thermal ports are listed in the following table.
 Flop inventory
 ~~~~~~~~~~~~~~
 
-The flops of the three units are listed in the following table. Banks marked as gated are clocked
-through a clock gate (one per cluster or sensor, and one for each ring) instead of a hold multiplexer
-per bit.
+Banks marked as gated are clocked through a clock gate (one per cluster or sensor, and one for each
+ring) instead of a hold multiplexer per bit. The flops of the three units are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1

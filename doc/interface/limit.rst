@@ -140,14 +140,14 @@ two cross.
 Operations
 ~~~~~~~~~~
 
-The run is a list of items in the order of the following table. An item with a gap g first waits
-g cycles with no request. Each operation is then presented until it is accepted, and the next
-item begins in the cycle after the acceptance. The first item of a run begins in cycle 2. Every
-request has ``ext = 0`` and ``a_ext = 0`` unless the table gives ``ext``, and ``coef`` and
-``shift`` are 0 except for SCALE. Operand B of SCALE is the zero word. In the table,
-``round(avg_w)`` is the 17-bit word of ``avg_w`` with its log rounded half up at 2^-10
-(saturating at ``LNS_LOG_MAX``), and ``w'_c`` is the zero word when cluster c is clamped and
-``WEIGHT[c]`` otherwise. The index c runs over clusters 0 to 7 in order.
+The run is a list of items. An item with a gap g first waits g cycles with no request. Each
+operation is then presented until it is accepted, and the next item begins in the cycle after the
+acceptance. The first item of a run begins in cycle 2. Every request has ``ext = 0`` and
+``a_ext = 0`` unless the table gives ``ext``, and ``coef`` and ``shift`` are 0 except for SCALE.
+Operand B of SCALE is the zero word. In the table, ``round(avg_w)`` is the 17-bit word of ``avg_w``
+with its log rounded half up at 2^-10 (saturating at ``LNS_LOG_MAX``), and ``w'_c`` is the zero word
+when cluster c is clamped and ``WEIGHT[c]`` otherwise. The index c runs over clusters 0 to 7 in
+order. The items are listed in order in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -298,9 +298,9 @@ without a wait, so the list holds for any LNS latency up to 8 cycles.
 Result rules
 ~~~~~~~~~~~~
 
-Most results are stored as returned. The results listed in the following table are stored or
-acted on as given, in the cycle their response arrives. A comparison A > B of two LNS words is
-true when A is non-zero and positive, and B is zero, negative or has a smaller log.
+Most results are stored as returned. A comparison A > B of two LNS words is true when A is non-zero
+and positive, and B is zero, negative or has a smaller log. The results listed in the following
+table are stored or acted on as given, in the cycle their response arrives.
 
 .. list-table::
    :header-rows: 1
@@ -317,8 +317,8 @@ true when A is non-zero and positive, and B is zero, negative or has a smaller l
      - Stored in the status. ``exceeded[w]`` is set when the headroom is negative and non-zero and
        cleared otherwise.
    * - ``e``
-     - Formed from ``e_S`` and ``e_L`` when item 19 is formed: the zero one if either is zero
-       (``e_S`` first), else the one with the smaller log, ``e_S`` on a tie.
+     - Formed from ``e_S`` and ``e_L`` when item 19 is formed. It is the zero one if either is
+       zero (``e_S`` first), else the one with the smaller log, and ``e_S`` on a tie.
    * - share ``s_c``
      - ``clamped[c]`` is set when manual mode is sampled, ``current_limited[c]`` is set,
        ``log_f_c >= hi_c`` and the die is not over its limit, or ``log_f_c <= lo_c`` and
@@ -368,7 +368,7 @@ antilog result arrived.
 The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
 latency L and the antilog latency A. While the power stage runs its list, item 82 is accepted in
 epoch cycle 263, so the last antilog request is presented in cycle 264 + L and
-``target_valid_o`` is high in cycle 265 + L + A (274 with L = 7 and A = 2). In an epoch without a
+``target_valid_o`` is high in cycle 265 + L + A (272 with L = 5 and A = 2). In an epoch without a
 power run item 82 is accepted in cycle 159.
 
 Averages
@@ -428,6 +428,6 @@ The status fields are listed in the following table.
    * - ``clamped[c]``, ``current_limited[c]``
      - Flags of the latest run, reset 0
    * - ``finish_cycle``
-     - Epoch cycle of the last posting, reset 0
+     - Finish cycle of the latest run as given under posting, reset 0
    * - ``overrun``
      - One-cycle overrun pulse

@@ -3,11 +3,11 @@ LNS arithmetic unit
 
 The LNS unit (``chb_lns_unit``) is one pipeline shared by the power sequencer and the limit
 controller through a fixed-priority arbiter. It accepts one request in every cycle in which
-``req_valid_i`` is high, never stalls, and returns every response after exactly L = 5 cycles, in
-request order. A request valid in cycle k gives ``rsp_valid_o`` high in cycle k + 5 with its
-result on ``rsp_o``. Clients must rely only on the bound of 8 cycles and on the order. The unit
-holds no state other than its pipeline, so requests never interact. A reset clears every stage,
-and a request in flight when reset is asserted returns no response.
+``req_valid_i`` is high, never stalls, and answers in request order. A request valid in cycle k
+gives ``rsp_valid_o`` high in cycle k + L with its result on ``rsp_o``, where L = 5. Clients must
+rely only on the bound of 8 cycles and on the order. The unit holds no state other than its
+pipeline, so requests never interact. A reset clears every stage, and a request in flight when reset
+is asserted returns no response.
 
 Words use the LNS format of the data formats section. Operands carry Q5.10 logs, and operand A of
 an extended request carries a Q5.16 log. The zero flag of an operand overrides its sign and log.
@@ -45,7 +45,7 @@ The ports of the unit are listed in the following table.
    * - ``rsp_valid_o``
      - 1
      - out
-     - Response valid, high 5 cycles after the request
+     - Response valid
    * - ``rsp_o``
      - ``chb_lns_rsp_t``
      - out
@@ -131,8 +131,7 @@ The result log is rounded to nearest at 2^-10, or at 2^-16 with the extended fra
 toward plus infinity. The function value is approximated as described below, so the result is
 within 1 ulp of the exact value and most results are correctly rounded (section on results).
 
-The special cases of ADD and SUB are listed in the following table. They are checked in the order
-given.
+The special cases of ADD and SUB are checked in the order of the following table.
 
 .. list-table::
    :header-rows: 1

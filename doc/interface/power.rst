@@ -14,10 +14,13 @@ Per cluster c the model is
 
 ``P_c = sum over the four cores k of (A_k x C x V'_c^2) + a x 2^(b x T_c) x 2^(c x v_c)``
 
-where ``A_k`` is the activity sum of core k, ``V'_c`` is the voltage code plus ``VOLT_OFFSET``,
-``T_c`` and ``v_c`` are the raw temperature and voltage codes, and ``C`` and ``a`` are the LNS
-settings ``LOG_C`` and ``LEAK_A``, which are shared by all clusters. The frequency ratio does not appear, because the
-epoch activity count already scales with frequency.
+where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT``, ``V'_c`` is the voltage
+code plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``T_c`` and ``v_c`` are the raw temperature
+and voltage codes, and ``C`` and ``a`` are the LNS settings ``LOG_C`` and ``LEAK_A``, which are
+shared by all clusters. The coefficients b and c (not the cluster index) are
+``LEAK_B_COEF / 2^(LEAK_B_SHIFT + 10)`` and ``LEAK_C_COEF / 2^(LEAK_C_SHIFT + 10)``, as the SCALE
+operations below apply them. The frequency ratio does not appear, because the epoch activity count
+already scales with frequency.
 
 Ports
 ~~~~~
@@ -122,13 +125,13 @@ activity accumulator sends them. ``act_core_i`` is checked by an assertion only.
 Operations
 ~~~~~~~~~~
 
-The run presents one request per cycle at the cycle given in the following table and nothing in
-the cycles between rows. The power stage has the high-priority arbiter port, so each request is
-accepted in the cycle it is presented. Every request has ``ext = 0``, ``a_ext = 0``, and
-``coef = 0`` and ``shift = 0`` unless it is a SCALE. Operand B is the zero word for SCALE. A raw
-code placed in an operand is the word with zero 0, sign 0 and the code as its log field, so
-temperature code 512 is the value ``2^(512/1024)``. The index c runs over the clusters 0 to 7, i
-over the cores of a cluster (0 to 3), and k is ``4c + i``.
+The run presents each request at a fixed cycle and nothing in the cycles between. The power stage
+has the high-priority arbiter port, so each request is accepted in the cycle it is presented. Every
+request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a SCALE.
+Operand B is the zero word for SCALE. A raw code placed in an operand is the word with zero 0, sign
+0 and the code as its log field, so temperature code 512 is the value ``2^(512/1024)``. The index c
+runs over the clusters 0 to 7, i over the cores of a cluster (0 to 3), and k is ``4c + i``. The
+requests and their cycles are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -212,23 +215,22 @@ over the cores of a cluster (0 to 3), and k is ``4c + i``.
 
 Every dependent request is presented at least 10 cycles after the request it depends on, so the
 list holds for any LNS latency L up to 8 cycles. The result of the last request arrives in cycle
-``S + 154 + L``, which is cycle 185 with the product LNS unit (L = 7).
+``S + 154 + L``, which is cycle 183 with the product LNS unit (L = 5).
 
 Publication
 ~~~~~~~~~~~
 
 A run completes in the cycle after its die power result arrives. ``status_o.finish_cycle`` takes
-the epoch cycle in which that result arrived (185 with the product LNS unit) and holds it until the
-next run completes.
+the epoch cycle in which that result arrived and holds it until the next run completes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
 that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
 results of that run. They hold until the next publication. ``result_valid_o`` is low in every
 other cycle.
 
-The core powers and voltage logs are not held for publication. Their windows in the run epoch are
-given in the following table. Outside its window an output holds, and inside it the output can
-show a mix of the two runs.
+The core powers and voltage logs are not held for publication. Outside its window an output holds,
+and inside it the output can show a mix of the two runs. The windows in the run epoch are given in
+the following table.
 
 .. list-table::
    :header-rows: 1

@@ -3,10 +3,12 @@ Register block
 
 Firmware reaches every setting, status bit and counter of the block through one APB4 slave. The
 register space is 4 KiB (``paddr[11:0]``) of 32-bit registers at word-aligned offsets, grouped by
-unit with room left for growth. Bits that a register does not define read as 0 and ignore writes.
-An LNS word is held in bits 16:0 in the format of the data formats section, and a log field
-without zero and sign flags (a ``LOG`` field) is a Q5.10 two's-complement value in bits 14:0.
-Signed fields are two's complement and read back exactly as written.
+unit with room left for growth. Bits that a register does not define read as 0 and ignore writes. An
+LNS word is held in bits 16:0 in the format of the data formats section, and a log field without
+zero and sign flags (a ``LOG`` field) is a Q5.10 two's-complement value in bits 14:0. Signed fields
+are two's complement and read back exactly as written. The unit sections name a setting by its field
+in the settings structure in upper case (``thermal_cfg.hot_set`` is ``HOT_SET``), or by its register
+where the register holds one field (``KEEP_SHORT``).
 
 APB transfers
 ~~~~~~~~~~~~~
@@ -21,8 +23,8 @@ units and by a following read from the next cycle. The read data of a transfer i
 clock edge that ends its setup phase, so a read returns the contents of the register during the
 setup phase. ``prdata`` is defined only in the access phase of a read.
 
-The following table gives the outcome of each kind of transfer. ``pprot`` is ignored, and
-``pstrb`` is ignored on reads.
+``pprot`` is ignored, and ``pstrb`` is ignored on reads. The following table gives the outcome of
+each kind of transfer.
 
 =========================================== ========= ========= ================================
 Transfer                                    PSLVERR   Effect    Read data
@@ -87,10 +89,10 @@ WC     A write of any value clears the field.
 Register map
 ~~~~~~~~~~~~
 
-The registers are listed in the following table. Offsets are in bytes. Where a row covers several
-registers, register ``n`` is at the base offset plus ``4 n``. Reset values are those of the
-product configuration (boot ratio 16, boot voltage code 64). Every shadowed register resets its
-programming and its active copy to the same value.
+Offsets are in bytes. Where a row covers several registers, register ``n`` is at the base offset
+plus ``4 n``. Reset values are those of the product configuration. Every shadowed register resets
+its programming and its active copy to the same value. The registers are listed in the following
+table.
 
 =========== ============================ ====== =========== ========================================
 Offset      Name                         Access Reset       Description
@@ -172,7 +174,7 @@ A status register (offsets 0x600 to 0x9FF) shows what its unit presents, so its 
 reset state of that unit. The table repeats those values for the product configuration. The power
 words and headrooms reset to the zero word, the averages to the zero word with a zero extension,
 the log frequencies to 4.0 and the applied ratios and voltage codes to the boot point.
-``TIMESTAMP`` is 0 in the first cycle out of reset and follows the timestamp of the timing base.
+``TIMESTAMP`` reads the timestamp of the timing base.
 
 Settings commit
 ~~~~~~~~~~~~~~~
@@ -281,8 +283,8 @@ other counters       15:0   ``COUNT``      WC     0          Event count, satura
 Fast-path settings
 ~~~~~~~~~~~~~~~~~~
 
-The fields of the margin, droop and thermal settings are listed in the following table. Their
-meaning is given in the sections of those units.
+The meaning of the margin, droop and thermal settings is given in the sections of those units. Their
+fields are listed in the following table.
 
 ========================== ====== ==================== ====== ======== =================================
 Register                   Bits   Field                Access Reset    Setting
@@ -309,9 +311,10 @@ Register                   Bits   Field                Access Reset    Setting
 Computation settings
 ~~~~~~~~~~~~~~~~~~~~
 
-The fields of the shadowed settings are listed in the following table. Index ``n`` is the cluster
-for per-cluster registers, ``e`` the event and ``i`` the operating point. Their meaning is given in
-the sections of the activity accumulator, power sequencer, limit controller and DVFS sequencer.
+Index ``n`` is the cluster for per-cluster registers, ``e`` the event and ``i`` the operating
+point. The meaning of the shadowed settings is given in the sections of the activity accumulator,
+power sequencer, limit controller and DVFS sequencer. Their fields are listed in the following
+table.
 
 ========================== ============== ==================== ====== ======== ===================================
 Register                   Bits           Field                Access Reset    Setting
@@ -359,10 +362,9 @@ Register                   Bits           Field                Access Reset    S
 
 An LNS reset value of zero is the word 0x10000 (zero flag set) and 1.0 is 0x00000. A ``LOG`` reset
 value of 4.0 is 0x1000 and 8.0 is 0x2000. The ratio and voltage code resets are the boot ratio and
-boot voltage code of the configuration, 16 and 64 in the product. The resets leave the block inert.
-The limit controller and manual mode are off, every margin threshold is 0, the thermal thresholds
-are 1022, which a valid code never exceeds, and every operating point asks for ratio 255 at the
-boot voltage.
+boot voltage code of the configuration. The resets leave the block inert. The limit controller and
+manual mode are off, every margin threshold is 0, the thermal thresholds are 1022, which a valid
+code never exceeds, and every operating point asks for ratio 255 at the boot voltage.
 
 Status registers
 ~~~~~~~~~~~~~~~~
@@ -418,8 +420,8 @@ Register                   Bits           Field                Access Status
 ``DVFS_FAULT``             7:0            ``FAULT``            W1P    ``dvfs_status.fault``, clear pulse
 ========================== ============== ==================== ====== ===========================================
 
-The averages are in the extended format of the limit controller. Bit 22 is the zero flag, bit 21
-the sign and bits 20:0 the Q5.16 log. A write of 1 to bit ``n`` of ``SENSOR_INVALID`` drives
-``sensor_clear[n]`` high for the one cycle after the access phase, and the thermal unit then clears
-the invalid state of sensor ``n``. ``DVFS_FAULT`` drives ``fault_clear[n]`` to the DVFS sequencer
-in the same way. Either bit reads 1 until the unit has cleared its state.
+The averages are in the extended format given in the status table of the limit controller. A write
+of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the one cycle after the
+access phase, and the thermal unit then clears the invalid state of sensor ``n``. ``DVFS_FAULT``
+drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit reads 1 until the unit
+has cleared its state.

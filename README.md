@@ -2,7 +2,8 @@
 
 Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
 eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
-per-core, per-cluster and die power in a 16-bit logarithmic number system, holds the die under two
+per-core, per-cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10
+log, with a zero flag), holds the die under two
 running-average power limits and a current limit, and moves each cluster's frequency and voltage in
 a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
@@ -26,8 +27,8 @@ flow.
 
 ## Features
 
-- Emergency margin code to clock stretch and full issue throttle in one cycle from the input
-  register, on every channel and in every state.
+- Emergency margin code to clock stretch and full throttle (code 7) in one cycle from the input
+  register, two from the port, on every channel and in every state.
 - Per-cluster warning debounce, droop event records with the minimum code, and a droop sequencer that
   holds and then releases one eighth of issue rate per step, one cluster per release slot.
 - Thermal filtering with seven fraction bits, hot and critical thresholds with hysteresis, invalid
@@ -56,8 +57,7 @@ flow.
 
 The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs the pinned
 Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front end and
-slang must be on the path. Other targets are `make formal` (SymbiYosys proofs), `make mutants`,
-`make tables` (function table bits), `make synth` (OpenROAD flow synthesis of the whole block) and
+slang must be on the path. Other targets are `make formal` (SymbiYosys proofs), `make tables` (function table bits), `make synth` (OpenROAD flow synthesis of the whole block) and
 `make pnr` (the whole flow).
 
 ## Measured results

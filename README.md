@@ -55,10 +55,11 @@ flow.
 
 ## Running
 
-The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs the pinned
-Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front end and
-slang must be on the path. Other targets are `make formal` (SymbiYosys proofs), `make tables` (function table bits), `make synth` (OpenROAD flow synthesis of the whole block) and
-`make pnr` (the whole flow).
+The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs
+the pinned Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front
+end and slang must be on the path. Other targets are `make formal` (SymbiYosys proofs),
+`make tables` (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole
+block) and `make pnr` (the whole flow, not yet run).
 
 ## Measured results
 

@@ -27,7 +27,7 @@ flow.
 ## Features
 
 - Emergency margin code to clock stretch and full throttle (code 7) in one cycle from the input
-  register, two from the port, on every channel and in every state.
+  register, two from the port, on every channel, also during a DVFS transaction and a release ramp.
 - Per-cluster warning debounce, droop event records with the minimum code, and a droop sequencer that
   holds and then releases one eighth of issue rate per step, one cluster per release slot.
 - Thermal filtering with seven fraction bits, hot and critical thresholds with hysteresis, invalid

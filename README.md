@@ -109,7 +109,8 @@ The cells per unit from `make synth` are listed below against the unit budgets.
 
 Each line below is a missed target, a feature not yet built or a known weakness.
 
-- The block is 44,874 cells in `make synth` against the limit of 40,000, before telemetry is added.
+- The block is 44,874 cells in `make synth` against the limit of 40,000, before telemetry is added,
+  so `make synth` ends with an error.
   Seven units are over their budgets (table above). Two rounds of area work were made on every unit
   over budget; the rest needs architectural changes.
 - Telemetry is not built: no energy counters, no droop log, no interrupt source for a full log. Droop

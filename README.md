@@ -78,6 +78,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
 | Average against a constant power at alpha 1/32 | 0.3% | 0.068% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
+| Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
+| DVFS ordering and request-bound properties, two clusters | unbounded | pass to a bound of 10 cycles | `make formal` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
 | Whole block, cells | 40,000 | 44,874 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |

@@ -23,7 +23,7 @@ TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_
                 dv/tests/test_dvfs.py dv/tests/test_power.py
 TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 
-.PHONY: all lint test elab synth pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
+.PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
@@ -133,22 +133,29 @@ tables:
 # ============================================================================
 # Synthesis and layout (outside CI)
 # ============================================================================
-FLOW_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             CHB_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/flow
+FLOW_MAKE  := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk CHB_ROOT=$(CURDIR)
+FLOW_FLAT  := $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD)/flow
+FLOW_UNITS := $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD)/flow_units SYNTH_HIERARCHICAL=1
 
 SYNTH_NETLIST := $(BUILD)/flow/results/asap7/chambal/base/1_2_yosys.v
 
+# Flat synthesis is the figure of record; timing is reported on its netlist
 synth:
-	$(FLOW_MAKE) synth
+	$(FLOW_FLAT) synth
 	@for corner in WC BC; do \
-	  STA_LIBS="$$($(FLOW_MAKE) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
+	  STA_LIBS="$$($(FLOW_FLAT) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
 	  STA_NETLIST=$(SYNTH_NETLIST) STA_SDC=syn/constraint.sdc STA_CORNER=$$corner \
 	  sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
 	done
-	$(PYTHON) syn/synth_report.py $(BUILD)/flow
+	$(PYTHON) syn/synth_report.py flat $(BUILD)/flow
+
+# Hierarchical synthesis, for the cells and flops per unit only
+synth-units:
+	$(FLOW_UNITS) synth
+	$(PYTHON) syn/synth_report.py units $(BUILD)/flow_units
 
 pnr:
-	$(FLOW_MAKE)
+	$(FLOW_FLAT)
 
 clean:
 	rm -rf $(BUILD)

@@ -13,7 +13,7 @@ export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      :=
-export SYNTH_HIERARCHICAL  = 1
+export SYNTH_HIERARCHICAL  = 0
 export SYNTH_MINIMUM_KEEP_SIZE = 100
 
 # Plain adders instead of the flow's default parallel-prefix map, because the

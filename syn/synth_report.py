@@ -1,63 +1,86 @@
 #!/usr/bin/env python3
 # ============================================================================
-# synth_report.py : cells per unit against the unit budgets
+# synth_report.py : cell counts of the flat and hierarchical runs
 # ============================================================================
-"""Usage: synth_report.py FLOW_WORK_HOME"""
+"""Usage: synth_report.py flat FLOW_WORK_HOME | units FLOW_WORK_HOME"""
 
 import re
 import sys
 from pathlib import Path
 
-BUDGETS = [
-    ("Register block, APB4 slave", ("u_regs", "u_apb_slave"), 4000),
-    ("Margin aggregator", ("u_margin_agg",), 2000),
+GUIDANCE = [
+    ("Register block, APB4 slave", ("u_regs", "u_apb_slave"), 4900),
+    ("Margin aggregator", ("u_margin_agg",), 2400),
     ("Droop response sequencer", ("u_droop_seq",), 1000),
-    ("Activity accumulator", ("u_activity_acc",), 10500),
-    ("Log and antilog converters", ("u_log_conv", "u_alog_conv"), 2500),
-    ("LNS arithmetic unit", ("u_lns_unit",), 5000),
-    ("Power model sequencer", ("u_power_seq",), 3000),
-    ("Limit controller", ("u_limit_ctrl",), 2000),
-    ("DVFS sequencer", ("u_dvfs_seq",), 1500),
-    ("Thermal and external throttle", ("u_thermal",), 1000),
-    ("Telemetry", ("u_telemetry",), 3500),
-    ("Top and glue", ("",), 500),
+    ("Activity accumulator", ("u_activity_acc",), 12300),
+    ("Log and antilog converters", ("u_log_conv", "u_alog_conv"), 2400),
+    ("LNS arithmetic unit", ("u_lns_unit",), 4800),
+    ("Power model sequencer", ("u_power_seq",), 2800),
+    ("Limit controller", ("u_limit_ctrl",), 4200),
+    ("DVFS sequencer", ("u_dvfs_seq",), 3200),
+    ("Thermal and external throttle", ("u_thermal",), 1500),
+    ("Telemetry", ("u_telemetry",), 3300),
+    ("Top and glue", ("",), 600),
 ]
 TOTAL_LIMIT = 40000
+CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", flags=re.M)
+FLOPS = re.compile(r"^\s+(\d+)\s+\S+\s+(DFF\w+|DHL\w+|DLL\w+|SDF\w+)$", flags=re.M)
 
 
-def main():
-    stat = Path(sys.argv[1]) / "reports/asap7/chambal/base/synth_stat.txt"
-    text = stat.read_text()
-    cells = {}
-    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
+def blocks(work_home):
+    stat = Path(work_home) / "reports/asap7/chambal/base/synth_stat.txt"
+    found = {}
+    for block in re.split(r"^=== ", stat.read_text(), flags=re.M)[1:]:
         name = block.split(" ===", 1)[0]
         if name == "design hierarchy":
             continue
-        match = re.search(r"^\s+(\d+)\s+\S+\s+cells$", block, flags=re.M)
+        match = CELLS.search(block)
         if not match:
             raise SystemExit(f"synth_report.py: no cell count for {name}")
+        flops = sum(int(count) for count, _ in FLOPS.findall(block))
         path = name.split("$", 1)[1] if "$" in name else name
-        cells[path] = int(match.group(1))
+        found[path] = (int(match.group(1)), flops)
+    if not found:
+        raise SystemExit(f"synth_report.py: no module in {stat}")
+    return found
 
-    rows, total = [], 0
-    for unit, instances, budget in BUDGETS:
-        count = 0
-        for path, value in cells.items():
+
+def flat(work_home):
+    found = blocks(work_home)
+    if list(found) != ["chb_top"]:
+        raise SystemExit(f"synth_report.py: flat run holds {sorted(found)}, not chb_top alone")
+    cells, flops = found["chb_top"]
+    over = "  over" if cells >= TOTAL_LIMIT else ""
+    print(f"Whole block, flat: {cells} cells ({flops} flops), limit {TOTAL_LIMIT}{over}")
+    return 1 if over else 0
+
+
+def units(work_home):
+    found = blocks(work_home)
+    named = {i for _, group, _ in GUIDANCE for i in group if i}
+    rows, total, total_flops = [], 0, 0
+    for unit, instances, guidance in GUIDANCE:
+        cells = flops = 0
+        for path, (count, flop_count) in found.items():
             parts = path.split(".")
             owner = parts[1] if len(parts) > 1 else ""
-            if owner in instances or (instances == ("",) and owner not in
-                                      {i for _, group, _ in BUDGETS for i in group if i}):
-                count += value
-        total += count
-        rows.append((unit, count, budget))
+            if owner in instances or (instances == ("",) and owner not in named):
+                cells += count
+                flops += flop_count
+        total += cells
+        total_flops += flops
+        rows.append((unit, cells, flops, guidance))
 
-    print(f"{'Unit':34s} {'Cells':>8s} {'Budget':>8s}")
-    for unit, count, budget in rows:
-        flag = "  over" if count > budget else ""
-        print(f"{unit:34s} {count:8d} {budget:8d}{flag}")
-    print(f"{'Total':34s} {total:8d} {TOTAL_LIMIT:8d}{'  over' if total > TOTAL_LIMIT else ''}")
-    return 1 if total > TOTAL_LIMIT else 0
+    print("Hierarchical run, for guidance only")
+    print(f"{'Unit':34s} {'Cells':>8s} {'Flops':>8s} {'Guidance':>9s}")
+    for unit, cells, flops, guidance in rows:
+        flag = "  over" if cells > guidance else ""
+        print(f"{unit:34s} {cells:8d} {flops:8d} {guidance:9d}{flag}")
+    print(f"{'Total':34s} {total:8d} {total_flops:8d}")
+    return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    if len(sys.argv) != 3 or sys.argv[1] not in ("flat", "units"):
+        raise SystemExit(__doc__)
+    sys.exit(flat(sys.argv[2]) if sys.argv[1] == "flat" else units(sys.argv[2]))

@@ -271,8 +271,8 @@ telemetry. The outcome of a meeting on each is given in the following table.
      - Fixed priority. A power-stage request is always accepted. A limit-stage request is accepted
        only in a cycle without a power-stage request and waits otherwise.
    * - Antilog converter, limit stage and telemetry
-     - Fixed priority, the limit stage first. Telemetry is not built, so the limit stage always
-       has the converter.
+     - Fixed priority, the limit stage first. A telemetry request waits while the limit stage
+       has a request.
 
 An APB write that meets a hardware update of the same register, or a boundary, has the outcome
 given under collisions and settings commit in the register block.
@@ -291,3 +291,4 @@ through which firmware reaches all of them.
 .. include:: interface/power.rst
 .. include:: interface/limit.rst
 .. include:: interface/dvfs.rst
+.. include:: interface/telemetry.rst

@@ -36,10 +36,8 @@ Write of a read-only register               1         none
 Read or write of an undefined offset        1         none      0
 =========================================== ========= ========= ================================
 
-An undefined offset is any offset not listed in the register map, including the offsets with
-``paddr[1:0]`` other than 0 and the reserved telemetry range 0xC00 to 0xCFF. Telemetry (energy
-counters, droop log pop and droop log drop counter) is not built, and every access to its range
-returns PSLVERR until it is.
+An undefined offset is any offset not listed in the register map or in the telemetry registers,
+including the offsets with ``paddr[1:0]`` other than 0.
 
 Unit ports
 ~~~~~~~~~~
@@ -167,7 +165,7 @@ Offset      Name                         Access Reset       Description
 0x90C       ``DVFS_VCODE_HI``            RO     0x40404040  Applied voltage codes of clusters 4 to 7
 0x910       ``DVFS_STATE``               RO     0x00000000  Busy, fault and stuck per cluster
 0x914       ``DVFS_FAULT``               W1P    0x00000000  Faulted clusters and their clear
-0xC00-0xCFF Telemetry                    none               Reserved, returns PSLVERR
+0xC00-0xC4C Telemetry                                       Energy counters and droop log (telemetry)
 =========== ============================ ====== =========== ========================================
 
 A status register (offsets 0x600 to 0x9FF) shows what its unit presents, so its reset value is the
@@ -224,10 +222,13 @@ Bit   Field                    Source
 9     ``DVFS_TIMEOUT``         A DVFS request times out
 10    ``LNS_OVERFLOW``         An LNS unit result overflows
 11    ``LNS_UNDERFLOW``        An LNS unit result underflows
+12    ``LOG_LEVEL``            The droop log holds at least ``DROOP_LOG_LEVEL`` entries (a level)
+13    ``LOG_DROP``             A droop record is lost
 ===== ======================== ==========================================================================
 
 The emergency edge is taken by the register block from the emergency status of each cluster,
-whose previous value is 0 after reset. Every other source is a one-cycle pulse from its unit.
+whose previous value is 0 after reset. ``LOG_LEVEL`` is a level, and every other source is a
+one-cycle pulse from its unit.
 
 Counters
 ~~~~~~~~

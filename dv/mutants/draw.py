@@ -2,11 +2,18 @@
 # ============================================================================
 # draw.py : draw one-line RTL faults for the mutant table
 # ============================================================================
-"""Usage: draw.py COUNT TABLE
+"""Usage: draw.py COUNT TABLE [FILE ...]
+       draw.py --relocate TABLE
 
 Draws COUNT new lines with shuf from a fixed random source, half from control
 logic and half from datapath logic, picks each one's fault from a fixed list of
 operators and appends the rows to TABLE. Earlier rows are kept as they are.
+Given FILEs, lines are drawn from those RTL files only.
+
+--relocate follows rows whose line has moved: a row whose line no longer
+reads its old text, and whose old text appears exactly once in its file,
+takes that line number, and a row whose text is gone
+(or is no longer unique) leaves the table and is listed.
 """
 
 import re
@@ -54,10 +61,12 @@ DATA_HINT = re.compile(r"(?<![<=!>])[-+^](?!=)|<<|>>")
 STATEMENT = re.compile(r"(<=|=)\s*.*;|\bif \(")
 
 
-def candidate_lines():
+def candidate_lines(only=()):
     control, data = [], []
     for path in sorted((ROOT / "rtl").glob("chb_*.sv")):
         if path.name in SKIP_FILES or "table" in path.name:
+            continue
+        if only and path.name not in only:
             continue
         in_assertions = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -116,13 +125,40 @@ def shuffle(items, salt):
     return result.stdout.split()
 
 
+def relocate(table):
+    kept, gone = [], []
+    for line in table.read_text().splitlines():
+        if not line or line.startswith("#"):
+            kept.append(line)
+            continue
+        fields = line.split("\t")
+        source = (ROOT / fields[1]).read_text().splitlines()
+        number = int(fields[2])
+        if number <= len(source) and source[number - 1].strip() == fields[4]:
+            kept.append(line)
+            continue
+        hits = [number for number, text in enumerate(source, start=1) if text.strip() == fields[4]]
+        if len(hits) == 1:
+            fields[2] = str(hits[0])
+            kept.append("\t".join(fields))
+        else:
+            gone.append(fields[0])
+    table.write_text("\n".join(kept) + "\n")
+    for ident in gone:
+        print(f"{ident}: line gone, row leaves the table")
+
+
 def main():
+    if sys.argv[1] == "--relocate":
+        relocate(Path(sys.argv[2]))
+        return
     count, table = int(sys.argv[1]), Path(sys.argv[2])
+    only = {Path(name).name for name in sys.argv[3:]}
     rows = [line for line in table.read_text().splitlines()] if table.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in rows if line and not line.startswith("#")}
     next_id = 1 + sum(1 for line in rows if line and not line.startswith("#"))
 
-    control, data = candidate_lines()
+    control, data = candidate_lines(only)
     drawn = []
     for kind, pool, faults in (("control", control, CONTROL_FAULTS), ("data", data, DATA_FAULTS)):
         picks = [key for key in shuffle(pool, kind) if tuple(key.split(":")) not in taken]

@@ -7,28 +7,55 @@ current_design chb_top
 # ============================================================================
 # Clock
 # ============================================================================
-set clk_period   3125
-set input_max    [expr {$clk_period * 0.30}]
-set input_min    [expr {$clk_period * 0.05}]
-set output_max   [expr {$clk_period * 0.30}]
-set output_min   [expr {$clk_period * 0.05}]
+set clk_period 3125
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # ============================================================================
-# Ports
+# Synchronous inputs
 # ============================================================================
-set async_inputs [get_ports {rst_n ext_throttle_in freq_lock[*] volt_done[*]}]
-set sync_inputs  [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*] \
-                              margin_code[*] event_inc[*] thermal_code[*] thermal_valid[*]}]
+# The APB interconnect, the margin and event synchronizers of the cores and
+# the thermal sensor interface launch from flops on clk in the same island.
+# The maximum leaves 30% of the period for their clock-to-output and routing
+# to the block. The minimum of 5% is the clock-to-output of the launching
+# flop at the fast corner, the earliest the data can change.
+set apb_inputs    [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*]}]
+set core_inputs   [get_ports {margin_code[*] event_inc[*]}]
+set sensor_inputs [get_ports {thermal_code[*] thermal_valid[*]}]
 
-set_input_delay  -max $input_max  -clock clk $sync_inputs
-set_input_delay  -min $input_min  -clock clk $sync_inputs
+set input_max [expr {$clk_period * 0.30}]
+set input_min [expr {$clk_period * 0.05}]
+
+foreach group [list $apb_inputs $core_inputs $sensor_inputs] {
+  set_input_delay -max $input_max -clock clk $group
+  set_input_delay -min $input_min -clock clk $group
+}
+
+# ============================================================================
+# Asynchronous inputs
+# ============================================================================
+# rst_n is asserted asynchronously and released through chb_reset_sync, so
+# only the synchronizer's asynchronous pins see it. The external throttle and
+# the lock and done acknowledges come from other clock domains and enter
+# two-flop synchronizers, so no path from them is timed. The delays give the
+# timer a launch point; the false path removes the check.
+set async_inputs [get_ports {rst_n ext_throttle_in freq_lock[*] volt_done[*]}]
+
+set_input_delay -max $input_max -clock clk $async_inputs
+set_input_delay -min $input_min -clock clk $async_inputs
+set_false_path -from $async_inputs
+
+# ============================================================================
+# Outputs
+# ============================================================================
+# Every output except pslverr leaves a flop. The receivers (core issue
+# logic, clock generators, regulator and PLL controllers, the APB
+# interconnect and the interrupt controller) sample on clk, so the maximum
+# leaves 30% of the period for routing and their setup. The minimum of 5%
+# is the receivers' hold time with the clock skew between the two ends, so
+# an output must not change earlier than that after the edge.
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.05}]
+
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
-
-# Asynchronous inputs enter through two-flop synchronizers, so only their
-# first stage sees them and no path from these ports is timed
-set_input_delay  -max $input_max  -clock clk $async_inputs
-set_input_delay  -min $input_min  -clock clk $async_inputs
-set_false_path   -from $async_inputs

@@ -18,6 +18,11 @@ reset, so it is low while the block is in reset and in the first cycle out of re
 the second cycle out of reset onward. A transfer whose access phase falls in the first cycle out
 of reset therefore sees one wait state, and nothing is written or read before ``pready`` is high.
 
+A transfer whose setup phase is not in a cycle out of reset, because reset was asserted during the
+transfer or released during its setup phase, is completed with PSLVERR and has no effect, and its
+read data is not defined. Such a transfer writes nothing, removes no droop log entry and loads no
+holding register, because the state those effects depend on was lost in reset.
+
 A write takes effect on the clock edge that ends its access phase, so the new value is seen by the
 units and by a following read from the next cycle. The read data of a transfer is sampled on the
 clock edge that ends its setup phase, so a read returns the contents of the register during the
@@ -193,6 +198,10 @@ epoch. The following rules apply to writes in the boundary cycle (cycle 319):
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
   edge. It joins the next commit.
 
+A write of a programming copy while ``COMMIT`` reads 1 joins the pending commit. Firmware must
+therefore wait for ``COMMIT`` to read 0 before it writes the next group, so that a half-written
+group never meets a pending commit.
+
 The active copies have no reset of their own. They load the programming copies on every clock edge
 while ``rst_n`` is low, so they hold the reset values when reset is released. The reset
 synchronizer of the top level always gives at least one such edge.
@@ -273,8 +282,8 @@ Register             Bits   Field          Access Reset      Meaning
 ``ID``               31:0   ``ID``         RO     0x43484201 Constant
 ``CTRL``             0      ``COMMIT``     W1S    0          Commit pending
 ``TIMESTAMP``        31:0   ``TIMESTAMP``  RO     0          Cycles since reset
-``IRQ_STATUS``       11:0   see above      W1C    0          Interrupt status
-``IRQ_ENABLE``       11:0   see above      RW     0          Interrupt enable, same bit order
+``IRQ_STATUS``       13:0   see above      W1C    0          Interrupt status
+``IRQ_ENABLE``       13:0   see above      RW     0          Interrupt enable, same bit order
 ``LNS_STATUS``       0      ``OVERFLOW``   W1C    0          An LNS result has overflowed since last clear
 ``LNS_STATUS``       1      ``UNDERFLOW``  W1C    0          An LNS result has underflowed since last clear
 ``DROOP_COUNT0-7``   15:0   ``COUNT``      WC     0          Event count, saturating

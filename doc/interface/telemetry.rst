@@ -12,7 +12,9 @@ Energy counters
 Counter ``n`` holds the energy of cluster ``n`` in units of 2^-16 W x 1 us. Once per epoch it is
 advanced by the cluster's published power (``CLUSTER_POWERn``) converted to fixed point by the
 antilog converter, which is the power in watts with 16 fraction bits and, because an epoch lasts
-1 us, also the energy of the epoch in counter units. The zero word adds 0. The counters wrap
+1 us, also the energy of the epoch in counter units. The zero word adds 0, and a negative word,
+which only a misprogrammed power model can give, adds its magnitude. One epoch adds less than
+2^32. The counters wrap
 modulo 2^64 and are cleared only by reset. One adder serves all eight counters.
 
 The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``.
@@ -58,7 +60,9 @@ Telemetry takes one record from the aggregator in every cycle in which ``rec_val
 (``rec_ready_i`` is tied high), lowest cluster first among the pending records. A record taken in
 cycle ``t`` is written to the log on the edge that ends cycle ``t`` and counts in
 ``DROOP_LOG_COUNT`` from cycle ``t + 1``. A record that arrives while the log holds 32 entries and
-no entry is removed in the same cycle is dropped. No entry is ever overwritten.
+no entry is removed in the same cycle is dropped. An entry is removed only in the access phase of
+a pop, so a record that meets a full log in the setup phase of a pop is dropped. No entry is ever
+overwritten.
 
 A read of ``DROOP_LOG_POP`` returns the oldest entry and removes it. The entry returned is the one
 at the head of the log in the setup phase of the read, and it is removed on the edge that ends the
@@ -129,10 +133,13 @@ given in the following table.
 =============================================== =========================================================
 Meeting in one cycle                            Outcome
 =============================================== =========================================================
-Pop and record write, log not full              Both take effect. The count is unchanged.
-Pop and record write, log full                  Both take effect. Nothing is dropped.
-Pop of an empty log and record write            The pop returns 0 and removes nothing. The record is written.
-Record write to a full log without a pop        The record is dropped and counted
+Access phase of a pop and record, log not full  Both take effect. The count is unchanged.
+Access phase of a pop and record, log full      Both take effect. Nothing is dropped.
+Setup phase of a pop and record, log full       The record is dropped and counted. The pop removes the
+                                                oldest entry.
+Pop of a log empty in its setup phase and       The pop returns 0 and removes nothing. The record is
+record in either phase                          written.
+Record to a full log without a pop              The record is dropped and counted
 Setup phase of a low-word read and counter      The read returns the low word before the update and the
 update                                          holding register takes the high word before the update
 Access phase of a low-word read and counter     As above, because the read returns the setup-phase value
@@ -148,5 +155,6 @@ Reset
 
 Reset clears every energy counter, the holding register, the log pointers and count and the drop
 counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
-are never visible, because an empty log returns 0. An access in the first cycle out of reset sees
-the wait state of the APB slave, and no record is taken before the first cycle out of reset.
+are never visible, because an empty log returns 0. A transfer whose access phase falls in the
+first cycle out of reset sees the wait state of the APB slave, a transfer that spans reset has no
+effect, and no record is taken before the first cycle out of reset.

@@ -2,16 +2,18 @@
 # Makefile : lint, test, elab, synth and layout of Chambal-PCU
 # ============================================================================
 
-PYTHON    ?= python3
-TOP       := chb_top
-FILELIST  := rtl/chb.f
-BUILD     := build
-TEST_DIR  := $(BUILD)/test
-SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE))
-SIM_JOBS  ?= 4
+PYTHON       ?= python3
+TOP          := chb_top
+FILELIST     := rtl/chb.f
+BUILD        := build
+TEST_DIR     := $(BUILD)/test
+SIM           = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE)) \
+                $(if $(filter 1,$(RTL_COVERAGE)),--coverage)
+SIM_JOBS     ?= 4
+RTL_COVERAGE ?= 0
 export TMPDIR := /tmp
 
-PKG       := rtl/chb_pkg.sv
+PKG          := rtl/chb_pkg.sv
 
 # ============================================================================
 # Unit and top-level testbenches
@@ -23,7 +25,10 @@ TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_
                 dv/tests/test_dvfs.py dv/tests/test_power.py
 TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 
-.PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
+BENCH_DIRS   := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
+
+.PHONY: all lint format test elab coverage synth synth-units pnr tables formal mutants clean \
+        $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
@@ -83,14 +88,22 @@ bench-regs:
 all: lint test elab
 
 # ============================================================================
-# Lint
+# Lint and format
 # ============================================================================
+RTL_SOURCES  := $(wildcard rtl/*.sv)
+FORMAT_FLAGS := rtl/verible.flags
+
+# Verible takes several files only with --inplace, which --verify keeps from writing
 lint: tables
 	$(PYTHON) sw/gen_chb_regs.py --check
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILELIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint.vlt -f $(FILELIST)
 	slang --quiet --top $(TOP) -f $(FILELIST)
 	slang --quiet --top $(TOP) -DSYNTHESIS -f $(FILELIST)
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify --inplace $(RTL_SOURCES)
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
 
 # ============================================================================
 # Elaboration checks
@@ -102,11 +115,19 @@ elab:
 # ============================================================================
 # Tests
 # ============================================================================
+# Benches are built with line, branch and cover point counters for make coverage
 test: tables
-	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml
-	-$(MAKE) --no-print-directory -k -j4 $(TOP_BENCHES) $(UNIT_BENCHES)
-	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt \
-	  $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
+	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml $(TEST_DIR)/*/coverage.dat
+	-$(MAKE) --no-print-directory -k -j4 RTL_COVERAGE=1 $(TOP_BENCHES) $(UNIT_BENCHES)
+	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt $(BENCH_DIRS)
+
+# ============================================================================
+# Coverage of the last make test
+# ============================================================================
+COVERAGE_MIN := 90
+
+coverage:
+	$(PYTHON) dv/coverage.py $(TEST_DIR) dv/coverage_waivers.txt $(COVERAGE_MIN) $(BENCH_DIRS)
 
 # ============================================================================
 # Formal proofs

@@ -30,8 +30,10 @@ def expand(root, sources):
 
 
 def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="1",
-        plusargs=(), waves=False):
+        plusargs=(), waves=False, coverage=False):
     build_dir = root / build
+    coverage_file = build_dir / "coverage.dat"
+    coverage_file.unlink(missing_ok=True)
     runner = get_runner("verilator")
     runner.build(
         sources=expand(root, sources),
@@ -46,6 +48,7 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
             "--x-assign", "unique",
             "--x-initial", "unique",
             "-j", os.environ.get("SIM_JOBS", "2"),
+            *(["--coverage-line", "--coverage-user"] if coverage else []),
         ],
         timescale=("1ns", "1ps"),
         waves=waves,
@@ -86,9 +89,11 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--plusargs", nargs="*", default=[])
     parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--coverage", action="store_true")
     args = parser.parse_args()
     return run(args.top, args.sources, args.tests, args.build, testcase=args.testcase,
-               defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves)
+               defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves,
+               coverage=args.coverage)
 
 
 if __name__ == "__main__":

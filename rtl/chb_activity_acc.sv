@@ -326,6 +326,7 @@ module chb_activity_acc
   logic [EPOCH_CYCLE_W:0] output_slot;
   logic [EPOCH_CYCLE_W:0] next_slot;
   logic                   counts_in_range;
+  logic [         NC-1:0] saturated_cores;
 
   initial begin
     assert (CFG.epoch_cycles % ROUND == 0 && CFG.epoch_cycles >= 2 * ROUND)
@@ -344,6 +345,12 @@ module chb_activity_acc
     for (int event_index = 0; event_index < NUM_EVENTS; event_index++) begin
       if (visit_counts[event_index] > COUNT_W'(COUNT_MAX)) counts_in_range = 1'b0;
     end
+  end
+
+  // Last closed window of each core at the ceiling
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) saturated_cores <= '0;
+    else if (s2_valid && s2_close) saturated_cores[s2_core] <= total > TOTAL_W'(SUM_MAX);
   end
 
   // Cycles after the first sum of an epoch, so core c is due in slot c
@@ -379,6 +386,9 @@ module chb_activity_acc
   a_saturate :
   assert property (@(posedge clk) disable iff (!rst_n)
     s2_valid && total > TOTAL_W'(SUM_MAX) |-> saturated == SUM_MAX);
+
+  c_all_cores_saturated : cover property (@(posedge clk) disable iff (!rst_n)
+    &saturated_cores);
 `endif
 
 endmodule

@@ -534,6 +534,20 @@ module chb_lns_unit
 
   a_segment_in_range : assert property (@(posedge clk) disable iff (!rst_n)
     s2_valid && s2_active && (s2_region == 4'd3 || s2_region == 4'd8) |-> s2_segment < 6'd8);
+
+  // Corner cases
+  c_db_at_half : cover property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && s1_interpolate && s1_subtract && s1_magnitude == HALF);
+
+  c_sb_at_essential_zero : cover property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && s1_interpolate && !s1_subtract && s1_magnitude == ESSENTIAL_ZERO);
+
+  c_db_at_essential_zero : cover property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && s1_interpolate && s1_subtract && s1_magnitude == ESSENTIAL_ZERO);
+
+  c_db_equal_operands : cover property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && (is_add || is_sub) && !req_i.a.zero && !req_i.b.zero && subtract
+    && magnitude == '0);
   // verilog_format: on
 `endif
 

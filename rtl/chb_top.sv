@@ -520,6 +520,9 @@ module chb_top
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     !(power_lns_valid && power_lns_ready && limit_lns_valid && limit_lns_ready));
+
+  c_emergency_during_volt_request : cover property (@(posedge clk) disable iff (!rst_sync_n)
+    |(emergency & volt_req & ~volt_done_sync));
 `endif
 
 endmodule

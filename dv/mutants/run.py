@@ -66,7 +66,8 @@ def run(row):
     if row["test"].startswith("eqy:"):
         return prove_equivalent(row, copy)
     bench, _, testcase = row["test"].partition(":")
-    command = ["make", "--no-print-directory", "-C", str(copy), bench, "TEST_DIR=build/mutant"]
+    command = ["make", "--no-print-directory", "-C", str(copy), bench, "TEST_DIR=build/mutant",
+               "RTL_COVERAGE=0"]
     if testcase:
         command.append(f"TESTCASE={testcase}")
     try:

@@ -13,7 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 FIELD = "\x01"
 VALUE = "\x02"
-SUMMARY_LINE = re.compile(r"^    (\w+)\s*: +([\d.]+)% \((\d+)/(\d+)\)$")
+SUMMARY_LINE = re.compile(r"^    (\w+)\s*: +([\d.]+)% \( *(\d+)/ *(\d+)\)$")
 
 
 def read_points(path):
@@ -39,7 +39,7 @@ def read_waivers(path):
             raise ValueError(f"{path}:{number}: need file, line, text and reason")
         file_name, line_number, text, _ = parts
         source = (ROOT / file_name).read_text().splitlines()
-        if int(line_number) > len(source) or source[int(line_number) - 1].strip() != text:
+        if int(line_number) > len(source) or source[int(line_number) - 1].split() != text.split():
             raise ValueError(f"{path}:{number}: line {line_number} of {file_name} no longer "
                              f"reads '{text}'")
         waivers[(file_name, line_number)] = 0
@@ -79,7 +79,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(output / "all.dat"), *map(str, files)],
                    check=True)
 
-    # RTL points only, one per source location whatever the instance
+    # RTL points only, one per source location whatever the instance or parameters
     waivers = read_waivers(waiver_file)
     merged = defaultdict(int)
     for fields, count in read_points(output / "all.dat"):
@@ -92,10 +92,10 @@ def main():
         if waiver in waivers and values["t"] in ("line", "branch"):
             waivers[waiver] += 1
             continue
-        if values["t"] != "user":
-            fields = [(key, values["page"].split("/")[1] if key == "h" else value)
-                      for key, value in fields]
-        fields = [(key, file_name if key == "f" else value) for key, value in fields]
+        unit = path.stem
+        renamed = dict(f=file_name, page=f"v_{values['t']}/{unit}",
+                       h=f"{unit}.{values['o']}" if values["t"] == "user" else unit)
+        fields = [(key, renamed.get(key, value)) for key, value in fields]
         merged[FIELD + FIELD.join(key + VALUE + value for key, value in fields)] += count
     unused = [f"{name}:{line}" for (name, line), hits in waivers.items() if not hits]
     if unused:
@@ -107,25 +107,44 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(output / "annotated"), str(rtl)],
                    check=True, capture_output=True)
 
+    # Every listed file with procedural code has been simulated
+    units = report(rtl)
+    listed = [line.split("//")[0].strip() for line in (ROOT / "rtl/chb.f").read_text().splitlines()]
+    unseen = [name for name in listed if name and Path(name).stem not in units
+              and re.search(r"\balways", (ROOT / name).read_text())]
+    if unseen:
+        print("coverage: no data from", *unseen, sep="\n  ")
+        return 1
+
     # Lines and branches per file
+    points = [(dict(item.split(VALUE, 1) for item in key.split(FIELD)[1:]), count)
+              for key, count in merged.items()]
+    unhit = defaultdict(list)
+    for values, count in points:
+        if not count and values["t"] != "user":
+            unhit[values["f"]].append((int(values["l"]), values["t"], values["o"]))
     failed = []
+    totals = defaultdict(lambda: [0, 0])
     print(f"{'File':28s} {'Lines':>16s} {'Branches':>16s}")
-    for unit, kinds in sorted(report(rtl).items()):
-        if not (ROOT / "rtl" / f"{unit}.sv").exists():
-            raise ValueError(f"design unit {unit} has no file of its own name")
+    for unit, kinds in sorted(units.items()):
         cells = []
         for kind in ("line", "branch"):
             hit, total = kinds.get(kind, (0, 0))
+            totals[kind][0] += hit
+            totals[kind][1] += total
             share = 100.0 * hit / total if total else 100.0
             cells.append(f"{share:6.1f}% {hit:4d}/{total:<4d}" if total else f"{'-':>16s}")
             if share < minimum:
                 failed.append(f"{unit} {kind}")
         print(f"{unit + '.sv':28s} {cells[0]:>16s} {cells[1]:>16s}")
+        for line, kind, detail in sorted(unhit[f"rtl/{unit}.sv"]):
+            print(f"    unhit {kind} {line} ({detail})")
+
+    print(f"{'Total':28s}", *(f"{100.0 * hit / total:6.1f}% {hit:4d}/{total:<4d}"
+                                for hit, total in totals.values()))
 
     # Cover points
-    covers = [(dict(key.split(VALUE, 1) for key in point.split(FIELD)[1:]), count)
-              for point, count in merged.items()]
-    covers = [(values, count) for values, count in covers if values["t"] == "user"]
+    covers = [(values, count) for values, count in points if values["t"] == "user"]
     if not covers:
         print("coverage: no cover point found")
         return 1

@@ -54,11 +54,33 @@ flow.
 
 ## Running
 
-The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs
-the pinned Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front
-end and slang must be on the path. Other targets are `make formal` (SymbiYosys proofs),
-`make tables` (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole
-block) and `make pnr` (the whole flow, not yet run).
+The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
+which installs the pinned Python packages from `dv/requirements.txt`, installs from Debian any
+simulator or synthesis tool that is missing, and prints the time of each target. Verilator 5.052,
+Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on the path. Other
+targets are `make format` (Verible with `rtl/verible.flags`), `make tables` (function table bits),
+`make synth` (OpenROAD flow synthesis and timing of the whole block) and `make pnr` (the whole
+flow, not yet run).
+
+## Coverage
+
+`make test` builds every bench with Verilator line, branch and user coverage, and each bench writes
+`coverage.dat` into its build folder. `make coverage` merges these files with `verilator_coverage`,
+keeps the points of `rtl/` only, and reports lines and branches per file (Verilator counts one line
+point per block of statements). It fails when a file is under 90% of its lines or branches, when a
+cover point was never hit, or when a bench left no data. Every exclusion is listed with its reason
+in `dv/coverage_waivers.txt`. The mutant runs build without coverage.
+
+The cover points below are written as `cover property` in the assertion section of each module.
+
+| Cover point | Module | Case |
+|---|---|---|
+| `c_emergency_during_volt_request` | `chb_top` | Emergency in a cluster while its voltage request waits for done |
+| `c_db_at_half` | `chb_lns_unit` | Effective subtraction with r exactly -0.5 |
+| `c_sb_at_essential_zero` | `chb_lns_unit` | Effective addition with r at the essential-zero point |
+| `c_db_at_essential_zero` | `chb_lns_unit` | Effective subtraction with r at the essential-zero point |
+| `c_db_equal_operands` | `chb_lns_unit` | Subtraction of equal operands (x - x) |
+| `c_all_cores_saturated` | `chb_activity_acc` | Last window of all 32 cores saturated |
 
 ## Measured results
 
@@ -80,6 +102,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | DVFS ordering and request-bound properties, two clusters | unbounded | pass to a bound of 10 cycles | `make formal` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.5%, 99.3% (lowest file 90.9%, 96.7%) | `make coverage` |
+| Cover points hit | all | 6 of 6 | `make coverage` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
 | Whole block, cells | 40,000 | 44,874 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |
@@ -124,7 +148,8 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   proofs (release rule and emergency latency) are unbounded and pass.
 - Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
-- Line and branch coverage is not measured yet, and there is no coverage target.
+- Verilator 5.052 never counts a case item that returns from a function, so those items of the
+  limit controller's operand select are excluded from coverage although they run.
 - `make pnr` and the gate-level simulation from unknown state have not been run.
 - With some simulator seeds (seed 5 of `dv/sim.py`) Verilator gives the randomized clock and reset
   inputs a clock edge at time zero with reset released, before the testbench drives the ports, and a
@@ -135,5 +160,4 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   clusters, the partial-sum ring, the complement storage in the register block) have not had an
   independent review of their own.
 - `chb_limit_ctrl.sv` holds about 690 lines of logic, above the 600-line split guideline.
-- The RTL is formatted by hand in the Verible layout with aligned columns; `verible-verilog-format`
-  with default options is not applied because it removes the alignment.
+- The RTL is not yet formatted with `make format`, so the Verible check in `make lint` fails.

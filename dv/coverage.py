@@ -163,6 +163,9 @@ def main():
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (ValueError, KeyError, subprocess.CalledProcessError) as error:
+    except KeyError as error:
+        print(f"coverage: a point has no field {error}")
+        sys.exit(1)
+    except (ValueError, subprocess.CalledProcessError) as error:
         print(f"coverage: {error}")
         sys.exit(1)

@@ -18,10 +18,11 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                 bench-conv bench-activity bench-lns bench-dvfs
-TOP_BENCHES  := top-control top-epoch
+TOP_BENCHES  := top-control top-epoch top-seed5
 TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                 dv/tests/test_dvfs.py dv/tests/test_power.py
 TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+TOP_SEED5    := dv/tests/test_reset.py dv/tests/test_regs.py
 
 .PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
@@ -70,6 +71,10 @@ top-control:
 
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
+
+# Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
+top-seed5:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SEED5) --seed 5 --build $(TEST_DIR)/top_seed5
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

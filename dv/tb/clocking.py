@@ -4,6 +4,7 @@
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge
 from pyuvm import uvm_component
 
@@ -26,6 +27,13 @@ class ClockReset(uvm_component):
 
     def build_phase(self):
         self.dut = cocotb.top
+
+        # Reset is written at once, not at the next ReadWrite phase, because
+        # the first evaluation at time zero can see a rising clock edge from
+        # the randomized initial state, and it must find rst_n already low.
+        self.dut.rst_n.value = Immediate(0)
+        self.dut.clk.value = Immediate(0)
+
         self.cycle = -1
         self.samplers = []
         self.listeners = []

@@ -2,8 +2,11 @@
 # test_closed_loop.py : power capping against the plant
 # ============================================================================
 
+from dataclasses import replace
+
 import numpy as np
 
+from model import lns
 from model.limit import LimitSettings, log_code
 from model.lns import Lns
 from model.plant import Plant, PlantConfig
@@ -15,6 +18,7 @@ from tb import ChbTest, test
 
 SEED_CLOSED_LOOP = 0x5EED_7301
 SEED_POOL        = 0x5EED_7302
+SEED_NEGATIVE    = 0x5EED_7303
 
 TARGET_SHORT_OVER_EPOCHS = 20
 SETTLE_BAND              = 0.02
@@ -180,3 +184,71 @@ class ClosedLoopPoolCappedTest(ChbTest):
 
     async def body(self, tb):
         await pool_run(self, tb, POOL_CAPPED_ACTIVITY)
+
+
+# ============================================================================
+# Budgets at or below zero
+# ============================================================================
+# At ratio 34 an activity of 0.79 draws about 12 W and 0.11 about 2 W. With a
+# 64 W budget and equal weights each share is 8 W, so clusters 0 to 5 return
+# -4 W each and clusters 6 and 7 are left with about -4 W.
+NEGATIVE_FLOOR_RATIO   = 34
+NEGATIVE_HEAVY         = 0.79
+NEGATIVE_LIGHT         = 0.11
+NEGATIVE_LIMIT_W       = 64.0
+NEGATIVE_PINNED_EPOCHS = 10
+NEGATIVE_EPOCHS        = 16
+
+
+@test()
+class ClosedLoopNegativeBudgetTest(ChbTest):
+    """DR-15: clusters left with a negative budget go straight to the minimum ratio."""
+
+    WATCHDOG_CYCLES = (NEGATIVE_PINNED_EPOCHS + NEGATIVE_EPOCHS + 20) * 320
+
+    async def body(self, tb):
+        floor = log_code(NEGATIVE_FLOOR_RATIO)
+        pinned = loop_settings(limit=(NEGATIVE_LIMIT_W * 1.05, NEGATIVE_LIMIT_W),
+                               ratio_min=NEGATIVE_FLOOR_RATIO, ratio_max=NEGATIVE_FLOOR_RATIO)
+        opened = replace(pinned, ratio_max=RATIO_MAX)
+        activity = cluster_activity([NEGATIVE_HEAVY] * 6 + [NEGATIVE_LIGHT] * 2)
+
+        # Every cluster is held at the floor until its power is published
+        _, driver, start = await start_plant(tb, activity, SEED_NEGATIVE, pinned)
+        checker = LimitChecker(tb, pinned, self.logger)
+        while tb.epoch() < start + NEGATIVE_PINNED_EPOCHS:
+            await checker.epoch()
+
+        # The upper clamp opens and the light clusters must stay at the floor
+        await program(tb, {"LOG_F_MAX": opened.high() & lns.LOG_MASK})
+        opened_from = await commit(tb)
+        checker.settings.set(opened_from, opened)
+        opened_cycle = tb.cycle
+
+        negative = 0
+        while tb.epoch() < opened_from + NEGATIVE_EPOCHS:
+            readout, checked = await checker.epoch()
+            if checked is None:
+                continue
+            budgets = [word.value() for word in checked.model.budget]
+            powers = [word.value() for word in checked.cluster]
+            self.logger.info(f"run of epoch {checked.epoch}: powers "
+                             + " ".join(f"{p:.2f}" for p in powers) + ", model budgets "
+                             + " ".join(f"{b:.2f}" for b in budgets) + f", log f {readout.log_f}")
+            for cluster in range(NUM_CLUSTERS):
+                if budgets[cluster] <= 0.0:
+                    negative += cluster >= 6
+                    assert readout.log_f[cluster] == floor, (
+                        f"run of epoch {checked.epoch}: cluster {cluster} with budget "
+                        f"{budgets[cluster]:.2f} W at log f {readout.log_f[cluster]}, "
+                        f"minimum {floor}")
+
+        assert negative >= 2 * (NEGATIVE_EPOCHS - 4), (
+            f"clusters 6 and 7 had a negative model budget in only {negative} checked runs")
+        raised = [(shake.req_cycle, shake.cluster, shake.payload[0]) for shake in tb.plls.log
+                  if shake.cluster >= 6 and shake.req_cycle > opened_cycle
+                  and shake.payload[0] > NEGATIVE_FLOOR_RATIO]
+        assert not raised, f"PLL requests above the floor for clusters 6 and 7: {raised[:4]}"
+        self.logger.info(f"plant die power {driver.results[tb.epoch() - 1]['die']:.1f} W "
+                         f"against a {NEGATIVE_LIMIT_W} W budget")
+        await checker.report()

@@ -484,6 +484,76 @@ class ThermalSlowApproach(ChbTest):
         finish(self, tb, errors)
 
 
+# Sensor, start code and steady code. Sensors 0 to 3 start 20 codes away from
+# the threshold and sensors 4 to 7 one code away, below and above in turn.
+HOT_SET    = 600
+HOT_CLEAR  = 590
+CRIT_SET   = 700
+CRIT_CLEAR = 690
+STEADY_APPROACH = [
+    (0, HOT_SET - 20, HOT_SET),
+    (1, HOT_SET + 20, HOT_SET),
+    (2, CRIT_SET - 20, CRIT_SET),
+    (3, CRIT_SET + 20, CRIT_SET),
+    (4, HOT_SET - 1, HOT_SET),
+    (5, HOT_SET + 1, HOT_SET),
+    (6, CRIT_SET - 1, CRIT_SET),
+    (7, CRIT_SET + 1, CRIT_SET),
+]
+
+
+@test()
+class ThermalSteadyEveryShift(ChbTest):
+    """DR-18: the filter reaches a steady code at both set thresholds for every shift."""
+
+    async def body(self, tb):
+        errors = []
+        crit_level = 6
+        for shift in range(8):
+            # A reset loads each filter from its first valid sample
+            for sensor, start, _ in STEADY_APPROACH:
+                tb.sensors.set_code(sensor, start)
+            await tb.cycles(4)
+            await tb.reset()
+            await program(tb, crit_level=crit_level, hold=0, dwell=1)
+            await tb.write("THERMAL_HOT", (HOT_CLEAR << 16) | HOT_SET)
+            await tb.write("THERMAL_CRIT", (CRIT_CLEAR << 16) | CRIT_SET)
+            await tb.write("THERMAL_CTRL", (4 << 16) | shift)
+            start_checkers(tb)
+            await tb.cycles(16)
+
+            # Step every sensor to its threshold and let the filter settle
+            for sensor, _, steady in STEADY_APPROACH:
+                tb.sensors.set_code(sensor, steady)
+            samples = 11 * (1 << shift) + 16
+            await tb.cycles(8 * samples)
+
+            state = await tb.read("THERMAL_STATE")
+            for sensor, start, steady in STEADY_APPROACH:
+                side = "below" if start < steady else "above"
+                temperature = await tb.read(f"THERMAL_TEMP{sensor}")
+                if temperature != steady:
+                    errors.append(f"FILTER_SHIFT {shift}, sensor {sensor} from {side}: "
+                                  f"THERMAL_TEMP {temperature}, steady code {steady}")
+                if not state >> sensor & 1:
+                    errors.append(f"FILTER_SHIFT {shift}, sensor {sensor} from {side}: "
+                                  f"hot not set at code {steady}")
+                critical = bool(state >> (8 + sensor) & 1)
+                if critical != (steady == CRIT_SET):
+                    errors.append(f"FILTER_SHIFT {shift}, sensor {sensor} from {side}: "
+                                  f"critical {int(critical)} at code {steady}")
+                level = tb.ports.cluster_throttle(sensor)
+                if steady == CRIT_SET and level != [crit_level] * 4:
+                    errors.append(f"FILTER_SHIFT {shift}, sensor {sensor} from {side}: "
+                                  f"throttle {level} while critical")
+            errors.extend(await tb.compare_status(THERMAL_STATUS))
+            self.logger.info(f"FILTER_SHIFT {shift}: THERMAL_STATE 0x{state:08x} after "
+                             f"{samples} samples")
+            tb.fast_path.check()
+            tb.release.check()
+        finish(self, tb, errors)
+
+
 @test()
 class InvalidAtCritical(ChbTest):
     """A code going invalid exactly at the critical threshold never releases critical."""

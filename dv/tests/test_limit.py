@@ -4,16 +4,19 @@
 
 from collections import namedtuple
 
+import cocotb
+
 import numpy as np
 
 from dataclasses import replace
 
 from model import lns
 from model.limit import log_code
+from model.lns import Lns
 from model.plant import PlantConfig
-from model.power import NUM_CLUSTERS, NUM_CORES
-from power_bench import (RATIO_MAX, LimitChecker, cluster_activity, commit, loop_settings,
-                         plant_settings, program, start_plant)
+from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from power_bench import (OP_POINTS, RATIO_MAX, EventDriver, LimitChecker, cluster_activity, commit,
+                         loop_settings, plant_settings, program, start_plant)
 from tb import ChbTest, test
 
 SEED_AVERAGE  = 0x5EED_7201
@@ -23,6 +26,7 @@ SEED_CAPS     = 0x5EED_7205
 SEED_COMMIT   = 0x5EED_7206
 SEED_ENABLE   = 0x5EED_7207
 SEED_IDLE     = 0x5EED_7208
+SEED_MIDEPOCH = 0x5EED_7209
 
 DR13_BAND     = 0.003
 
@@ -258,6 +262,49 @@ class LimitCommitTest(ChbTest):
 
 
 @test()
+class LimitWrittenMidEpochTest(ChbTest):
+    """Limits written and committed while a run is in flight apply from the next boundary."""
+
+    LIMITS = [(70.0, 60.0), (50.0, 40.0), (80.0, 70.0), (60.0, 45.0)]
+    EPOCHS_EACH = 6
+    WATCHDOG_CYCLES = (12 + len(LIMITS) * EPOCHS_EACH + 20) * 320
+
+    async def body(self, tb):
+        rng = np.random.default_rng(SEED_MIDEPOCH)
+        settings = loop_settings(limit=self.LIMITS[0], alpha=(1.0 / 4, 1.0 / 16))
+        _, _, start = await start_plant(tb, np.full(NUM_CORES, 0.6), SEED_MIDEPOCH, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+        while tb.epoch() < start + 12:
+            await checker.epoch()
+
+        # The write lands between the power read and the status read of the checker
+        written = []
+
+        async def write_limits(epoch, cycle, new):
+            await tb.until(tb.clock.cycle_of(epoch, cycle))
+            await tb.write("LIMIT_SHORT", new.limit_word(0).pack())
+            await tb.write("LIMIT_LONG", new.limit_word(1).pack())
+            await tb.commit()
+            written.append(tb.apb.last.cycle)
+
+        for limit in self.LIMITS[1:]:
+            change = tb.epoch() + 1
+            new = loop_settings(limit=limit, alpha=(1.0 / 4, 1.0 / 16))
+            cycle = int(rng.integers(130, 240))
+            writer = cocotb.start_soon(write_limits(change, cycle, new))
+            checker.settings.set(change + 1, new)
+            while tb.epoch() < change + self.EPOCHS_EACH:
+                await checker.epoch()
+            await writer
+            accepted = written[-1]
+            self.logger.info(f"limits {limit} committed in epoch cycle {tb.epoch_cycle(accepted)}")
+            assert tb.epoch(accepted) == change and tb.epoch_cycle(accepted) < 300, (
+                f"commit accepted in cycle {tb.epoch_cycle(accepted)} of epoch "
+                f"{tb.epoch(accepted)}, planned in epoch {change}")
+        await checker.report()
+
+
+@test()
 class LimitEnableTest(ChbTest):
     """A disabled controller holds its state and reloads its averages when enabled again."""
 
@@ -314,4 +361,62 @@ class LimitIdleTest(ChbTest):
                 held.add(readout.log_f[7])
         self.logger.info(f"log f of the idle cluster: {sorted(held)}, others {readout.log_f[:7]}")
         assert held == {4096}, f"idle cluster moved its log frequency: {sorted(held)}"
+        await checker.report()
+
+
+# ============================================================================
+# A budget of exactly zero
+# ============================================================================
+# Every power below is a power of two, so each sum and difference on the way to
+# the budgets is exact. Clusters 0 to 3 draw 16 W over a 12 A cap at 1 V and
+# return 8 - 16 W each. The pool of -32 W over the weight 4/8 of clusters 4 to
+# 7 gives each of them 8 - 8 W, which is the zero word.
+ZERO_HEAVY_COUNT = 1024
+ZERO_LIGHT_COUNT = 256
+ZERO_SETTINGS = PowerSettings(
+    mantissa=[8] + [0] * (NUM_EVENTS - 1), shift=[0] * NUM_EVENTS, act_exponent=-13,
+    volt_exponent=-7, volt_offset=64, log_c=Lns.from_value(4.0), leak_a=lns.ZERO)
+
+
+@test()
+class LimitZeroBudgetTest(ChbTest):
+    """DR-15: a split that leaves budgets of exactly zero takes those clusters to the minimum."""
+
+    EPOCHS = 14
+    WATCHDOG_CYCLES = (EPOCHS + 20) * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(128.0, 64.0), alpha=(1.0 / 2, 1.0 / 2), current_max=12.0,
+                                 ratio_min=8)
+        counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        counts[:NUM_CORES // 2, 0] = ZERO_HEAVY_COUNT
+        counts[NUM_CORES // 2:, 0] = ZERO_LIGHT_COUNT
+        EventDriver(tb, lambda epoch: counts)
+
+        # One voltage code for every ratio keeps V' at exactly 1
+        await program(tb, ZERO_SETTINGS.registers())
+        await program(tb, {f"OP_POINT{i}": ratio | (64 << 8) for i, (ratio, _) in enumerate(OP_POINTS)})
+        await program(tb, settings.registers())
+        start = await commit(tb)
+        checker = LimitChecker(tb, settings, self.logger)
+
+        floor = settings.low()
+        zero_runs = 0
+        while tb.epoch() < start + self.EPOCHS:
+            readout, checked = await checker.epoch()
+            if checked is None:
+                continue
+            powers = [word.value() for word in checked.cluster]
+            budgets = [word.value() for word in checked.model.budget]
+            self.logger.info(f"run of epoch {checked.epoch}: powers {powers}, model budgets "
+                             f"{budgets}, log f {readout.log_f}")
+            for cluster in range(4, NUM_CLUSTERS):
+                assert checked.model.budget[cluster].zero, (
+                    f"run of epoch {checked.epoch}: model budget of cluster {cluster} is "
+                    f"{budgets[cluster]} W, not the zero word, so the split is not exact")
+                assert readout.log_f[cluster] == floor, (
+                    f"run of epoch {checked.epoch}: cluster {cluster} with a zero budget at "
+                    f"log f {readout.log_f[cluster]}, minimum {floor}")
+            zero_runs += 1
+        assert zero_runs >= self.EPOCHS - 4, f"only {zero_runs} runs were checked"
         await checker.report()

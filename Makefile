@@ -20,7 +20,7 @@ UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin benc
                 bench-conv bench-activity bench-lns bench-dvfs
 TOP_BENCHES  := top-control top-epoch top-seed5
 TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
-                dv/tests/test_dvfs.py dv/tests/test_power.py
+                dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 TOP_SEED5    := dv/tests/test_reset.py dv/tests/test_regs.py
 

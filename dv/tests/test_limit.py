@@ -382,12 +382,14 @@ ZERO_SETTINGS = PowerSettings(
 class LimitZeroBudgetTest(ChbTest):
     """DR-15: a split that leaves budgets of exactly zero takes those clusters to the minimum."""
 
-    EPOCHS = 14
-    WATCHDOG_CYCLES = (EPOCHS + 20) * 320
+    EPOCHS_OPEN = 8
+    EPOCHS_ZERO = 8
+    WATCHDOG_CYCLES = (EPOCHS_OPEN + EPOCHS_ZERO + 24) * 320
 
     async def body(self, tb):
-        settings = loop_settings(limit=(128.0, 64.0), alpha=(1.0 / 2, 1.0 / 2), current_max=12.0,
-                                 ratio_min=8)
+        opened = loop_settings(limit=(256.0, 200.0), alpha=(1.0 / 2, 1.0 / 2), current_max=12.0,
+                               ratio_min=8)
+        settings = replace(opened, limit=(128.0, 64.0))
         counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
         counts[:NUM_CORES // 2, 0] = ZERO_HEAVY_COUNT
         counts[NUM_CORES // 2:, 0] = ZERO_LIGHT_COUNT
@@ -396,16 +398,36 @@ class LimitZeroBudgetTest(ChbTest):
         # One voltage code for every ratio keeps V' at exactly 1
         await program(tb, ZERO_SETTINGS.registers())
         await program(tb, {f"OP_POINT{i}": ratio | (64 << 8) for i, (ratio, _) in enumerate(OP_POINTS)})
-        await program(tb, settings.registers())
-        start = await commit(tb)
-        checker = LimitChecker(tb, settings, self.logger)
+        await commit(tb)
 
+        # The controller starts on published powers, so its averages hold P_die exactly
+        await tb.epochs(3)
+        await program(tb, opened.registers())
+        start = await commit(tb)
+        checker = LimitChecker(tb, opened, self.logger)
+        while tb.epoch() < start + self.EPOCHS_OPEN:
+            readout, _ = await checker.epoch()
         floor = settings.low()
+
+        # The 64 W limit leaves clusters 4 to 7 with nothing, from a checked run on
+        async def lower_limits(epoch):
+            await tb.until(tb.clock.cycle_of(epoch, 150))
+            await program(tb, {"LIMIT_SHORT": settings.limit_word(0).pack(),
+                               "LIMIT_LONG": settings.limit_word(1).pack()})
+            await tb.commit()
+
+        zero_from = tb.epoch() + 2
+        writer = cocotb.start_soon(lower_limits(zero_from - 1))
+        checker.settings.set(zero_from, settings)
         zero_runs = 0
-        while tb.epoch() < start + self.EPOCHS:
+        while tb.epoch() < zero_from + self.EPOCHS_ZERO:
+            before = readout
             readout, checked = await checker.epoch()
-            if checked is None:
+            if checked is None or checked.epoch < zero_from:
                 continue
+            if checked.epoch == zero_from:
+                assert all(value > floor for value in before.log_f[4:]), (
+                    f"clusters 4 to 7 already at the minimum before the split: {before.log_f}")
             powers = [word.value() for word in checked.cluster]
             budgets = [word.value() for word in checked.model.budget]
             self.logger.info(f"run of epoch {checked.epoch}: powers {powers}, model budgets "
@@ -418,5 +440,6 @@ class LimitZeroBudgetTest(ChbTest):
                     f"run of epoch {checked.epoch}: cluster {cluster} with a zero budget at "
                     f"log f {readout.log_f[cluster]}, minimum {floor}")
             zero_runs += 1
-        assert zero_runs >= self.EPOCHS - 4, f"only {zero_runs} runs were checked"
+        await writer
+        assert zero_runs >= self.EPOCHS_ZERO, f"only {zero_runs} zero splits were checked"
         await checker.report()

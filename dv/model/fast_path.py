@@ -282,7 +282,12 @@ class FastPathModel:
                 sensor.y = target
                 sensor.seen_valid = True
             else:
-                sensor.y += (target - sensor.y) >> cfg["filter_shift"]
+                # Rising steps round up so a steady code is reached from below
+                difference = target - sensor.y
+                if difference > 0:
+                    sensor.y += -((-difference) >> cfg["filter_shift"])
+                else:
+                    sensor.y += difference >> cfg["filter_shift"]
         if sensor.seen_valid:
             sensor.temperature = (sensor.y + 64) >> THERMAL_FRACTION
             if sensor.temperature >= cfg["hot_set"]:

@@ -10,6 +10,8 @@ BOOT_RATIO     = 16
 BOOT_VCODE     = 64
 IDLE_CYCLES    = 2
 UNCERTAIN_STEP = 255
+TICK_SHIFT     = 5
+TIMER_MAX      = (1 << 12) - 1
 VOLT           = "volt"
 FREQ           = "freq"
 
@@ -56,6 +58,7 @@ class ClusterState:
     elapsed: int = 0
     retry: bool = False
     lowered: bool = False
+    lowering: bool = False
     fault: bool = False
     stuck: bool = False
     volt_req: int = 0
@@ -73,6 +76,7 @@ class DvfsModel:
     `step(t, ...)` takes the inputs of local cycle t (0 is the first cycle out
     of reset) and moves the state to cycle t + 1. The acknowledges passed in
     are the synchronized ones, that is the pin values of cycle t - 2.
+    Waits count ticks of 2^TICK_SHIFT visits, taken at the tick visits only.
     """
 
     def __init__(self):
@@ -80,6 +84,8 @@ class DvfsModel:
 
     def reset(self):
         self.clusters = [ClusterState() for _ in range(NUM_CLUSTERS)]
+        self.commit_pending = False
+        self.tick = False
         self.timeouts = []
         self.faults = []
         self.requests = []
@@ -98,7 +104,9 @@ class DvfsModel:
         return min(target, settings["op_ratio"][NUM_OP_POINTS - 1])
 
     def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
-             fault_clear=0, target_valid=False, target_ratio=None):
+             fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False):
+        self.commit_pending = commit_pending
+        self.tick = (time // NUM_CLUSTERS) % (1 << TICK_SHIFT) == 0
         self.timeout_pulse = 0
         self.fault_rise = 0
         for cluster in range(NUM_CLUSTERS):
@@ -138,15 +146,15 @@ class DvfsModel:
                         self._raise(time, cluster, state, rail, retry=True)
                     else:
                         state.retry = False
+                        state.lowering = False
                 else:
                     self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
-            elif state.elapsed >= settings["drain_time"]:
+            elif self._expired(state, settings["drain_time"]):
                 state.fault = True
                 state.stuck = True
                 state.retry = False
+                state.lowering = False
                 state.drain = None
-            else:
-                state.elapsed += 1
         else:
             self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
 
@@ -175,11 +183,12 @@ class DvfsModel:
             state.freq_ratio = target
             self._raise(time, cluster, state, FREQ)
         elif (not state.fault and state.lowered and target == state.ratio
-              and (state.vlow > needed or state.uncertain)):
+              and (state.vlow > needed or state.uncertain) and not self.commit_pending):
             state.volt_target = needed
             state.volt_slew = settings["volt_slew"]
             self._raise(time, cluster, state, VOLT)
             state.lowered = False
+            state.lowering = True
 
     def _raise(self, time, cluster, state, rail, retry=False):
         if rail == VOLT:
@@ -202,11 +211,21 @@ class DvfsModel:
             return settings["volt_timeout"] + (step << state.volt_slew)
         return settings["pll_timeout"]
 
+    def _expired(self, state, bound):
+        """Tick-visit check of a wait against its bound in visits, counting on when not expired."""
+        if not self.tick:
+            return False
+        if state.elapsed << TICK_SHIFT >= bound or state.elapsed == TIMER_MAX:
+            return True
+        state.elapsed += 1
+        return False
+
     def _wait_request(self, time, cluster, state, settings, rail, ack):
         if ack:
             if rail == VOLT:
                 state.vlow = state.volt_target
                 state.uncertain = False
+                state.lowering = False
                 state.volt_req = 0
             else:
                 if state.freq_ratio < state.ratio:
@@ -216,7 +235,7 @@ class DvfsModel:
             state.retry = False
             state.drain = rail
             state.elapsed = 0
-        elif state.elapsed >= self._bound(settings, state, rail):
+        elif self._expired(state, self._bound(settings, state, rail)):
             if rail == VOLT:
                 state.vlow = min(state.vlow, state.volt_target)
                 state.uncertain = True
@@ -229,12 +248,11 @@ class DvfsModel:
             if state.retry:
                 state.retry = False
                 state.fault = True
+                state.lowering = False
             else:
                 state.retry = True
             state.drain = rail
             state.elapsed = 0
-        else:
-            state.elapsed += 1
 
     # ========================================================================
     # Port views
@@ -256,6 +274,10 @@ class DvfsModel:
     def any_fault(self):
         return int(any(state.fault for state in self.clusters))
 
+    def commit_hold(self):
+        """A voltage lower is in flight, so a pending commit waits."""
+        return any(state.lowering for state in self.clusters)
+
 
 class OrderingChecker:
     """Voltage and frequency ordering, judged from the ports alone.
@@ -264,7 +286,9 @@ class OrderingChecker:
     leaves the rail anywhere between the old and the new point. Every
     frequency request must be supported by the lowest voltage the rail may
     hold, and every voltage request must support the highest applied ratio,
-    both in the active table of the cycle before the request is seen.
+    both in the active table of the cycle before the request is seen. A lower
+    (a code below the rail, or the retry of one) must keep supporting that
+    ratio in the table in force in every cycle until it completes.
     """
 
     def __init__(self):
@@ -277,13 +301,16 @@ class OrderingChecker:
         self.rhigh = [BOOT_RATIO] * NUM_CLUSTERS
         self.volt_open = [None] * NUM_CLUSTERS
         self.freq_open = [None] * NUM_CLUSTERS
+        self.lower_code = [None] * NUM_CLUSTERS
         self.volt_prev = 0
         self.freq_prev = 0
         self.done_prev = 0
         self.lock_prev = 0
 
-    def cycle(self, cycle, settings, volt_req, volt_target, freq_req, freq_ratio, volt_done, freq_lock):
-        """Check one cycle. `settings` is the active table of the previous cycle."""
+    def cycle(self, cycle, settings, volt_req, volt_target, freq_req, freq_ratio, volt_done, freq_lock,
+              table_now=None):
+        """Check one cycle. `settings` is the active table of the previous cycle, `table_now` of this one."""
+        table_now = table_now or settings
         for cluster in range(NUM_CLUSTERS):
             bit = 1 << cluster
             if volt_req & bit and freq_req & bit:
@@ -297,6 +324,15 @@ class OrderingChecker:
                         f"cycle {cycle}: cluster {cluster} voltage request {code} below "
                         f"{required} needed by ratio {self.rhigh[cluster]}")
                 self.volt_open[cluster] = [code, False]
+                lower = code < self.vlow[cluster] or code == self.lower_code[cluster]
+                self.lower_code[cluster] = code if lower else None
+            if volt_req & bit and self.lower_code[cluster] is not None:
+                code = (volt_target >> (8 * cluster)) & 0xFF
+                required = need(table_now, self.rhigh[cluster])
+                if code < required:
+                    self.errors.append(
+                        f"cycle {cycle}: cluster {cluster} lower to {code} in flight while ratio "
+                        f"{self.rhigh[cluster]} needs {required} in the active table")
             if freq_req & bit and not self.freq_prev & bit:
                 ratio = (freq_ratio >> (8 * cluster)) & 0xFF
                 self.checked += 1
@@ -313,6 +349,8 @@ class OrderingChecker:
             if self.volt_prev & bit and not volt_req & bit and self.volt_open[cluster]:
                 code, done = self.volt_open[cluster]
                 self.vlow[cluster] = code if done else min(self.vlow[cluster], code)
+                if done:
+                    self.lower_code[cluster] = None
                 self.volt_open[cluster] = None
             if self.freq_prev & bit and not freq_req & bit and self.freq_open[cluster]:
                 ratio, locked = self.freq_open[cluster]

@@ -304,14 +304,19 @@ class RegisterMap:
     def commit_pending(self):
         return bool(self.commit_writes)
 
-    def boundary(self, cycle):
+    def commit_pending_in(self, cycle):
+        """CTRL.COMMIT as it reads in `cycle`."""
+        return any(when is None or when < cycle for when in self.commit_writes)
+
+    def boundary(self, cycle, hold=False):
         """Boundary edge ending `cycle` (an epoch cycle 319).
 
         A commit or a programming write accepted in that same cycle is left
-        for the next boundary.
+        for the next boundary. A commit held by a DVFS voltage lower stays
+        pending.
         """
         due = [when for when in self.commit_writes if when is None or when < cycle]
-        if not due:
+        if not due or hold:
             return False
         self.commit_writes = [when for when in self.commit_writes if when is not None and when >= cycle]
         for address in self.active:

@@ -69,7 +69,8 @@ class Tb:
         clock = self.clock
         if clock.in_reset or cycle <= clock.release_cycle or clock.epoch_cycle(cycle) != 0:
             return
-        self.regs.boundary(cycle - 1)
+        hold = self.dvfs.enabled and self.dvfs.commit_hold
+        self.regs.boundary(cycle - 1, hold)
         for callback in self.epoch_callbacks:
             callback(clock.epoch(cycle), cycle)
 
@@ -206,13 +207,14 @@ class Tb:
         await self.write_field(*self.regs.COMMIT_FIELD, 1)
 
     async def commit_and_wait(self):
-        """Commit, then return in cycle 0 of the epoch where the settings are active."""
+        """Commit, then return in cycle 0 of the epoch where the settings are active.
+
+        A commit held by a DVFS voltage lower takes a later boundary.
+        """
+        commits = self.regs.commits
         await self.commit()
-        accepted = self.apb.last.cycle
-        boundary = self.clock.cycle_of(self.epoch(accepted), EPOCH_CYCLES - 1)
-        if boundary == accepted:
-            boundary += EPOCH_CYCLES
-        await self.until(boundary + 1)
+        while self.regs.commits == commits:
+            await self.clock.until_epoch_cycle(0)
 
 
 class ChbTest(uvm_test):

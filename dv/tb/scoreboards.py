@@ -2,7 +2,8 @@
 # scoreboards.py : fast-path, release, DVFS and interrupt scoreboards
 # ============================================================================
 
-from model.dvfs import DvfsModel, OrderingChecker, dvfs_settings_from
+from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
+from model.dvfs import TICK_SHIFT, TIMER_MAX, DvfsModel, OrderingChecker, dvfs_settings_from
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
 
 from .monitors import Scoreboard
@@ -249,6 +250,7 @@ class DvfsScoreboard(Scoreboard):
         self.compare_model = True
         self.stuck_now = [0] * 8
         self.fault_now = 0
+        self.commit_hold = False
         self.history = []
         self.enabled = True
         tb.clock.checkers.append(self._check)
@@ -284,6 +286,7 @@ class DvfsScoreboard(Scoreboard):
             self.previous_settings = dvfs_settings_from(tb.regs)
             self.stuck_now = [0] * 8
             self.fault_now = 0
+            self.commit_hold = False
             self.ack_history.append((tb.regulators.ack_word(), tb.plls.ack_word()))
             self.ack_history.pop(0)
             return
@@ -299,7 +302,7 @@ class DvfsScoreboard(Scoreboard):
 
         # Ordering on the ports
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
-                            freq_ratio, volt_done, freq_lock)
+                            freq_ratio, volt_done, freq_lock, table_now=settings)
         self.compared += 1
 
         # Model against the ports
@@ -326,8 +329,10 @@ class DvfsScoreboard(Scoreboard):
             self.history.pop(0)
         self.stuck_now = self.model.stuck()
         self.fault_now = self.model.any_fault()
+        self.commit_hold = self.model.commit_hold()
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
-                        critical, hot, ext_active, fault_clear=self.clear_next)
+                        critical, hot, ext_active, fault_clear=self.clear_next,
+                        commit_pending=tb.regs.commit_pending_in(cycle))
         self.ack_history.append((volt_done, freq_lock))
         self.ack_history.pop(0)
         self.previous_settings = settings
@@ -374,12 +379,17 @@ class DvfsScoreboard(Scoreboard):
         return self._settings_value
 
     def request_bounds(self):
-        """Every request is high for at most N x (B + 1) cycles, B at its largest."""
+        """Every request is high for at most N x 2^K x (Bt + 1) cycles, B at its largest."""
         settings = self.previous_settings
         now = self.tb.cycle
+
+        def cycles(bound):
+            ticks = min(-(-bound >> TICK_SHIFT), TIMER_MAX)
+            return DVFS_CLUSTERS * (ticks + 1) << TICK_SHIFT
+
         bounds = (
-            (self.tb.regulators, 8 * (settings["volt_timeout"] + (255 << settings["volt_slew"]) + 1)),
-            (self.tb.plls, 8 * (settings["pll_timeout"] + 1)),
+            (self.tb.regulators, cycles(settings["volt_timeout"] + (255 << settings["volt_slew"]))),
+            (self.tb.plls, cycles(settings["pll_timeout"])),
         )
         for responder, bound in bounds:
             for shake in responder.log:

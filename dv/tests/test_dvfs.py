@@ -4,7 +4,7 @@
 
 import random
 
-from model.dvfs import need
+from model.dvfs import TICK_SHIFT, need
 from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT
 from tb import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest,
                 test)
@@ -15,6 +15,7 @@ SEED_DVFS_STRESS    = 0x5EED_0503
 SEED_ACK_PHASE      = 0x5EED_0504
 
 VISIT_CYCLES = 8
+TICK_CYCLES  = VISIT_CYCLES << TICK_SHIFT
 DVFS_STATUS  = ["DVFS_STATE", "DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI",
                "IRQ_STATUS", "DVFS_TIMEOUT_COUNT"]
 
@@ -161,8 +162,8 @@ class TimeoutRetryFault(ChbTest):
         await tb.write("THERMAL_CTRL", (4 << 16) | (0x8 << 8) | 3)
         await program_dvfs(tb, ratios=[16, 16, 40, 16, 16, 16, 16, 16], volt_timeout=10, drain=6)
         # The retry waits 255 << slew more visits, since the rail is uncertain after a timeout
-        for _ in range(8):
-            await tb.cycles(VISIT_CYCLES * 40)
+        for _ in range(16):
+            await tb.cycles(TICK_CYCLES)
             errors.extend(await tb.compare_status(DVFS_STATUS))
         state = await tb.read("DVFS_STATE")
         if not state >> 8 & (1 << 2):
@@ -201,7 +202,7 @@ class PllTimeoutFault(ChbTest):
         start_checkers(tb)
         tb.plls.set_mode(6, NEVER)
         await program_dvfs(tb, ratios=[16] * 6 + [12, 16], pll_timeout=8, drain=4, safe=8)
-        await tb.cycles(VISIT_CYCLES * 120)
+        await tb.cycles(TICK_CYCLES * 6)
         state = await tb.read("DVFS_STATE")
         if not state >> 8 & (1 << 6):
             errors.append(f"cluster 6 not faulted, DVFS_STATE 0x{state:08x}")
@@ -223,7 +224,7 @@ class StuckAcknowledge(ChbTest):
         tb.regulators.set_mode(5, STUCK)
         await program_dvfs(tb, ratios=[16] * 5 + [40, 16, 16], drain=10)
         for _ in range(4):
-            await tb.cycles(VISIT_CYCLES * 10)
+            await tb.cycles(TICK_CYCLES)
             errors.extend(await tb.compare_status(DVFS_STATUS))
         state = await tb.read("DVFS_STATE")
         if not state >> 16 & (1 << 5):
@@ -233,7 +234,7 @@ class StuckAcknowledge(ChbTest):
 
         # Clear while still stuck: found again after the drain time
         await tb.write("DVFS_FAULT", 1 << 5)
-        await tb.cycles(VISIT_CYCLES * 20)
+        await tb.cycles(TICK_CYCLES * 3)
         state = await tb.read("DVFS_STATE")
         if not state >> 16 & (1 << 5):
             errors.append(f"stuck not found again, DVFS_STATE 0x{state:08x}")
@@ -427,4 +428,113 @@ class AsyncAcknowledgePhase(ChbTest):
             await tb.cycles(rng.randrange(200, 600))
             errors.extend(await tb.compare_status(DVFS_STATUS))
         await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Table commit during a voltage lower
+# ============================================================================
+# Ratio 16 + 2 i at code 72 + 4 i, so ratio 30 needs 100 and ratio 40 needs 120.
+# The raised table asks 110 for ratios 30 to 34.
+LOWER_TABLE  = [(16 + 2 * index, 72 + 4 * index) for index in range(16)]
+RAISED_TABLE = [(ratio, max(vcode, 110)) if ratio >= 30 else (ratio, vcode)
+                for ratio, vcode in LOWER_TABLE]
+LOWER_CLUSTER  = 2
+HOT_CLUSTER    = 5
+SLOW_STEP      = 30
+POLL_CYCLES    = 16
+
+
+async def read_commit(tb):
+    return await tb.read_field("CTRL", "COMMIT")
+
+
+@test()
+class OpTableCommitDuringLower(ChbTest):
+    """DR-19: a commit waits for a voltage lower in flight and blocks a new one."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await tb.write("THERMAL_HOT", (580 << 16) | 600)
+        await tb.write("THERMAL_CTRL", (4 << 16) | 0)
+        tb.sensors.set_all(500)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[LOWER_CLUSTER] = ratios[HOT_CLUSTER] = 40
+        await program_dvfs(tb, ratios=ratios, table=LOWER_TABLE, volt_timeout=600, hot=30)
+        await wait_quiet(tb, errors)
+
+        # Cluster 2 lowers from 120 to 100 over about 600 cycles
+        tb.regulators.step_cycles = SLOW_STEP
+        ratios[LOWER_CLUSTER] = 30
+        await set_manual_ratios(tb, ratios)
+        lower = None
+        for _ in range(4000):
+            await tb.cycles(1)
+            lower = next((shake for shake in tb.regulators.handshakes(LOWER_CLUSTER)
+                          if shake.payload[0] == 100), None)
+            if lower is not None:
+                break
+        assert lower is not None, "cluster 2 never lowered its rail to 100"
+
+        # The raised table is committed while the lower is in flight
+        for index, (ratio, vcode) in enumerate(RAISED_TABLE):
+            await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+        await tb.commit()
+        committed_from = tb.apb.last.cycle
+
+        # Cluster 5 goes hot, locks at ratio 30 and must not lower while the commit waits
+        tb.sensors.set_code(HOT_CLUSTER, 640)
+        last_pending = tb.cycle
+        while await read_commit(tb):
+            last_pending = tb.apb.last.cycle - 1
+            await tb.cycles(POLL_CYCLES)
+        first_clear = tb.apb.last.cycle - 1
+        boundaries = [cycle for cycle in range(last_pending, first_clear)
+                      if tb.epoch_cycle(cycle) == 319]
+        if len(boundaries) != 1:
+            errors.append(f"COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}")
+        commit_cycle = boundaries[0] if boundaries else first_clear
+
+        if lower.req_fall_cycle is None or lower.req_fall_cycle > commit_cycle:
+            errors.append(f"table committed at the boundary ending cycle {commit_cycle} while the "
+                          f"lower of cluster 2 raised in cycle {lower.req_cycle} was in flight "
+                          f"(request fell in cycle {lower.req_fall_cycle})")
+        else:
+            expected = lower.req_fall_cycle
+            while tb.epoch_cycle(expected) != 319:
+                expected += 1
+            if commit_cycle != expected:
+                errors.append(f"commit at the boundary ending cycle {commit_cycle}, the first "
+                              f"boundary after the lower is the one ending cycle {expected}")
+        early = [shake.req_cycle for shake in tb.regulators.handshakes(HOT_CLUSTER)
+                 if committed_from < shake.req_cycle <= commit_cycle]
+        if early:
+            errors.append(f"cluster 5 raised voltage requests in cycles {early} while the commit "
+                          f"was pending")
+
+        # No lower below the new need of ratio 30 is in flight once the table is active
+        new_need = need({"op_ratio": [r for r, _ in RAISED_TABLE],
+                         "op_vcode": [v for _, v in RAISED_TABLE]}, 30)
+        for cluster in (LOWER_CLUSTER, HOT_CLUSTER):
+            for shake in tb.regulators.handshakes(cluster):
+                fall = shake.req_fall_cycle if shake.req_fall_cycle is not None else tb.cycle
+                if shake.payload[0] < new_need and fall > commit_cycle + 1:
+                    errors.append(f"cluster {cluster} request to {shake.payload[0]} high from "
+                                  f"cycle {shake.req_cycle} to {fall}, after the table asking "
+                                  f"{new_need} became active in cycle {commit_cycle + 1}")
+
+        # Both rails end at the new need of ratio 30
+        await wait_quiet(tb, errors)
+        vcodes = await tb.read("DVFS_VCODE_LO") | (await tb.read("DVFS_VCODE_HI") << 32)
+        for cluster in (LOWER_CLUSTER, HOT_CLUSTER):
+            vcode = vcodes >> (8 * cluster) & 0xFF
+            if vcode != 110:
+                errors.append(f"cluster {cluster} at code {vcode}, the raised table needs 110")
+        codes = [shake.payload[0] for shake in tb.regulators.handshakes(HOT_CLUSTER)
+                 if shake.req_cycle > committed_from]
+        self.logger.info(f"lower of cluster 2 from cycle {lower.req_cycle} to "
+                         f"{lower.req_fall_cycle}, commit written in cycle {committed_from}, "
+                         f"made at the boundary ending cycle {commit_cycle}, cluster 5 requests "
+                         f"{codes}")
         finish(self, tb, errors)

@@ -55,7 +55,9 @@ flow.
 ## Running
 
 The test command is `make lint test elab mutants`. CI runs it through `.ci/run`, which installs
-the pinned Python packages from `dv/requirements.txt`. Verilator 5.052, Yosys with the slang front
+the pinned Python packages from `dv/requirements.txt`. The top-level tests run at simulator seed 1,
+and the reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial
+state puts a rising clock edge at time zero. Verilator 5.052, Yosys with the slang front
 end and slang must be on the path. Other targets are `make formal` (SymbiYosys proofs),
 `make tables` (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole
 block) and `make pnr` (the whole flow, not yet run).
@@ -126,9 +128,6 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
 - Line and branch coverage is not measured yet, and there is no coverage target.
 - `make pnr` and the gate-level simulation from unknown state have not been run.
-- With some simulator seeds (seed 5 of `dv/sim.py`) Verilator gives the randomized clock and reset
-  inputs a clock edge at time zero with reset released, before the testbench drives the ports, and a
-  droop sequencer assertion fires on it. CI runs seed 1; seeds 2 and 6 pass as well.
 - The activity accumulator keeps its partial sums in a ring that shifts every cycle. This saves the
   clock gates and the select logic but toggles 768 flops every cycle in the always-on island.
 - The architecture changes made for area after the plan review (the settings shared across

@@ -358,3 +358,7 @@ class OrderingChecker:
                 self.freq_open[cluster] = None
         self.volt_prev = volt_req
         self.freq_prev = freq_req
+
+    def lower_in_flight(self):
+        """A lower or its retry is outstanding on some rail, as the ports show it."""
+        return any(code is not None for code in self.lower_code)

@@ -329,7 +329,11 @@ class DvfsScoreboard(Scoreboard):
             self.history.pop(0)
         self.stuck_now = self.model.stuck()
         self.fault_now = self.model.any_fault()
-        self.commit_hold = self.model.commit_hold()
+        # Without the model in step, the hold is read from the lowers on the ports
+        if self.compare_model:
+            self.commit_hold = self.model.commit_hold()
+        else:
+            self.commit_hold = self.ordering.lower_in_flight()
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
                         critical, hot, ext_active, fault_clear=self.clear_next,
                         commit_pending=tb.regs.commit_pending_in(cycle))

@@ -119,6 +119,8 @@ module chb_thermal
   filter_t                  filter_new;
   logic signed [FILTER_W:0] filter_delta;
   logic signed [FILTER_W:0] filter_step;
+  logic        [FRACTION_W-1:0] shifted_out;
+  logic                         round_up;
   /* verilator lint_off UNUSEDSIGNAL */
   // The sum lies between the old value and the sample, so its sign bit is always 0
   logic signed [FILTER_W:0] filter_sum;
@@ -153,8 +155,6 @@ module chb_thermal
   assign primed_old = (temperature_old != '0);
   assign filter_old = {temperature_old, hidden_old.fraction};
 
-  // The step is an arithmetic shift, so a rising input settles up to 2^shift - 1
-  // fraction steps short of the code
   assign filter_sample = {sample_code, FRACTION_W'(0)} | HALF;
   assign filter_delta  = $signed({1'b0, filter_sample}) - $signed({1'b0, filter_old});
 
@@ -166,7 +166,13 @@ module chb_thermal
     end
   end
 
-  assign filter_sum = $signed({1'b0, filter_old}) + filter_step;
+  // A positive step is rounded up and a negative one is floored by the shift,
+  // so y moves at least one fraction step and settles exactly on the sample.
+  // Truncating both ways left a rising input up to one code short.
+  assign shifted_out = filter_delta[FRACTION_W-1:0] & ~({FRACTION_W{1'b1}} << cfg_i.filter_shift);
+  assign round_up    = !filter_delta[FILTER_W] && (shifted_out != '0);
+
+  assign filter_sum = $signed({1'b0, filter_old}) + filter_step + $signed({1'b0, round_up});
 
   always_comb begin
     filter_new = filter_old;
@@ -331,6 +337,8 @@ module chb_thermal
   initial begin
     assert (NS == NCL && NS <= NUM_SENSORS)
     else $error("chb_thermal: one sensor per cluster");
+    assert (FRACTION_W >= 2 ** $bits(cfg_i.filter_shift) - 1)
+    else $error("chb_thermal: the largest shift must drop fraction bits only");
   end
 
   a_invalid_is_critical :

@@ -227,6 +227,13 @@ class DroopModel:
 # ============================================================================
 # Thermal unit
 # ============================================================================
+def filter_step(difference, shift):
+    """Step of y toward the sample, rounded away from zero so that y never stalls short."""
+    if difference > 0:
+        return -(-difference >> shift)
+    return difference >> shift
+
+
 class Sensor:
     def __init__(self):
         self.y = 0
@@ -290,7 +297,7 @@ class ThermalModel:
             if ok:
                 target = sample_code << FRACTION_BITS
                 if sensor.primed:
-                    sensor.y += (target - sensor.y) >> cfg["filter_shift"]
+                    sensor.y += filter_step(target - sensor.y, cfg["filter_shift"])
                 else:
                     sensor.y = target
                     sensor.primed = 1

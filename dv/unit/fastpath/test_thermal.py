@@ -7,8 +7,8 @@ import random
 import cocotb
 
 from bench import next_cycle, settle, start
-from fastpath_reference import (NUM_SENSORS, THERMAL_CFG, THERMAL_MAX, THERMAL_STATUS,
-                                ThermalModel, bits, pack_list, unpack_list)
+from fastpath_reference import (FRACTION_BITS, NUM_SENSORS, THERMAL_CFG, THERMAL_MAX,
+                                THERMAL_STATUS, ThermalModel, bits, pack_list, unpack_list)
 
 SEED_RANDOM_SENSORS = 0x5EED_1001
 SEED_FILTER_SWEEP = 0x5EED_1002
@@ -143,13 +143,75 @@ async def test_filter_steps(dut):
             bench.code = [rng.randrange(1, THERMAL_MAX) for _ in range(NUM_SENSORS)]
             for _ in range(8 * 40):
                 await bench.cycle_step()
-    # At the slowest shift, 2,400 samples leave less than 2^-20 of a step, and the
-    # truncating shift can then hold a rising value at most one code low
+    # At the slowest shift a full-scale step settles in about 1,020 samples
     bench.code = [rng.randrange(1, THERMAL_MAX) for _ in range(NUM_SENSORS)]
     for _ in range(8 * 2400):
         await bench.cycle_step()
     final = bench.history[-1]["temperature"]
-    assert all(c - 1 <= t <= c for t, c in zip(final, bench.code)), f"{final} vs {bench.code}"
+    assert final == bench.code, f"{final} vs {bench.code}"
+
+
+# ============================================================================
+# Steady input at the set thresholds
+# ============================================================================
+# Sensor, threshold and the code the approach starts from
+THRESHOLD_APPROACH = (
+    (0, "hot_set", 800),
+    (1, "hot_set", 849),
+    (2, "hot_set", 880),
+    (3, "hot_set", 851),
+    (4, "crit_set", 860),
+    (5, "crit_set", 899),
+    (6, "crit_set", 1000),
+    (7, "crit_set", 901),
+)
+SETTLE_SAMPLES = 1500
+
+
+@cocotb.test()
+async def test_steady_at_set_thresholds(dut):
+    """A steady code at a set threshold reaches it exactly and sets the state at every shift."""
+    bench = await started(dut)
+    bench.cfg.update(hot_set=850, hot_clear=820, crit_set=900, crit_clear=870)
+    flag = {"hot_set": "hot", "crit_set": "critical"}
+
+    for shift in range(8):
+        where = f"FILTER_SHIFT {shift}"
+
+        # Clear both states, then jump to the starting codes
+        bench.cfg["filter_shift"] = 0
+        for codes in ([700] * NUM_SENSORS, [code for _, _, code in THRESHOLD_APPROACH]):
+            bench.code = list(codes)
+            for _ in range(2 * NUM_SENSORS):
+                await bench.cycle_step()
+        before = bench.history[-1]
+        for sensor, name, code in THRESHOLD_APPROACH:
+            assert before["temperature"][sensor] == code, f"{where}: sensor {sensor} not primed"
+            assert before[flag[name]][sensor] == int(code > bench.cfg[name]), \
+                f"{where}: sensor {sensor} {flag[name]} before the approach"
+
+        # Approach, until the reference has settled on every code
+        bench.cfg["filter_shift"] = shift
+        bench.code = [bench.cfg[name] for _, name, _ in THRESHOLD_APPROACH]
+        targets = [code << FRACTION_BITS for code in bench.code]
+        for _ in range(NUM_SENSORS * SETTLE_SAMPLES):
+            await bench.cycle_step()
+            if [s.y for s in bench.model.sensors] == targets:
+                break
+        assert [s.y for s in bench.model.sensors] == targets, f"{where}: reference did not settle"
+        for _ in range(2 * NUM_SENSORS):
+            await bench.cycle_step()
+        after = bench.history[-1]
+        assert after["temperature"] == bench.code, f"{where}: settled at {after['temperature']}"
+        for sensor, name, _ in THRESHOLD_APPROACH:
+            assert after[flag[name]][sensor] == 1, f"{where}: sensor {sensor} {flag[name]} low"
+
+        # One code up: the samples until the new code shows depend on the
+        # exact settled value, so the design must have settled exactly as well
+        bench.code = [code + 1 for code in bench.code]
+        for _ in range(NUM_SENSORS * ((1 << shift) + 2)):
+            await bench.cycle_step()
+        assert bench.history[-1]["temperature"] == bench.code, f"{where}: probe step not seen"
 
 
 # ============================================================================

@@ -23,6 +23,7 @@ module chb_margin_agg
   output logic                                                    rec_valid_o,
   output chb_droop_rec_t                                          rec_o,
   input  logic                                                    rec_ready_i,
+  output logic               [    DROOP_LOST_W-1:0]               rec_lost_o,
   output chb_margin_status_t                                      status_o
 );
 
@@ -173,6 +174,8 @@ module chb_margin_agg
   logic           [      NCL-1:0] pending;
   logic           [      NCL-1:0] first;
   logic           [      NCL-1:0] take;
+  logic           [      NCL-1:0] lost;
+  logic           [DROOP_LOST_W-1:0] lost_count;
   logic           [CLUSTER_W-1:0] take_index;
   event_t                         take_event;
   logic                           rec_load;
@@ -199,6 +202,8 @@ module chb_margin_agg
 
   // A record still pending when its cluster starts again is dropped, because
   // the start overwrites the time and minimum that the record is read from
+  assign lost = pending & ~take & event_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending     <= '0;
@@ -206,6 +211,13 @@ module chb_margin_agg
     end else begin
       pending     <= (pending & ~take & ~event_start) | event_finish;
       rec_valid_q <= rec_load || (rec_valid_q && !rec_ready_i);
+    end
+  end
+
+  always_comb begin
+    lost_count = '0;
+    for (int c = 0; c < NCL; c++) begin
+      lost_count = lost_count + DROOP_LOST_W'(lost[c]);
     end
   end
 
@@ -226,6 +238,7 @@ module chb_margin_agg
 
   assign rec_valid_o = rec_valid_q;
   assign rec_o       = rec_q;
+  assign rec_lost_o  = lost_count;
 
   // ==========================================================================
   // Status
@@ -249,6 +262,8 @@ module chb_margin_agg
     else $error("chb_margin_agg: cores must divide evenly into clusters");
     assert (NCL <= NUM_CLUSTERS)
     else $error("chb_margin_agg: more clusters than the settings hold");
+    assert (NCL < 2 ** DROOP_LOST_W)
+    else $error("chb_margin_agg: lost count too narrow");
   end
 
   a_rec_hold :
@@ -268,6 +283,9 @@ module chb_margin_agg
     a_end_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
       event_finish[c] |=> pending[c] && !event_active[c]);
+
+    a_pending_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) pending[c] |-> !event_active[c]);
 
   end
 `endif

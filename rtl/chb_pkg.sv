@@ -242,6 +242,7 @@ package chb_pkg;
   // Unit status and event pulses towards the register block
   // ==========================================================================
   localparam int unsigned DROOP_TIME_W = 23;
+  localparam int unsigned DROOP_LOST_W = $clog2(NUM_CLUSTERS + 1);
 
   typedef struct packed {
     logic [2:0]              cluster;

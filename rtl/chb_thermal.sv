@@ -124,6 +124,7 @@ module chb_thermal
   /* verilator lint_off UNUSEDSIGNAL */
   // The sum lies between the old value and the sample, so its sign bit is always 0
   logic signed [FILTER_W:0] filter_sum;
+  logic        [FILTER_W+1:0] carry_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   code_t                    temperature;
   count_t                   count_next;
@@ -172,7 +173,9 @@ module chb_thermal
   assign shifted_out = filter_delta[FRACTION_W-1:0] & ~({FRACTION_W{1'b1}} << cfg_i.filter_shift);
   assign round_up    = !filter_delta[FILTER_W] && (shifted_out != '0);
 
-  assign filter_sum = $signed({1'b0, filter_old}) + filter_step + $signed({1'b0, round_up});
+  // The round-up bit enters as the carry into an extra low bit, which keeps a single adder
+  assign carry_sum  = {1'b0, filter_old, round_up} + {filter_step, round_up};
+  assign filter_sum = carry_sum[FILTER_W+1:1];
 
   always_comb begin
     filter_new = filter_old;

@@ -232,6 +232,7 @@ module chb_top
   logic [NCL-1:0]           warning;
   logic                     droop_rec_valid;
   chb_droop_rec_t           droop_rec;
+  logic [DROOP_LOST_W-1:0]  droop_rec_lost;
   logic [NCL-1:0]           hot;
   logic [NCL-1:0]           critical;
   logic                     ext_active;
@@ -252,6 +253,7 @@ module chb_top
     .rec_valid_o (droop_rec_valid),
     .rec_o       (droop_rec),
     .rec_ready_i (1'b1),
+    .rec_lost_o  (droop_rec_lost),
     .status_o    (margin_status)
   );
 

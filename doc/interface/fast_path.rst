@@ -82,11 +82,20 @@ Records leave through a one-entry output register on ``rec_valid_o``, ``rec_o`` 
 The register loads when it is empty or when its record is accepted in that cycle (``rec_valid_o``
 and ``rec_ready_i`` both high), and it takes the pending record of the lowest-numbered cluster. A
 record that becomes pending on edge e can therefore be offered from cycle e + 2. While
-``rec_valid_o`` is high and ``rec_ready_i`` is low, ``rec_o`` does not change. A pending record is
-read from ``last_event`` when it loads, so a cluster that starts a new event before its pending
-record has loaded loses that record. A start in the same cycle as the load does not lose it. A
-record in the output register is never replaced. At the top level ``rec_ready_i`` is tied high, so
-one record leaves per cycle, in cluster order among the pending records.
+``rec_valid_o`` is high and ``rec_ready_i`` is low, ``rec_o`` does not change. A record in the output
+register is never replaced. At the top level ``rec_ready_i`` is tied high, so one record leaves per
+cycle, in cluster order among the pending records.
+
+A pending record is read from ``last_event`` when it loads, and a new start overwrites
+``last_event``. When a cluster starts a new event in cycle s while its record is pending and the
+record is not loaded on edge s, the record is discarded on edge s and counted on ``rec_lost_o`` in
+cycle s. ``rec_lost_o`` in cycle s is the number of clusters for which this holds, from 0 to 8. A
+record that loads in its cluster's start cycle is not lost. Note that ``rec_lost_o`` depends on
+``rec_ready_i`` in the same cycle. Every droop event that ends therefore gives exactly one record
+accepted on ``rec_o`` (``rec_valid_o`` and ``rec_ready_i`` high) or one count on ``rec_lost_o``,
+and never both. For example, when all eight clusters end an event in cycle e and start again in
+cycle e + 4 with ``rec_ready_i`` high, the records of clusters 0 to 3 load on edges e + 1 to e + 4
+and ``rec_lost_o`` is 4 in cycle e + 4.
 
 The aggregator ports are listed in the following table.
 
@@ -130,6 +139,10 @@ The aggregator ports are listed in the following table.
      - 1
      - in
      - Droop record accepted
+   * - ``rec_lost_o``
+     - 4
+     - out
+     - Number of pending records discarded in this cycle
    * - ``status_o``
      - ``chb_margin_status_t``
      - out
@@ -430,7 +443,7 @@ The state of the fast path after reset is listed in the following table.
      - Every cluster minimum 63, raw warnings and emergencies low
    * - Debounced warnings, debounce counts, droop events, pending records
      - Low or 0
-   * - ``last_event``, ``event_end``, ``rec_valid_o``
+   * - ``last_event``, ``event_end``, ``rec_valid_o``, ``rec_lost_o``
      - 0
    * - Throttle levels, ``stretch_o``
      - 0

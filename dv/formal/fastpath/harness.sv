@@ -47,6 +47,7 @@ module chb_fastpath_formal
   logic [NCL-1:0]                  warning;
   logic                            rec_valid;
   chb_droop_rec_t                  rec;
+  logic [DROOP_LOST_W-1:0]         rec_lost;
   chb_margin_status_t              margin_status;
   logic [NC-1:0][THROTTLE_W-1:0]   throttle;
   logic [NCL-1:0]                  stretch;
@@ -114,6 +115,7 @@ module chb_fastpath_formal
     .rec_valid_o(rec_valid),
     .rec_o      (rec),
     .rec_ready_i(rec_ready),
+    .rec_lost_o (rec_lost),
     .status_o   (margin_status)
   );
 
@@ -161,6 +163,8 @@ module chb_fastpath_formal
   logic [NCL-1:0]                visit_past;
   logic                          rec_held_past;
   chb_droop_rec_t                rec_past;
+  logic [7:0]                    records_owed;
+  logic [7:0]                    records_ended;
 
   always_comb begin
     for (int c = 0; c < NCL; c++) begin
@@ -180,6 +184,7 @@ module chb_fastpath_formal
       visit_past     <= '0;
       rec_held_past  <= 1'b0;
       rec_past       <= '0;
+      records_owed   <= '0;
     end else begin
       emergency_seen <= emergency_code;
       emergency_past <= emergency_seen;
@@ -187,9 +192,18 @@ module chb_fastpath_formal
       throttle_past  <= throttle;
       rec_held_past  <= rec_valid && !rec_ready;
       rec_past       <= rec;
+      records_owed   <= records_owed + records_ended - 8'(rec_valid && rec_ready) - 8'(rec_lost);
       for (int c = 0; c < NCL; c++) begin
         visit_past[c] <= slot_start && slot_index == SLOT_W'(c);
       end
+    end
+  end
+
+  // Ended events whose record has neither been accepted nor counted as lost
+  always_comb begin
+    records_ended = '0;
+    for (int c = 0; c < NCL; c++) begin
+      records_ended = records_ended + 8'(margin_status.event_end[c]);
     end
   end
 
@@ -231,6 +245,13 @@ module chb_fastpath_formal
       if (rec_held_past) begin
         assert (rec_valid);
         assert (rec == rec_past);
+      end
+
+      // Every ended event leaves once, as a record or a lost count. The owed
+      // count wraps on a double count and grows past the bound on a silent loss.
+      assert (records_owed <= 8'(NCL + 1));
+      if (records_owed == '0) begin
+        assert (!rec_valid);
       end
     end
   end

@@ -94,6 +94,7 @@ class MarginModel:
         self.rec = (0, 0, 0)
         self.records = []
         self.lost = 0
+        self.ended = 0
 
     @staticmethod
     def register(code, cfg):
@@ -110,7 +111,20 @@ class MarginModel:
     def comparisons(self, cfg):
         return list(self.raw), list(self.emergency)
 
-    def outputs(self, cfg):
+    def taken(self, rec_ready):
+        """Cluster whose pending record loads into the output register in this cycle."""
+        if any(self.pending) and (not self.rec_valid or rec_ready):
+            return self.pending.index(1)
+        return None
+
+    def discarded(self, cfg, rec_ready):
+        """Clusters whose pending record is lost to a new event starting in this cycle."""
+        raw, emergency = self.comparisons(cfg)
+        take = self.taken(rec_ready)
+        return [c for c in range(NUM_CLUSTERS) if self.pending[c] and c != take
+                and not self.active[c] and (raw[c] or emergency[c])]
+
+    def outputs(self, cfg, rec_ready=1):
         raw, emergency = self.comparisons(cfg)
         finish = [int(self.active[c] and not raw[c] and not emergency[c] and not self.warning[c])
                   for c in range(NUM_CLUSTERS)]
@@ -119,6 +133,7 @@ class MarginModel:
             "warning": list(self.warning),
             "rec_valid": self.rec_valid,
             "rec": self.rec,
+            "rec_lost": len(self.discarded(cfg, rec_ready)),
             "event_end": finish,
             "last_event": [(self.start_time[c] << 6) | self.minimum[c]
                            for c in range(NUM_CLUSTERS)],
@@ -142,9 +157,10 @@ class MarginModel:
         finish = [int(self.active[c] and not raw[c] and not emergency[c] and not self.warning[c])
                   for c in range(NUM_CLUSTERS)]
 
-        take = None
-        if any(self.pending) and (not self.rec_valid or rec_ready):
-            take = self.pending.index(1)
+        take = self.taken(rec_ready)
+        lost = self.discarded(cfg, rec_ready)
+        self.lost += len(lost)
+        self.ended += sum(finish)
         if self.rec_valid and rec_ready:
             self.records.append(self.rec)
         if take is not None:
@@ -154,8 +170,6 @@ class MarginModel:
             self.rec_valid = 0
 
         for c in range(NUM_CLUSTERS):
-            if self.pending[c] and c != take and start[c]:
-                self.lost += 1
             self.pending[c] = int((self.pending[c] and c != take and not start[c]) or finish[c])
             lowest = self.lowest[c]
             if start[c]:

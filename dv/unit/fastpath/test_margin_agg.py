@@ -13,6 +13,7 @@ from fastpath_reference import (CORES_PER_CLUSTER, DROOP_REC, MARGIN_CFG, MARGIN
 
 SEED_RANDOM_TRAFFIC = 0x5EED_0201
 SEED_ALL_CLUSTERS = 0x5EED_0202
+SEED_RESTART_OFFSETS = 0x5EED_0203
 RANDOM_CYCLES = 20000
 TIMESTAMP_BASE = 0x03FF_F000
 
@@ -34,6 +35,7 @@ class MarginBench:
         self.rec_ready = 1
         self.cycle = 0
         self.history = []
+        self.ready_history = []
 
     def drive(self):
         self.dut.cfg_i.value = MARGIN_CFG.pack(self.cfg)
@@ -48,6 +50,7 @@ class MarginBench:
             "emergency": unpack_list(int(self.dut.emergency_o.value), 1, NUM_CLUSTERS),
             "warning": unpack_list(int(self.dut.warning_o.value), 1, NUM_CLUSTERS),
             "rec_valid": int(self.dut.rec_valid_o.value),
+            "rec_lost": int(self.dut.rec_lost_o.value),
             "rec": (rec["cluster"], rec["timestamp"], rec["min_code"]),
             "status": status,
         }
@@ -57,8 +60,9 @@ class MarginBench:
         self.drive()
         await settle()
         seen = self.read()
-        expected = self.model.outputs(self.cfg)
+        expected = self.model.outputs(self.cfg, self.rec_ready)
         self.history.append(seen)
+        self.ready_history.append(self.rec_ready)
         if check:
             self.compare(seen, expected)
         self.model.step(self.codes, self.cfg, TIMESTAMP_BASE + self.cycle, self.rec_ready)
@@ -67,7 +71,7 @@ class MarginBench:
 
     def compare(self, seen, expected):
         where = f"cycle {self.cycle}"
-        for name in ("emergency", "warning", "rec_valid"):
+        for name in ("emergency", "warning", "rec_valid", "rec_lost"):
             assert seen[name] == expected[name], f"{where}: {name} {seen[name]} != {expected[name]}"
         if expected["rec_valid"]:
             assert seen["rec"] == expected["rec"], f"{where}: record {seen['rec']}"
@@ -81,6 +85,17 @@ async def started(dut):
     bench = MarginBench(dut)
     await start(dut, bench.drive)
     return bench
+
+
+def check_accounting(bench):
+    """Every ended event left as one accepted record or one lost count, seen at the ports."""
+    ended = sum(sum(entry["status"]["event_end"]) for entry in bench.history)
+    accepted = sum(entry["rec_valid"] and ready for entry, ready
+                   in zip(bench.history, bench.ready_history))
+    lost = sum(entry["rec_lost"] for entry in bench.history)
+    assert not bench.history[-1]["rec_valid"], "a record is still waiting"
+    assert accepted + lost == ended, f"{accepted} records and {lost} lost for {ended} ended events"
+    assert ended == bench.model.ended
 
 
 # ============================================================================
@@ -110,9 +125,12 @@ async def test_random_traffic(dut):
         bench.rec_ready = int(rng.random() < 0.6)
         await bench.cycle_step()
     bench.rec_ready = 1
+    bench.codes = [MARGIN_MAX] * NUM_CORES
     for _ in range(40):
         await bench.cycle_step()
     assert len(bench.model.records) > 200, "too few droop records to judge the record path"
+    assert bench.model.lost > 20, "too few lost records to judge the lost count"
+    check_accounting(bench)
     dut._log.info(f"records {len(bench.model.records)}, lost {bench.model.lost}")
 
 
@@ -255,3 +273,76 @@ async def test_record_backpressure(dut):
     mins = [rec[2] for rec in bench.model.records]
     assert clusters == [3, 5] and mins == [15, 12], f"records {bench.model.records}"
     assert bench.model.lost == 1
+    assert sum(entry["rec_lost"] for entry in bench.history) == 1
+    check_accounting(bench)
+
+
+# ============================================================================
+# Restarts while records wait
+# ============================================================================
+async def end_all_clusters(bench):
+    """Run one short event in every cluster and stop in its end cycle, found
+    from the reference before the cycle is driven."""
+    for cluster in range(NUM_CLUSTERS):
+        bench.codes[cluster * CORES_PER_CLUSTER + 3] = 5 + cluster
+    await bench.cycle_step()
+    bench.codes = [MARGIN_MAX] * NUM_CORES
+    while not any(bench.model.outputs(bench.cfg)["event_end"]):
+        await bench.cycle_step()
+    assert bits(bench.model.outputs(bench.cfg)["event_end"]) == 0xFF, "clusters ended apart"
+    return bench.cycle
+
+
+async def restart_all_clusters(bench, end, offset):
+    """Start a new event in every cluster in cycle end + offset."""
+    while bench.cycle < end + offset - 1:
+        await bench.cycle_step()
+    for cluster in range(NUM_CLUSTERS):
+        bench.codes[cluster * CORES_PER_CLUSTER] = 12 + cluster
+    await bench.cycle_step()
+    bench.codes = [MARGIN_MAX] * NUM_CORES
+
+
+@cocotb.test()
+async def test_restart_loses_waiting_records(dut):
+    """Eight events end together and restart four cycles later: records of clusters
+    0 to 3 leave, and the four still waiting are counted in the restart cycle."""
+    bench = await started(dut)
+    bench.cfg["debounce"] = 1
+    for _ in range(3):
+        await bench.cycle_step()
+    end = await end_all_clusters(bench)
+    await restart_all_clusters(bench, end, 4)
+    for _ in range(30):
+        await bench.cycle_step()
+
+    lost = [entry["rec_lost"] for entry in bench.history]
+    assert lost[end + 4] == 4 and sum(lost) == 4, f"lost counts {lost[end:end + 8]}"
+    assert bits(bench.history[end]["status"]["event_end"]) == 0xFF
+    clusters = [entry["rec"][0] for entry in bench.history[end:end + 8] if entry["rec_valid"]]
+    assert clusters == [0, 1, 2, 3], f"records of clusters {clusters}"
+    check_accounting(bench)
+
+
+@cocotb.test()
+async def test_restart_offsets(dut):
+    """Restarts one to twelve cycles after a common end, with and without backpressure."""
+    rng = random.Random(SEED_RESTART_OFFSETS)
+    bench = await started(dut)
+    bench.cfg["debounce"] = 1
+    for _ in range(3):
+        await bench.cycle_step()
+    for stalled in (False, True):
+        for offset in range(1, 13):
+            bench.rec_ready = int(not stalled or rng.random() < 0.4)
+            end = await end_all_clusters(bench)
+            await restart_all_clusters(bench, end, offset)
+            while bench.cycle < end + offset + 12:
+                if stalled:
+                    bench.rec_ready = int(rng.random() < 0.4)
+                await bench.cycle_step()
+            bench.rec_ready = 1
+            for _ in range(12):
+                await bench.cycle_step()
+    assert bench.model.lost > 40, f"only {bench.model.lost} records lost"
+    check_accounting(bench)

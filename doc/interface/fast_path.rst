@@ -149,6 +149,51 @@ The aggregator ports are listed in the following table.
      - ``warning`` equals ``warning_o`` and ``emergency`` equals ``emergency_o``. ``event_end`` and
        ``last_event`` are described above.
 
+Flop inventory
+^^^^^^^^^^^^^^
+
+The flops of the aggregator are listed in the following table. Start times are clocked through one
+clock gate per cluster and the record register through one more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - State held
+     - Bits
+     - Why
+   * - Cluster minimum codes (8 x 6)
+     - 48
+     - Input register. The event minimum is taken from it.
+   * - Raw warning and emergency (8 x 2)
+     - 16
+     - Input register. The flags are formed before it, so level 7 loads on the next edge.
+   * - Debounced warnings (8)
+     - 8
+     - Drives ``warning_o``.
+   * - Debounce counts (8 x 8)
+     - 64
+     - Every cluster counts its own run, up to a ``DEBOUNCE`` of 255.
+   * - Event running (8)
+     - 8
+     - Tells a start from a running event.
+   * - Event minimum codes (8 x 6)
+     - 48
+     - ``last_event`` and the record.
+   * - Event start times (8 x 23), gated
+     - 184
+     - ``last_event`` and the record.
+   * - Pending records (8)
+     - 8
+     - An ended event waits here for the output register.
+   * - Record register and valid
+     - 33
+     - ``rec_o`` must hold while ``rec_ready_i`` is low.
+
+The aggregator holds 417 flops (``make synth-units``). ``rec_lost_o`` is combinational and adds
+none.
+
+
 Droop sequencer
 ~~~~~~~~~~~~~~~
 
@@ -243,6 +288,35 @@ The sequencer ports are listed in the following table.
      - ``chb_droop_status_t``
      - out
      - Level and clock stretch of every cluster, equal to the outputs
+
+Flop inventory
+^^^^^^^^^^^^^^
+
+The flops of the sequencer are listed in the following table. The counts are clocked through one
+clock gate that opens at every slot start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - State held
+     - Bits
+     - Why
+   * - Throttle levels (8 x 3)
+     - 24
+     - Drive ``throttle_o`` directly.
+   * - Clock stretch (8)
+     - 8
+     - Held through the hold time after an emergency.
+   * - Restart flags (8)
+     - 8
+     - A restart loads the hold at the next visit, not when it happens.
+   * - Hold and dwell counts (8 x 16), gated ring
+     - 128
+     - ``HOLD`` and ``DWELL`` count up to 65,535 visits.
+
+The sequencer holds 168 flops (``make synth-units``).
+
 
 Thermal unit
 ~~~~~~~~~~~~
@@ -370,63 +444,48 @@ The thermal ports are listed in the following table.
      - States and rise pulses
 
 Flop inventory
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
-Banks marked as gated are clocked through a clock gate (one per cluster or sensor, and one for each
-ring) instead of a hold multiplexer per bit. The flops of the three units are listed in the
-following table.
+The flops of the thermal unit are listed in the following table. Every sensor bank is clocked
+through its own clock gate and the ring through one more, which opens at every update.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 15 15
+   :widths: 40 10 50
 
-   * - Unit
-     - Register
-     - Flops
-     - Gated
-   * - Margin aggregator
-     - Input register (8 x 8: cluster minimum, raw warning, emergency)
-     - 64
-     - no
-   * - Margin aggregator
-     - Debounced warnings and debounce counts (8 x 9)
-     - 72
-     - no
-   * - Margin aggregator
-     - Event active flags and minimum codes (8 x 7)
+   * - State held
+     - Bits
+     - Why
+   * - Scan index
+     - 3
+     - Sensor sampled in this cycle.
+   * - Sample register (code, valid, first-cycle flag)
+     - 12
+     - Separates the sensor ports from the filter adder.
+   * - Filter integer bits (8 x 10), gated
+     - 80
+     - ``temperature_o``, and the integer part of y.
+   * - Hot, critical and invalid latches (8 x 3), gated
+     - 24
+     - ``hot_o``, ``critical_o`` and the invalid latches.
+   * - Filter fraction bits (8 x 7), gated ring
      - 56
-     - no
-   * - Margin aggregator
-     - Event start times (8 x 23)
-     - 184
-     - yes
-   * - Margin aggregator
-     - Pending flags, record output register and valid
-     - 41
-     - record only
-   * - Droop sequencer
-     - Levels, clock stretch and restart flags (8 x 5)
-     - 40
-     - no
-   * - Droop sequencer
-     - Hold and dwell counts (8 x 16), a ring that turns at every slot start
-     - 128
-     - yes
-   * - Thermal unit
-     - Sensor state at the ports (8 x 13: filter integer bits, hot, critical, invalid latch)
-     - 104
-     - yes
-   * - Thermal unit
-     - Engine ring (8 x 15: filter fraction bits, invalid count)
-     - 120
-     - yes
-   * - Thermal unit
-     - Scan index, sample register, pending clears, rise pulses and pin registers
-     - 28
-     - no
+     - At the largest ``FILTER_SHIFT`` a one-code difference still gives a whole step.
+   * - Invalid counts (8 x 8), gated ring
+     - 64
+     - ``INVALID_LIMIT`` goes up to 255.
+   * - Pending clears (8)
+     - 8
+     - A clear waits for the next update of its sensor.
+   * - Rise pulses (3)
+     - 3
+     - Status events for the register block.
+   * - External pin registers (2)
+     - 2
+     - ``ext_active_o`` and ``ext_out_o``.
 
-The totals are 417 flops for the margin aggregator, 168 for the droop sequencer and 252 for the
-thermal unit.
+The thermal unit holds 252 flops (``make synth-units``).
+
 
 Reset state
 ~~~~~~~~~~~

@@ -326,7 +326,7 @@ every cycle k with k mod 8 equal to s, where k counts from 0 in the first cycle 
 the top level in every cycle whose timestamp is s modulo 8. A sample is invalid when ``valid_i[s]``
 is low or the code is 0 or 1023.
 
-Each sensor holds a filter value y with 10 integer and 7 fraction bits, in units of 1/128 code. The
+Each sensor holds a filter value y in units of 1/128 code, with 10 integer and 7 fraction bits. The
 first valid sample of a sensor after reset loads y with the code (y = 128 x code). Every later valid
 sample x moves y by a step toward 128 x. With F the value of ``FILTER_SHIFT`` and d = 128 x - y, the
 step is ceil(d / 2^F) when d is positive and floor(d / 2^F) when d is zero or negative. An invalid
@@ -335,9 +335,9 @@ rounded up, T = floor((y + 64) / 128).
 
 Every nonzero step moves y by at least 1/128 code and never past 128 x. A steady valid input is
 therefore reached exactly for every F from 0 to 7, whether it is approached from below or from
-above, and T then equals the input code. A steady code at a set threshold always sets its state. A
-step across the whole code range (from 1 to 1022, or back) settles in 1, 17, 39, 78, 149, 281, 521
-and 958 samples for F = 0 to 7.
+above, and T then equals the input code. A steady code at a set threshold therefore always sets
+its state. After a step across the whole code range (from 1 to 1022, or back), y equals the new
+input after 1, 17, 39, 78, 149, 281, 521 and 958 valid samples for F = 0 to 7.
 
 Hot and critical are kept with hysteresis. After every sample of a sensor that has had a valid
 sample, hot is set if T is at least ``HOT_SET``, cleared if T is at most ``HOT_CLEAR`` and otherwise

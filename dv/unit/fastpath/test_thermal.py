@@ -70,9 +70,11 @@ class ThermalBench:
             "status": status,
         }
 
-    async def cycle_step(self):
+    async def cycle_step(self, observe=None):
         self.drive()
         await settle()
+        if observe:
+            observe()
         seen = self.read()
         expected = self.model.outputs()
         where = f"cycle {self.cycle}"
@@ -168,6 +170,16 @@ THRESHOLD_APPROACH = (
 SETTLE_SAMPLES = 1500
 
 
+def filter_values(dut):
+    """The sensor updated in this cycle and its new filter value y, read inside the engine.
+
+    The engine keeps y with a bias of half a code, so the bias is taken off here.
+    """
+    if not int(dut.sample_live.value) or not int(dut.sample_ok.value):
+        return set()
+    return {(int(dut.sample_index.value), int(dut.filter_new.value) - (1 << (FRACTION_BITS - 1)))}
+
+
 @cocotb.test()
 async def test_steady_at_set_thresholds(dut):
     """A steady code at a set threshold reaches it exactly and sets the state at every shift."""
@@ -199,8 +211,11 @@ async def test_steady_at_set_thresholds(dut):
             if [s.y for s in bench.model.sensors] == targets:
                 break
         assert [s.y for s in bench.model.sensors] == targets, f"{where}: reference did not settle"
+        settled = set()
         for _ in range(2 * NUM_SENSORS):
-            await bench.cycle_step()
+            await bench.cycle_step(lambda: settled.update(filter_values(dut)))
+        expected = {(sensor, code << FRACTION_BITS) for sensor, code in enumerate(bench.code)}
+        assert settled == expected, f"{where}: filter values {sorted(settled)}"
         after = bench.history[-1]
         assert after["temperature"] == bench.code, f"{where}: settled at {after['temperature']}"
         for sensor, name, _ in THRESHOLD_APPROACH:

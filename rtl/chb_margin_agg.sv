@@ -270,6 +270,22 @@ module chb_margin_agg
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
 
+  // Ended events not yet accepted as a record or counted as lost
+  logic [7:0] records_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_owed <= '0;
+    end else begin
+      records_owed <= records_owed + 8'($countones(event_finish))
+                    - 8'(rec_valid_o && rec_ready_i) - 8'(rec_lost_o);
+    end
+  end
+
+  a_every_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    records_owed == 8'($countones(pending)) + 8'(rec_valid_o));
+
   a_warning_inside_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     warning_o != '0 |-> (warning_o & ~event_active) == '0);

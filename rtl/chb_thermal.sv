@@ -49,9 +49,10 @@ module chb_thermal
   localparam sensor_index_t SENSOR_LAST = SENSOR_W'(NS - 1);
   localparam filter_t       HALF        = filter_t'(1) << (FRACTION_W - 1);
 
-  // Every sensor bank has its own gated clock
+  // Every sensor bank has its own gated clock. Temperatures are stored inverted,
+  // so the QN-only flops give the true code to the ports without inverters.
   /* verilator lint_off MULTIDRIVEN */
-  code_t         [NS-1:0] temperature_q;
+  code_t         [NS-1:0] temperature_n_q;
   logic          [NS-1:0] hot_q;
   logic          [NS-1:0] critical_q;
   logic          [NS-1:0] invalid_q;
@@ -135,14 +136,14 @@ module chb_thermal
   logic        [    NS-1:0] clear_pending_q;
 
   always_comb begin
-    temperature_old = temperature_q[0];
+    temperature_old = ~temperature_n_q[0];
     hot_old         = hot_q[0];
     critical_old    = critical_q[0];
     invalid_old     = invalid_q[0];
     clear_old       = clear_pending_q[0] || sensor_clear_i[0];
     for (int s = 1; s < NS; s++) begin
       if (sample_index == SENSOR_W'(s)) begin
-        temperature_old = temperature_q[s];
+        temperature_old = ~temperature_n_q[s];
         hot_old         = hot_q[s];
         critical_old    = critical_q[s];
         invalid_old     = invalid_q[s];
@@ -234,15 +235,15 @@ module chb_thermal
 
     always_ff @(posedge state_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
-        temperature_q[s] <= '0;
-        hot_q[s]         <= 1'b0;
-        critical_q[s]    <= 1'b0;
-        invalid_q[s]     <= 1'b0;
+        temperature_n_q[s] <= '1;
+        hot_q[s]           <= 1'b0;
+        critical_q[s]      <= 1'b0;
+        invalid_q[s]       <= 1'b0;
       end else begin
-        temperature_q[s] <= temperature;
-        hot_q[s]         <= hot_new;
-        critical_q[s]    <= critical_new;
-        invalid_q[s]     <= invalid_new;
+        temperature_n_q[s] <= ~temperature;
+        hot_q[s]           <= hot_new;
+        critical_q[s]      <= critical_new;
+        invalid_q[s]       <= invalid_new;
       end
     end
 
@@ -313,7 +314,7 @@ module chb_thermal
     end
   end
 
-  assign temperature_o = temperature_q;
+  assign temperature_o = ~temperature_n_q;
   assign hot_o         = hot_q[NCL-1:0];
   assign critical_o    = critical_now[NCL-1:0];
   assign ext_active_o  = ext_active_q;
@@ -322,7 +323,7 @@ module chb_thermal
   always_comb begin
     status_o = '0;
     for (int s = 0; s < NS; s++) begin
-      status_o.temperature[s] = temperature_q[s];
+      status_o.temperature[s] = ~temperature_n_q[s];
       status_o.hot[s]         = hot_q[s];
       status_o.critical[s]    = critical_now[s];
       status_o.invalid[s]     = invalid_q[s];

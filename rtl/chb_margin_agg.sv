@@ -171,17 +171,17 @@ module chb_margin_agg
   // ==========================================================================
   // Record output
   // ==========================================================================
-  logic           [      NCL-1:0] pending;
-  logic           [      NCL-1:0] first;
-  logic           [      NCL-1:0] take;
-  logic           [      NCL-1:0] lost;
+  logic           [         NCL-1:0] pending;
+  logic           [         NCL-1:0] first;
+  logic           [         NCL-1:0] take;
+  logic           [         NCL-1:0] lost;
   logic           [DROOP_LOST_W-1:0] lost_count;
-  logic           [CLUSTER_W-1:0] take_index;
-  event_t                         take_event;
-  logic                           rec_load;
-  logic                           rec_valid_q;
-  logic                           rec_clk;
-  chb_droop_rec_t                 rec_q;
+  logic           [   CLUSTER_W-1:0] take_index;
+  event_t                            take_event;
+  logic                              rec_load;
+  logic                              rec_valid_q;
+  logic                              rec_clk;
+  chb_droop_rec_t                    rec_q;
 
   // Lowest-numbered pending cluster first, read through a one-hot AND-OR
   // instead of an indexed multiplexer

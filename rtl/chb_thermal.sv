@@ -108,32 +108,33 @@ module chb_thermal
   // had a valid sample yet.
   localparam bit RING_FLIP = ((NS - 1) % 2) == 1;
 
-  hidden_t                  hidden_old;
-  code_t                    temperature_old;
-  logic                     hot_old;
-  logic                     critical_old;
-  logic                     invalid_old;
-  logic                     clear_old;
-  logic                     primed_old;
-  filter_t                  filter_old;
-  filter_t                  filter_sample;
-  filter_t                  filter_new;
-  logic signed [FILTER_W:0] filter_delta;
-  logic signed [FILTER_W:0] filter_step;
-  logic        [FRACTION_W-1:0] shifted_out;
-  logic                         round_up;
+  hidden_t                        hidden_old;
+  code_t                          temperature_old;
+  logic                           hot_old;
+  logic                           critical_old;
+  logic                           invalid_old;
+  logic                           clear_old;
+  logic                           primed_old;
+  filter_t                        filter_old;
+  filter_t                        filter_sample;
+  filter_t                        filter_new;
+  logic signed [    FILTER_W:0]   filter_delta;
+  logic signed [    FILTER_W:0]   filter_step;
+  logic        [FRACTION_W-1:0]   shifted_out;
+  logic                           round_up;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The sum lies between the old value and the sample, so its sign bit is always 0
-  logic signed [FILTER_W:0] filter_sum;
-  logic        [FILTER_W+1:0] carry_sum;
+  // The sum lies between the old value and the sample, so its sign bit is
+  // always 0. The low bit of the carry sum only brings in the round-up.
+  logic signed [    FILTER_W:0]   filter_sum;
+  logic        [  FILTER_W+1:0]   carry_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  code_t                    temperature;
-  count_t                   count_next;
-  logic                     hot_new;
-  logic                     critical_new;
-  logic                     invalid_new;
-  count_t                   invalid_count_new;
-  logic        [    NS-1:0] clear_pending_q;
+  code_t                          temperature;
+  count_t                         count_next;
+  logic                           hot_new;
+  logic                           critical_new;
+  logic                           invalid_new;
+  count_t                         invalid_count_new;
+  logic        [        NS-1:0]   clear_pending_q;
 
   always_comb begin
     temperature_old = ~temperature_n_q[0];
@@ -170,11 +171,11 @@ module chb_thermal
 
   // A positive step is rounded up and a negative one is floored by the shift,
   // so y moves at least one fraction step and settles exactly on the sample.
-  // Truncating both ways left a rising input up to one code short.
+  // A truncated rising step would stall up to one code short.
   assign shifted_out = filter_delta[FRACTION_W-1:0] & ~({FRACTION_W{1'b1}} << cfg_i.filter_shift);
   assign round_up    = !filter_delta[FILTER_W] && (shifted_out != '0);
 
-  // The round-up bit enters as the carry into an extra low bit, which keeps a single adder
+  // The round-up enters as a carry through an extra low bit, which keeps one adder
   assign carry_sum  = {1'b0, filter_old, round_up} + {filter_step, round_up};
   assign filter_sum = carry_sum[FILTER_W+1:1];
 

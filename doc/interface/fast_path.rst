@@ -82,11 +82,20 @@ Records leave through a one-entry output register on ``rec_valid_o``, ``rec_o`` 
 The register loads when it is empty or when its record is accepted in that cycle (``rec_valid_o``
 and ``rec_ready_i`` both high), and it takes the pending record of the lowest-numbered cluster. A
 record that becomes pending on edge e can therefore be offered from cycle e + 2. While
-``rec_valid_o`` is high and ``rec_ready_i`` is low, ``rec_o`` does not change. A pending record is
-read from ``last_event`` when it loads, so a cluster that starts a new event before its pending
-record has loaded loses that record. A start in the same cycle as the load does not lose it. A
-record in the output register is never replaced. At the top level ``rec_ready_i`` is tied high, so
-one record leaves per cycle, in cluster order among the pending records.
+``rec_valid_o`` is high and ``rec_ready_i`` is low, ``rec_o`` does not change. A record in the output
+register is never replaced. At the top level ``rec_ready_i`` is tied high, so one record leaves per
+cycle, in cluster order among the pending records.
+
+A pending record is read from ``last_event`` when it loads, and a new start overwrites
+``last_event``. When a cluster starts a new event in cycle s while its record is pending and the
+record is not loaded on edge s, the record is discarded on edge s and counted on ``rec_lost_o`` in
+cycle s. ``rec_lost_o`` in cycle s is the number of clusters for which this holds, from 0 to 8. A
+record that loads in its cluster's start cycle is not lost. Note that ``rec_lost_o`` depends on
+``rec_ready_i`` in the same cycle. Every droop event that ends therefore gives exactly one record
+accepted on ``rec_o`` (``rec_valid_o`` and ``rec_ready_i`` high) or one count on ``rec_lost_o``,
+and never both. For example, when all eight clusters end an event in cycle e and start again in
+cycle e + 4 with ``rec_ready_i`` high, the records of clusters 0 to 3 load on edges e + 1 to e + 4
+and ``rec_lost_o`` is 4 in cycle e + 4.
 
 The aggregator ports are listed in the following table.
 
@@ -130,11 +139,60 @@ The aggregator ports are listed in the following table.
      - 1
      - in
      - Droop record accepted
+   * - ``rec_lost_o``
+     - 4
+     - out
+     - Number of pending records discarded in this cycle
    * - ``status_o``
      - ``chb_margin_status_t``
      - out
      - ``warning`` equals ``warning_o`` and ``emergency`` equals ``emergency_o``. ``event_end`` and
        ``last_event`` are described above.
+
+Flop inventory
+^^^^^^^^^^^^^^
+
+The flops of the aggregator are listed in the following table. Start times are clocked through one
+clock gate per cluster and the record register through one more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - State held
+     - Bits
+     - Why
+   * - Cluster minimum codes (8 x 6)
+     - 48
+     - Input register. The event minimum is taken from it.
+   * - Raw warning and emergency (8 x 2)
+     - 16
+     - Input register. The flags are formed before it, so level 7 loads on the next edge.
+   * - Debounced warnings (8)
+     - 8
+     - Drives ``warning_o``.
+   * - Debounce counts (8 x 8)
+     - 64
+     - Every cluster counts its own run, up to a ``DEBOUNCE`` of 255.
+   * - Event running (8)
+     - 8
+     - Tells a start from a running event.
+   * - Event minimum codes (8 x 6)
+     - 48
+     - ``last_event`` and the record.
+   * - Event start times (8 x 23), gated
+     - 184
+     - ``last_event`` and the record.
+   * - Pending records (8)
+     - 8
+     - An ended event waits here for the output register.
+   * - Record register and valid
+     - 33
+     - ``rec_o`` must hold while ``rec_ready_i`` is low.
+
+The aggregator holds 417 flops (``make synth-units``). ``rec_lost_o`` is combinational and adds
+none.
+
 
 Droop sequencer
 ~~~~~~~~~~~~~~~
@@ -231,6 +289,35 @@ The sequencer ports are listed in the following table.
      - out
      - Level and clock stretch of every cluster, equal to the outputs
 
+Flop inventory
+^^^^^^^^^^^^^^
+
+The flops of the sequencer are listed in the following table. The counts are clocked through one
+clock gate that opens at every slot start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - State held
+     - Bits
+     - Why
+   * - Throttle levels (8 x 3)
+     - 24
+     - Drive ``throttle_o`` directly.
+   * - Clock stretch (8)
+     - 8
+     - Held through the hold time after an emergency.
+   * - Restart flags (8)
+     - 8
+     - A restart loads the hold at the next visit, not when it happens.
+   * - Hold and dwell counts (8 x 16), gated ring
+     - 128
+     - ``HOLD`` and ``DWELL`` count up to 65,535 visits.
+
+The sequencer holds 168 flops (``make synth-units``).
+
+
 Thermal unit
 ~~~~~~~~~~~~
 
@@ -239,11 +326,18 @@ every cycle k with k mod 8 equal to s, where k counts from 0 in the first cycle 
 the top level in every cycle whose timestamp is s modulo 8. A sample is invalid when ``valid_i[s]``
 is low or the code is 0 or 1023.
 
-Each sensor holds a filter value y with 10 integer and 7 fraction bits. The first valid sample of a
-sensor after reset loads y with the code (y = 128 x code). Every later valid sample x updates y to y
-+ floor((128 x - y) / 2^F), where F is ``FILTER_SHIFT`` and the division is an arithmetic right
-shift of the signed difference. An invalid sample leaves y unchanged. The filtered temperature T is
-y rounded to a whole code with halves rounded up, T = floor((y + 64) / 128).
+Each sensor holds a filter value y in units of 1/128 code, with 10 integer and 7 fraction bits. The
+first valid sample of a sensor after reset loads y with the code (y = 128 x code). Every later valid
+sample x moves y by a step toward 128 x. With F the value of ``FILTER_SHIFT`` and d = 128 x - y, the
+step is ceil(d / 2^F) when d is positive and floor(d / 2^F) when d is zero or negative. An invalid
+sample leaves y unchanged. The filtered temperature T is y rounded to a whole code with halves
+rounded up, T = floor((y + 64) / 128).
+
+Every nonzero step moves y by at least 1/128 code and never past 128 x. A steady valid input is
+therefore reached exactly for every F from 0 to 7, whether it is approached from below or from
+above, and T then equals the input code. A steady code at a set threshold therefore always sets
+its state. After a step across the whole code range (from 1 to 1022, or back), y equals the new
+input after 1, 17, 39, 78, 149, 281, 521 and 958 valid samples for F = 0 to 7.
 
 Hot and critical are kept with hysteresis. After every sample of a sensor that has had a valid
 sample, hot is set if T is at least ``HOT_SET``, cleared if T is at most ``HOT_CLEAR`` and otherwise
@@ -350,63 +444,48 @@ The thermal ports are listed in the following table.
      - States and rise pulses
 
 Flop inventory
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
-Banks marked as gated are clocked through a clock gate (one per cluster or sensor, and one for each
-ring) instead of a hold multiplexer per bit. The flops of the three units are listed in the
-following table.
+The flops of the thermal unit are listed in the following table. Every sensor bank is clocked
+through its own clock gate and the ring through one more, which opens at every update.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 15 15
+   :widths: 40 10 50
 
-   * - Unit
-     - Register
-     - Flops
-     - Gated
-   * - Margin aggregator
-     - Input register (8 x 8: cluster minimum, raw warning, emergency)
-     - 64
-     - no
-   * - Margin aggregator
-     - Debounced warnings and debounce counts (8 x 9)
-     - 72
-     - no
-   * - Margin aggregator
-     - Event active flags and minimum codes (8 x 7)
+   * - State held
+     - Bits
+     - Why
+   * - Scan index
+     - 3
+     - Sensor sampled in this cycle.
+   * - Sample register (code, valid, first-cycle flag)
+     - 12
+     - Separates the sensor ports from the filter adder.
+   * - Filter integer bits (8 x 10), gated
+     - 80
+     - ``temperature_o``, and the integer part of y.
+   * - Hot, critical and invalid latches (8 x 3), gated
+     - 24
+     - ``hot_o``, ``critical_o`` and the invalid latches.
+   * - Filter fraction bits (8 x 7), gated ring
      - 56
-     - no
-   * - Margin aggregator
-     - Event start times (8 x 23)
-     - 184
-     - yes
-   * - Margin aggregator
-     - Pending flags, record output register and valid
-     - 41
-     - record only
-   * - Droop sequencer
-     - Levels, clock stretch and restart flags (8 x 5)
-     - 40
-     - no
-   * - Droop sequencer
-     - Hold and dwell counts (8 x 16), a ring that turns at every slot start
-     - 128
-     - yes
-   * - Thermal unit
-     - Sensor state at the ports (8 x 13: filter integer bits, hot, critical, invalid latch)
-     - 104
-     - yes
-   * - Thermal unit
-     - Engine ring (8 x 15: filter fraction bits, invalid count)
-     - 120
-     - yes
-   * - Thermal unit
-     - Scan index, sample register, pending clears, rise pulses and pin registers
-     - 28
-     - no
+     - At the largest ``FILTER_SHIFT`` a one-code difference still gives a whole step.
+   * - Invalid counts (8 x 8), gated ring
+     - 64
+     - ``INVALID_LIMIT`` goes up to 255.
+   * - Pending clears (8)
+     - 8
+     - A clear waits for the next update of its sensor.
+   * - Rise pulses (3)
+     - 3
+     - Status events for the register block.
+   * - External pin registers (2)
+     - 2
+     - ``ext_active_o`` and ``ext_out_o``.
 
-The totals are 417 flops for the margin aggregator, 168 for the droop sequencer and 252 for the
-thermal unit.
+The thermal unit holds 252 flops (``make synth-units``).
+
 
 Reset state
 ~~~~~~~~~~~
@@ -423,7 +502,7 @@ The state of the fast path after reset is listed in the following table.
      - Every cluster minimum 63, raw warnings and emergencies low
    * - Debounced warnings, debounce counts, droop events, pending records
      - Low or 0
-   * - ``last_event``, ``event_end``, ``rec_valid_o``
+   * - ``last_event``, ``event_end``, ``rec_valid_o``, ``rec_lost_o``
      - 0
    * - Throttle levels, ``stretch_o``
      - 0

@@ -24,4 +24,6 @@ rtl/chb_power_seq.sv
 rtl/chb_limit_law.sv
 rtl/chb_limit_ctrl.sv
 rtl/chb_dvfs_seq.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_telemetry.sv
 rtl/chb_top.sv

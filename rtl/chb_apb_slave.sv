@@ -25,6 +25,7 @@ module chb_apb_slave
   output logic [APB_DATA_W-1:0]   prdata_o,
   output logic                    pslverr_o,
 
+  output logic                    bus_setup_o,
   output logic                    bus_write_o,
   output logic                    bus_read_o,
   output logic [APB_ADDR_W-1:0]   bus_addr_o,
@@ -55,6 +56,9 @@ module chb_apb_slave
   // ==========================================================================
   // Register bus
   // ==========================================================================
+  // High in each cycle of a read before the one that completes it, so a unit
+  // can latch state along with the read data that the transfer returns
+  assign bus_setup_o = psel_i && !pwrite_i && !access;
   assign bus_write_o = access && pwrite_i;
   assign bus_read_o  = access && !pwrite_i;
   assign bus_addr_o  = paddr_i;

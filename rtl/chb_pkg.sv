@@ -30,6 +30,7 @@ package chb_pkg;
 
   localparam int unsigned APB_ADDR_W        = 12;
   localparam int unsigned APB_DATA_W        = 32;
+  localparam int unsigned TEL_WORD_W        = 6;
 
   // ==========================================================================
   // Configuration

@@ -15,6 +15,7 @@ module chb_regs
   input  logic                                    epoch_last_i,
   input  logic [TIMESTAMP_W-1:0]                  timestamp_i,
 
+  input  logic                                    bus_setup_i,
   input  logic                                    bus_write_i,
   input  logic                                    bus_read_i,
   input  logic [APB_ADDR_W-1:0]                   bus_addr_i,
@@ -41,6 +42,16 @@ module chb_regs
   input  chb_limit_status_t                       limit_status_i,
   input  chb_dvfs_status_t                        dvfs_status_i,
   input  chb_lns_status_t                         lns_status_i,
+
+  output logic                                    telemetry_setup_o,
+  output logic                                    telemetry_read_o,
+  output logic                                    telemetry_write_o,
+  output logic [TEL_WORD_W-1:0]                   telemetry_word_o,
+  output logic [APB_DATA_W-1:0]                   telemetry_wdata_o,
+  input  logic [APB_DATA_W-1:0]                   telemetry_rdata_i,
+  input  logic                                    telemetry_error_i,
+  input  logic                                    log_level_i,
+  input  logic                                    log_drop_i,
   output logic                                    irq_o
 );
 
@@ -54,6 +65,8 @@ module chb_regs
   typedef logic [APB_DATA_W-1:0] data_t;
 
   localparam data_t ID_VALUE = 32'h4348_4201;
+
+  localparam int unsigned TELEMETRY_PAGE = 12;
 
   // ==========================================================================
   // Read-only word layout
@@ -124,6 +137,7 @@ module chb_regs
   logic                          events_hit;
   logic                          status_hit;
   logic                          writable_hit;
+  logic                          telemetry_hit;
   data_t                         settings_rdata;
   data_t                         events_rdata;
   data_t                         status_rdata;
@@ -150,8 +164,20 @@ module chb_regs
   assign write_accept = bus_write_i && full_strobe;
   assign writable_hit = settings_hit || events_hit;
 
-  assign bus_error_o = (bus_write_i && !(full_strobe && writable_hit))
-                    || (bus_read_i && !(writable_hit || status_hit));
+  assign bus_error_o = telemetry_hit
+                    ? telemetry_error_i || (bus_write_i && !full_strobe)
+                    : (bus_write_i && !(full_strobe && writable_hit))
+                      || (bus_read_i && !(writable_hit || status_hit));
+
+  // ==========================================================================
+  // Telemetry page
+  // ==========================================================================
+  assign telemetry_hit     = page_select[TELEMETRY_PAGE];
+  assign telemetry_setup_o = bus_setup_i && telemetry_hit;
+  assign telemetry_read_o  = bus_read_i && telemetry_hit;
+  assign telemetry_write_o = write_accept && telemetry_hit;
+  assign telemetry_word_o  = bus_addr_i[TEL_WORD_W+1:2];
+  assign telemetry_wdata_o = bus_wdata_i;
 
   // ==========================================================================
   // Settings
@@ -207,6 +233,8 @@ module chb_regs
     .dvfs_timeout_i       (dvfs_status_i.timeout_pulse),
     .lns_overflow_i       (lns_status_i.overflow),
     .lns_underflow_i      (lns_status_i.underflow),
+    .log_level_i          (log_level_i),
+    .log_drop_i           (log_drop_i),
     .sensor_clear_o       (sensor_clear_o),
     .fault_clear_o        (fault_clear_o),
     .irq_o                (irq_o)
@@ -296,7 +324,8 @@ module chb_regs
 
   assign status_hit = |status_select;
 
-  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata;
+  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata
+                    | ({APB_DATA_W{telemetry_hit}} & telemetry_rdata_i);
 
   always_comb begin
     status_rdata = '0;
@@ -314,7 +343,7 @@ module chb_regs
 
   a_one_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({settings_hit, events_hit, status_hit}));
+    $onehot0({settings_hit, events_hit, status_hit, telemetry_hit}));
 
   a_refused_write_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,6 +38,8 @@ module chb_regs_events
   input  logic                          dvfs_timeout_i,
   input  logic                          lns_overflow_i,
   input  logic                          lns_underflow_i,
+  input  logic                          log_level_i,
+  input  logic                          log_drop_i,
 
   output logic [CFG.num_sensors-1:0]    sensor_clear_o,
   output logic [CFG.num_clusters-1:0]   fault_clear_o,
@@ -60,7 +62,7 @@ module chb_regs_events
   localparam addr_t SENSOR_INVALID_ADDR = 12'h6A4;
   localparam addr_t DVFS_FAULT_ADDR     = 12'h914;
 
-  localparam int unsigned NUM_IRQ      = 12;
+  localparam int unsigned NUM_IRQ      = 14;
   localparam int unsigned NUM_COUNTERS = NUM_CLUSTERS + 3;
   localparam int unsigned COUNT_W      = 16;
 
@@ -77,6 +79,8 @@ module chb_regs_events
   localparam int unsigned IRQ_DVFS_TIMEOUT   = 9;
   localparam int unsigned IRQ_LNS_OVERFLOW   = 10;
   localparam int unsigned IRQ_LNS_UNDERFLOW  = 11;
+  localparam int unsigned IRQ_LOG_LEVEL      = 12;
+  localparam int unsigned IRQ_LOG_DROP       = 13;
 
   // Decoder select order
   localparam int unsigned D_IRQ_STATUS     = 0;
@@ -158,6 +162,8 @@ module chb_regs_events
     irq_source[IRQ_DVFS_TIMEOUT]   = dvfs_timeout_i;
     irq_source[IRQ_LNS_OVERFLOW]   = lns_overflow_i;
     irq_source[IRQ_LNS_UNDERFLOW]  = lns_underflow_i;
+    irq_source[IRQ_LOG_LEVEL]      = log_level_i;
+    irq_source[IRQ_LOG_DROP]       = log_drop_i;
   end
 
   // ==========================================================================

@@ -143,6 +143,7 @@ module chb_top
   // ==========================================================================
   // Register block
   // ==========================================================================
+  logic                     bus_setup;
   logic                     bus_write;
   logic                     bus_read;
   logic [APB_ADDR_W-1:0]    bus_addr;
@@ -169,6 +170,16 @@ module chb_top
   chb_lns_status_t          lns_status;
   logic [NC-1:0][LNS_W-1:0] core_power;
 
+  logic                     telemetry_setup;
+  logic                     telemetry_read;
+  logic                     telemetry_write;
+  logic [TEL_WORD_W-1:0]    telemetry_word;
+  logic [APB_DATA_W-1:0]    telemetry_wdata;
+  logic [APB_DATA_W-1:0]    telemetry_rdata;
+  logic                     telemetry_error;
+  logic                     log_level;
+  logic                     log_drop;
+
   chb_apb_slave u_apb_slave (
     .clk        (clk),
     .rst_n      (rst_sync_n),
@@ -182,6 +193,7 @@ module chb_top
     .pready_o   (pready),
     .prdata_o   (prdata),
     .pslverr_o  (pslverr),
+    .bus_setup_o(bus_setup),
     .bus_write_o(bus_write),
     .bus_read_o (bus_read),
     .bus_addr_o (bus_addr),
@@ -198,6 +210,7 @@ module chb_top
     .rst_n           (rst_sync_n),
     .epoch_last_i    (epoch_last),
     .timestamp_i     (timestamp),
+    .bus_setup_i     (bus_setup),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),
     .bus_addr_i      (bus_addr),
@@ -222,6 +235,15 @@ module chb_top
     .limit_status_i  (limit_status),
     .dvfs_status_i   (dvfs_status),
     .lns_status_i    (lns_status),
+    .telemetry_setup_o(telemetry_setup),
+    .telemetry_read_o (telemetry_read),
+    .telemetry_write_o(telemetry_write),
+    .telemetry_word_o (telemetry_word),
+    .telemetry_wdata_o(telemetry_wdata),
+    .telemetry_rdata_i(telemetry_rdata),
+    .telemetry_error_i(telemetry_error),
+    .log_level_i     (log_level),
+    .log_drop_i      (log_drop),
     .irq_o           (irq)
   );
 
@@ -232,6 +254,7 @@ module chb_top
   logic [NCL-1:0]           warning;
   logic                     droop_rec_valid;
   chb_droop_rec_t           droop_rec;
+  logic [3:0]               droop_rec_lost;
   logic [NCL-1:0]           hot;
   logic [NCL-1:0]           critical;
   logic                     ext_active;
@@ -293,6 +316,9 @@ module chb_top
     .ext_out_o       (ext_throttle_out),
     .status_o        (thermal_status)
   );
+
+  // The margin aggregator does not report lost records yet
+  assign droop_rec_lost = '0;
 
   // ==========================================================================
   // Epoch path: activity, power model, shared arithmetic
@@ -418,7 +444,9 @@ module chb_top
   chb_alog_rsp_t            alog_rsp;
   logic                     target_valid;
   logic [NCL-1:0][RATIO_W-1:0] target_ratio;
+  logic                     telemetry_alog_valid;
   logic                     telemetry_alog_ready;
+  chb_alog_req_t            telemetry_alog_req;
 
   chb_limit_ctrl #(
     .CFG(CFG)
@@ -452,15 +480,14 @@ module chb_top
     .status_o        (limit_status)
   );
 
-  // Telemetry port of the antilog arbiter is idle until telemetry is built
   chb_arb_fixed #(
     .req_t(chb_alog_req_t)
   ) u_alog_arb (
     .high_valid_i(limit_alog_valid),
     .high_req_i  (limit_alog_req),
     .high_ready_o(limit_alog_ready),
-    .low_valid_i (1'b0),
-    .low_req_i   ('0),
+    .low_valid_i (telemetry_alog_valid),
+    .low_req_i   (telemetry_alog_req),
     .low_ready_o (telemetry_alog_ready),
     .req_valid_o (alog_req_valid),
     .req_o       (alog_req)
@@ -501,6 +528,35 @@ module chb_top
     .fault_o       (dvfs_fault),
     .stuck_o       (dvfs_stuck),
     .status_o      (dvfs_status)
+  );
+
+  // ==========================================================================
+  // Telemetry
+  // ==========================================================================
+  chb_telemetry #(
+    .CFG(CFG)
+  ) u_telemetry (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .epoch_last_i    (epoch_last),
+    .cluster_power_i (cluster_power),
+    .alog_req_valid_o(telemetry_alog_valid),
+    .alog_req_ready_i(telemetry_alog_ready),
+    .alog_req_o      (telemetry_alog_req),
+    .alog_rsp_valid_i(alog_rsp_valid),
+    .alog_rsp_i      (alog_rsp),
+    .rec_valid_i     (droop_rec_valid),
+    .rec_i           (droop_rec),
+    .rec_lost_i      (droop_rec_lost),
+    .bus_setup_i     (telemetry_setup),
+    .bus_read_i      (telemetry_read),
+    .bus_write_i     (telemetry_write),
+    .bus_word_i      (telemetry_word),
+    .bus_wdata_i     (telemetry_wdata),
+    .bus_rdata_o     (telemetry_rdata),
+    .bus_error_o     (telemetry_error),
+    .log_level_o     (log_level),
+    .log_drop_o      (log_drop)
   );
 
   // ==========================================================================

@@ -51,6 +51,10 @@
 #define CHB_IRQ_STATUS_LNS_OVERFLOW_MASK      0x00000400u
 #define CHB_IRQ_STATUS_LNS_UNDERFLOW_SHIFT    11u
 #define CHB_IRQ_STATUS_LNS_UNDERFLOW_MASK     0x00000800u
+#define CHB_IRQ_STATUS_LOG_LEVEL_SHIFT        12u
+#define CHB_IRQ_STATUS_LOG_LEVEL_MASK         0x00001000u
+#define CHB_IRQ_STATUS_LOG_DROP_SHIFT         13u
+#define CHB_IRQ_STATUS_LOG_DROP_MASK          0x00002000u
 
 #define CHB_IRQ_ENABLE                        0x014u
 #define CHB_IRQ_ENABLE_RESET                  0x00000000u
@@ -78,6 +82,10 @@
 #define CHB_IRQ_ENABLE_LNS_OVERFLOW_MASK      0x00000400u
 #define CHB_IRQ_ENABLE_LNS_UNDERFLOW_SHIFT    11u
 #define CHB_IRQ_ENABLE_LNS_UNDERFLOW_MASK     0x00000800u
+#define CHB_IRQ_ENABLE_LOG_LEVEL_SHIFT        12u
+#define CHB_IRQ_ENABLE_LOG_LEVEL_MASK         0x00001000u
+#define CHB_IRQ_ENABLE_LOG_DROP_SHIFT         13u
+#define CHB_IRQ_ENABLE_LOG_DROP_MASK          0x00002000u
 
 #define CHB_LNS_STATUS                        0x018u
 #define CHB_LNS_STATUS_RESET                  0x00000000u
@@ -568,5 +576,41 @@
 #define CHB_DVFS_FAULT_RESET                  0x00000000u
 #define CHB_DVFS_FAULT_FAULT_SHIFT            0u
 #define CHB_DVFS_FAULT_FAULT_MASK             0x000000FFu
+
+#define CHB_ENERGY_LO_COUNT                   8u
+#define CHB_ENERGY_LO(n)                      (0xC00u + 8u * (n))
+#define CHB_ENERGY_LO_RESET                   0x00000000u
+#define CHB_ENERGY_LO_ENERGY_SHIFT            0u
+#define CHB_ENERGY_LO_ENERGY_MASK             0xFFFFFFFFu
+
+#define CHB_ENERGY_HI_COUNT                   8u
+#define CHB_ENERGY_HI(n)                      (0xC04u + 8u * (n))
+#define CHB_ENERGY_HI_RESET                   0x00000000u
+#define CHB_ENERGY_HI_ENERGY_SHIFT            0u
+#define CHB_ENERGY_HI_ENERGY_MASK             0xFFFFFFFFu
+
+#define CHB_DROOP_LOG_POP                     0xC40u
+#define CHB_DROOP_LOG_POP_RESET               0x00000000u
+#define CHB_DROOP_LOG_POP_MIN_CODE_SHIFT      0u
+#define CHB_DROOP_LOG_POP_MIN_CODE_MASK       0x0000003Fu
+#define CHB_DROOP_LOG_POP_TIMESTAMP_SHIFT     6u
+#define CHB_DROOP_LOG_POP_TIMESTAMP_MASK      0x1FFFFFC0u
+#define CHB_DROOP_LOG_POP_CLUSTER_SHIFT       29u
+#define CHB_DROOP_LOG_POP_CLUSTER_MASK        0xE0000000u
+
+#define CHB_DROOP_LOG_COUNT                   0xC44u
+#define CHB_DROOP_LOG_COUNT_RESET             0x00000000u
+#define CHB_DROOP_LOG_COUNT_COUNT_SHIFT       0u
+#define CHB_DROOP_LOG_COUNT_COUNT_MASK        0x0000003Fu
+
+#define CHB_DROOP_LOG_DROPS                   0xC48u
+#define CHB_DROOP_LOG_DROPS_RESET             0x00000000u
+#define CHB_DROOP_LOG_DROPS_DROPS_SHIFT       0u
+#define CHB_DROOP_LOG_DROPS_DROPS_MASK        0x0000FFFFu
+
+#define CHB_DROOP_LOG_LEVEL                   0xC4Cu
+#define CHB_DROOP_LOG_LEVEL_RESET             0x00000010u
+#define CHB_DROOP_LOG_LEVEL_LEVEL_SHIFT       0u
+#define CHB_DROOP_LOG_LEVEL_LEVEL_MASK        0x0000003Fu
 
 #endif /* CHB_REGS_H */

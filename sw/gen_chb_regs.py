@@ -34,6 +34,7 @@ class Register:
     access: str
     fields: list
     count: int = 1
+    stride: int = 4
 
     def reset(self):
         value = 0
@@ -48,7 +49,7 @@ class Register:
         return value
 
     def offsets(self):
-        return [self.offset + 4 * index for index in range(self.count)]
+        return [self.offset + self.stride * index for index in range(self.count)]
 
 
 def lns(name="LNS", reset=LNS_ZERO):
@@ -79,6 +80,8 @@ IRQ_FIELDS = [
     Field("DVFS_TIMEOUT", 9, 1),
     Field("LNS_OVERFLOW", 10, 1),
     Field("LNS_UNDERFLOW", 11, 1),
+    Field("LOG_LEVEL", 12, 1),
+    Field("LOG_DROP", 13, 1),
 ]
 
 COUNT = [Field("COUNT", 0, 16)]
@@ -197,6 +200,17 @@ REGISTERS = [
     Register("DVFS_FAULT", 0x914, "W1P", [Field("FAULT", 0, 8)]),
 ]
 
+# Registers of the telemetry unit, reached through the telemetry page
+TELEMETRY_REGISTERS = [
+    Register("ENERGY_LO", 0xC00, "RO", [Field("ENERGY", 0, 32)], count=8, stride=8),
+    Register("ENERGY_HI", 0xC04, "RO", [Field("ENERGY", 0, 32)], count=8, stride=8),
+    Register("DROOP_LOG_POP", 0xC40, "RO",
+             [Field("MIN_CODE", 0, 6), Field("TIMESTAMP", 6, 23), Field("CLUSTER", 29, 3)]),
+    Register("DROOP_LOG_COUNT", 0xC44, "RO", [Field("COUNT", 0, 6)]),
+    Register("DROOP_LOG_DROPS", 0xC48, "WC", [Field("DROPS", 0, 16)]),
+    Register("DROOP_LOG_LEVEL", 0xC4C, "RW", [Field("LEVEL", 0, 6, 16)]),
+]
+
 STATUS_BASE = 0x600
 STATUS_END = 0xA00
 TELEMETRY_BASE = 0xC00
@@ -221,11 +235,11 @@ def header():
         f"#define CHB_TELEMETRY_SIZE 0x{TELEMETRY_SIZE:03X}u",
         "",
     ]
-    for register in REGISTERS:
+    for register in REGISTERS + TELEMETRY_REGISTERS:
         name = f"CHB_{register.name}"
         if register.count > 1:
             lines.append(f"#define {name}_COUNT {register.count}u")
-            lines.append(f"#define {name}(n) (0x{register.offset:03X}u + 4u * (n))")
+            lines.append(f"#define {name}(n) (0x{register.offset:03X}u + {register.stride}u * (n))")
         else:
             lines.append(f"#define {name} 0x{register.offset:03X}u")
         lines.append(f"#define {name}_RESET 0x{register.reset():08X}u")

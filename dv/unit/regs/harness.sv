@@ -42,12 +42,15 @@ module chb_regs_harness
   input  chb_limit_status_t                   limit_status,
   input  chb_dvfs_status_t                    dvfs_status,
   input  chb_lns_status_t                     lns_status,
+  input  logic                                log_level,
+  input  logic                                log_drop,
   output logic                                irq
 );
 
   localparam logic [EPOCH_CYCLE_W-1:0] EPOCH_LAST = EPOCH_CYCLE_W'(CFG.epoch_cycles - 1);
 
   logic [TIMESTAMP_W-1:0]  timestamp;
+  logic                    bus_setup;
   logic                    bus_write;
   logic                    bus_read;
   logic [APB_ADDR_W-1:0]   bus_addr;
@@ -55,6 +58,13 @@ module chb_regs_harness
   logic [APB_DATA_W/8-1:0] bus_wstrb;
   logic [APB_DATA_W-1:0]   bus_rdata;
   logic                    bus_error;
+  logic                    telemetry_read;
+  logic                    telemetry_write;
+
+  // No telemetry unit in this harness, so its whole page is undefined
+  logic                    telemetry_error;
+
+  assign telemetry_error = telemetry_read || telemetry_write;
 
   // Timing base as in the top level
   assign epoch_last = (epoch_cycle == EPOCH_LAST);
@@ -82,6 +92,7 @@ module chb_regs_harness
     .pready_o   (pready),
     .prdata_o   (prdata),
     .pslverr_o  (pslverr),
+    .bus_setup_o(bus_setup),
     .bus_write_o(bus_write),
     .bus_read_o (bus_read),
     .bus_addr_o (bus_addr),
@@ -98,6 +109,7 @@ module chb_regs_harness
     .rst_n           (rst_n),
     .epoch_last_i    (epoch_last),
     .timestamp_i     (timestamp),
+    .bus_setup_i     (bus_setup),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),
     .bus_addr_i      (bus_addr),
@@ -122,6 +134,15 @@ module chb_regs_harness
     .limit_status_i  (limit_status),
     .dvfs_status_i   (dvfs_status),
     .lns_status_i    (lns_status),
+    .telemetry_setup_o(),
+    .telemetry_read_o (telemetry_read),
+    .telemetry_write_o(telemetry_write),
+    .telemetry_word_o (),
+    .telemetry_wdata_o(),
+    .telemetry_rdata_i('0),
+    .telemetry_error_i(telemetry_error),
+    .log_level_i     (log_level),
+    .log_drop_i      (log_drop),
     .irq_o           (irq)
   );
 

@@ -20,7 +20,7 @@ EPOCH_CYCLES = 320
 CLOCK_NS = 10
 
 STATUS_PORTS = ("margin_status", "droop_status", "thermal_status", "power_status", "core_power",
-                "limit_status", "dvfs_status", "lns_status")
+                "limit_status", "dvfs_status", "lns_status", "log_level", "log_drop")
 
 
 # ============================================================================
@@ -436,6 +436,8 @@ IRQ_SOURCES = [
     ("DVFS_TIMEOUT", "dvfs_status", model.DVFS_STATUS.pack({"timeout_pulse": 1})),
     ("LNS_OVERFLOW", "lns_status", model.LNS_STATUS.pack({"overflow": 1})),
     ("LNS_UNDERFLOW", "lns_status", model.LNS_STATUS.pack({"underflow": 1})),
+    ("LOG_LEVEL", "log_level", 1),
+    ("LOG_DROP", "log_drop", 1),
 ]
 
 

@@ -17,7 +17,7 @@ PKG       := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity bench-lns bench-dvfs
+                bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
 TOP_BENCHES  := top-control top-epoch
 TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                 dv/tests/test_dvfs.py dv/tests/test_power.py
@@ -75,6 +75,10 @@ bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
 	  rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
 	  --build $(TEST_DIR)/dvfs
+
+bench-telemetry:
+	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
+	  rtl/chb_telemetry.sv --tests dv/unit/telemetry/test_telemetry.py --build $(TEST_DIR)/telemetry
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \

@@ -106,8 +106,8 @@ def _build():
     add("ID", 0x000, RO, Field("ID", 0, 32, ID_VALUE))
     add("CTRL", 0x004, W1S, Field("COMMIT", 0, 1))
     add("TIMESTAMP", 0x008, RO, Field("TIMESTAMP", 0, 32))
-    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, 12))
-    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, 12))
+    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, 14))
+    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, 14))
     add("LNS_STATUS", 0x018, W1C, Field("OVERFLOW", 0, 1), Field("UNDERFLOW", 1, 1))
     for n in range(8):
         add(f"DROOP_COUNT{n}", 0x040 + 4 * n, WC, Field("COUNT", 0, 16))

@@ -400,7 +400,7 @@ class DvfsScoreboard(Scoreboard):
 
 # IRQ_STATUS bits whose sources the fast-path and DVFS models provide
 IRQ_MODELED = 0x31F
-STATUS_MASK = 0xFFF
+STATUS_MASK = 0x3FFF
 COUNT_MAX   = 0xFFFF
 
 

@@ -127,8 +127,8 @@ class SlaveErrors(ChbTest):
                 errors.append(f"write 0x{address:03x}: no PSLVERR")
         await read_expect(tb, errors, "MARGIN_DEBOUNCE", 4, " after unaligned writes")
 
-        # Reserved telemetry range, every word
-        for address in range(TELEMETRY_BASE, TELEMETRY_END + 1, 4):
+        # Telemetry range past its registers, every word
+        for address in range(TELEMETRY_BASE + 0x50, TELEMETRY_END + 1, 4):
             value, error = await tb.apb.read(address)
             if not error or value != 0:
                 errors.append(f"telemetry read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}")

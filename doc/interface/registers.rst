@@ -43,8 +43,9 @@ Unit ports
 ~~~~~~~~~~
 
 The APB4 pins end in ``chb_apb_slave``, which passes each access phase to ``chb_regs`` as a
-one-cycle read or write strobe on an internal register bus. The ports of ``chb_regs`` towards the
-other units are listed in the following table.
+one-cycle read or write strobe on an internal register bus. It also raises a setup strobe in each
+cycle of a read before the access edge, which the register block passes on to telemetry. The ports
+of ``chb_regs`` towards the other units are listed in the following table.
 
 ========================== ====== ===================================================================
 Port                       Dir    Description
@@ -62,6 +63,10 @@ Port                       Dir    Description
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
 ``core_power_i``           in     Core powers, read through ``CORE_POWER0-31``
+``telemetry_*``            both   Setup, read and write strobes, word offset, write data, read data and
+                                  PSLVERR of the telemetry page
+``log_level_i``            in     Interrupt source ``LOG_LEVEL`` of telemetry
+``log_drop_i``             in     Interrupt source ``LOG_DROP`` of telemetry
 ``irq_o``                  out    Interrupt, drives ``irq``
 ========================== ====== ===================================================================
 
@@ -273,8 +278,8 @@ Register             Bits   Field          Access Reset      Meaning
 ``ID``               31:0   ``ID``         RO     0x43484201 Constant
 ``CTRL``             0      ``COMMIT``     W1S    0          Commit pending
 ``TIMESTAMP``        31:0   ``TIMESTAMP``  RO     0          Cycles since reset
-``IRQ_STATUS``       11:0   see above      W1C    0          Interrupt status
-``IRQ_ENABLE``       11:0   see above      RW     0          Interrupt enable, same bit order
+``IRQ_STATUS``       13:0   see above      W1C    0          Interrupt status
+``IRQ_ENABLE``       13:0   see above      RW     0          Interrupt enable, same bit order
 ``LNS_STATUS``       0      ``OVERFLOW``   W1C    0          An LNS result has overflowed since last clear
 ``LNS_STATUS``       1      ``UNDERFLOW``  W1C    0          An LNS result has underflowed since last clear
 ``DROOP_COUNT0-7``   15:0   ``COUNT``      WC     0          Event count, saturating

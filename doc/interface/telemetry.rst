@@ -12,17 +12,27 @@ Energy counters
 Counter ``n`` holds the energy of cluster ``n`` in units of 2^-16 W x 1 us. Once per epoch it is
 advanced by the cluster's published power (``CLUSTER_POWERn``) converted to fixed point by the
 antilog converter, which is the power in watts with 16 fraction bits and, because an epoch lasts
-1 us, also the energy of the epoch in counter units. The zero word adds 0. The counters wrap
-modulo 2^64 and are cleared only by reset. One adder serves all eight counters.
+1 us, also the energy of the epoch in counter units. The zero word adds 0, and the sign flag of a
+published word is not used. The counters wrap modulo 2^64 and are cleared only by reset. One adder
+serves all eight counters.
 
 The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``.
 Telemetry presents the antilog requests of clusters 0 to 7 in cluster order from cycle 0 of the
 epoch on the low-priority port of the antilog arbiter. A request that is not accepted because
-the limit stage holds the converter is presented again in the next cycle. Counter ``n`` is
-updated on one clock edge, a fixed number of cycles after its request is accepted, and all 64 bits
-change on that edge. Every counter of an epoch has been updated by cycle 32 of the epoch unless the
-limit stage used the converter in cycles 0 to 31, and in every case by the end of the epoch.
-Until the power model first publishes, the published powers are the zero word and add nothing.
+the limit stage holds the converter is presented again in the next cycle. The response of a
+request accepted in cycle ``a`` arrives in cycle ``a + 2``, and counter ``n`` is updated on the edge
+that ends cycle ``a + 3``. All 64 bits change on that edge. The adder takes the low 32 bits in the
+response cycle and the carry into the high 32 bits in the cycle after it, because a 64-bit add does
+not fit one cycle at the slow corner. When the limit stage leaves the converter free, counter ``n``
+is updated on the edge that ends cycle ``n + 3``, so every counter has its new value from cycle 11.
+Every counter of an epoch has been updated by cycle 32 of the epoch unless the limit stage used the
+converter in cycles 0 to 31, and in every case by the end of the epoch, because the limit stage
+uses the converter in at most eight cycles of an epoch. Until the power model first publishes, the
+published powers are the zero word and add nothing.
+
+Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY`` and uses bits 2:0
+of its tag as the cluster. The limit controller takes only responses with ``src`` equal to
+``ALOG_SRC_LIMIT``, so neither unit sees the results of the other.
 
 Firmware reads a counter as two 32-bit words, the low word first. A read of ``ENERGY_LOn`` returns
 bits 31:0 of counter ``n`` and copies bits 63:32 of the same value into one holding register,
@@ -30,6 +40,11 @@ which is shared by all eight counters. A read of any ``ENERGY_HIn`` returns the 
 Both words of a low-then-high pair therefore come from one value of the counter, even when the
 counter is updated between the two reads. A read of the low word of another counter between the
 two reads replaces the holding register. The holding register resets to 0.
+
+The holding register is loaded on the edge that ends the setup phase of the low-word read, which
+is the edge on which the APB slave samples the low word. A transfer with a wait state loads it on
+every edge before the access edge, and the last load belongs to the value returned. A read of
+``ENERGY_HIn`` in the setup phase of the next transfer therefore already sees the new high word.
 
 Droop log
 ~~~~~~~~~
@@ -67,12 +82,16 @@ removes nothing, even if a record is written in the setup phase. ``DROOP_LOG_COU
 number of entries held, 0 to 32, because every 32-bit pattern is a valid entry. A removal and a
 write in the same cycle both take effect, also when the log is full, so the count is unchanged.
 
+Whether a pop removes an entry is decided in the last cycle before the access edge, which is the
+cycle whose read data the transfer returns. The log removes the head entry on the access edge only
+if it held an entry in that cycle. A write of ``DROOP_LOG_POP`` is refused and removes nothing.
+
 Lost records
 ~~~~~~~~~~~~
 
 ``DROOP_LOG_DROPS`` is a 16-bit counter that saturates at 0xFFFF. On the edge that ends each cycle
 it adds the number of records lost in that cycle, which is the aggregator's lost-record count
-``rec_lost_o`` plus 1 for a record dropped by a full log. Several records can be lost in one cycle,
+``rec_lost_o`` (telemetry input ``rec_lost_i``, 4 bits) plus 1 for a record dropped by a full log. Several records can be lost in one cycle,
 because a full log and up to eight clusters restarting their events during the hand-over can meet.
 Every droop event that ends therefore gives exactly one log entry or one count in
 ``DROOP_LOG_DROPS``, until the counter saturates. A write to ``DROOP_LOG_DROPS`` clears it, and a
@@ -96,7 +115,93 @@ Telemetry drives two interrupt sources of the register block, listed in the foll
 
 ``LOG_LEVEL`` is a level, so its status bit sets again after a clear while the log still holds at
 least ``DROOP_LOG_LEVEL`` entries. Firmware empties the log below the level before it clears the
-bit.
+bit. Both sources are combinational in the cycle named, and the register block sets their status
+bits on the edge that ends it. A level above 32 never raises ``LOG_LEVEL``.
+
+Ports
+~~~~~
+
+The register block passes every transfer of the telemetry page (offsets 0xC00 to 0xCFF) to
+telemetry as strobes with the word offset in the page. The strobes are only high for word-aligned
+offsets, and the write strobe only for ``pstrb`` = 1111. The ports of ``chb_telemetry`` are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 8 48
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - 1 each
+     - in
+     - Clock and synchronized active-low reset
+   * - ``epoch_last_i``
+     - 1
+     - in
+     - High in cycle 319, starts the requests of the next epoch
+   * - ``cluster_power_i``
+     - 8 x 17
+     - in
+     - Published cluster powers (LNS) of the power sequencer
+   * - ``alog_req_valid_o``
+     - 1
+     - out
+     - Antilog request valid, low-priority port of the antilog arbiter
+   * - ``alog_req_ready_i``
+     - 1
+     - in
+     - Request accepted, low while the limit stage holds the converter
+   * - ``alog_req_o``
+     - ``chb_alog_req_t``
+     - out
+     - Cluster power, tag = cluster
+   * - ``alog_rsp_valid_i``, ``alog_rsp_i``
+     - 1, ``chb_alog_rsp_t``
+     - in
+     - Antilog responses of both sources
+   * - ``rec_valid_i``, ``rec_i``
+     - 1, ``chb_droop_rec_t``
+     - in
+     - Droop record of the margin aggregator, taken in every cycle in which it is valid
+   * - ``rec_lost_i``
+     - 4
+     - in
+     - Records lost by the aggregator in the cycle
+   * - ``bus_setup_i``
+     - 1
+     - in
+     - High in each cycle of a read of the page before the cycle that completes it
+   * - ``bus_read_i``, ``bus_write_i``
+     - 1 each
+     - in
+     - One-cycle read and write strobes in the access phase
+   * - ``bus_word_i``
+     - 6
+     - in
+     - Word offset in the page (``paddr[7:2]``)
+   * - ``bus_wdata_i``
+     - 32
+     - in
+     - Write data
+   * - ``bus_rdata_o``
+     - 32
+     - out
+     - Read data of the addressed word, 0 for an undefined word
+   * - ``bus_error_o``
+     - 1
+     - out
+     - Undefined word read, or write of a word that is not writable
+   * - ``log_level_o``, ``log_drop_o``
+     - 1 each
+     - out
+     - Interrupt sources ``LOG_LEVEL`` and ``LOG_DROP``
+
+``bus_setup_i`` comes from ``chb_apb_slave`` (``bus_setup_o``), which raises it in every cycle of a
+read transfer with ``psel`` high before the access edge. It lets the holding register and the pop
+decision use the same cycle as the read data.
 
 Registers
 ~~~~~~~~~
@@ -118,7 +223,7 @@ Offset      Name                         Access Reset       Description
 
 A read of a telemetry register returns its contents in the setup phase, as for every register.
 A write of a read-only telemetry register returns PSLVERR and has no effect, also no removal from
-the log.
+the log. A write with ``pstrb`` other than 1111 returns PSLVERR as everywhere in the register space.
 
 Collisions
 ~~~~~~~~~~
@@ -150,3 +255,51 @@ Reset clears every energy counter, the holding register, the log pointers and co
 counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
 are never visible, because an empty log returns 0. An access in the first cycle out of reset sees
 the wait state of the APB slave, and no record is taken before the first cycle out of reset.
+
+Flops
+~~~~~
+
+The droop log is held in ``chb_ram_1r1w``, a flop array at this size (1,024 bits). Each of its 32
+rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and the read port is
+a mux on the head pointer. The energy counters, the holding register and the drop counter load
+through one clock gate each for the same reason, which makes 42 clock gates in all. Flops with a
+reset hold the complement of their value, because the library flops with a reset have an inverted
+output only. The flops of telemetry are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - State
+     - Bits
+     - Why
+   * - Energy counters (8 x 64)
+     - 512
+     - 64-bit energy per cluster, reset to 0
+   * - Holding register
+     - 32
+     - High word of the last low-word read
+   * - Adder stage (valid, cluster, low sum, carry)
+     - 37
+     - Splits the 64-bit add over two cycles
+   * - Request valid and cluster
+     - 4
+     - Steps the antilog requests through the clusters
+   * - Log storage (32 x 32)
+     - 1,024
+     - Log entries, not reset
+   * - Log head and tail pointers (2 x 6)
+     - 12
+     - The extra bit tells a full log from an empty one, and the count is their difference
+   * - Pop decision
+     - 1
+     - Log not empty in the cycle whose read data a pop returns
+   * - ``DROOP_LOG_DROPS``
+     - 16
+     - Lost-record count
+   * - ``DROOP_LOG_LEVEL``
+     - 6
+     - Log level threshold
+   * - Total
+     - 1,644
+     -

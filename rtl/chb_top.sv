@@ -576,6 +576,10 @@ module chb_top
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     !(power_lns_valid && power_lns_ready && limit_lns_valid && limit_lns_ready));
+
+  a_alog_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    !(limit_alog_valid && limit_alog_ready && telemetry_alog_valid && telemetry_alog_ready));
 `endif
 
 endmodule

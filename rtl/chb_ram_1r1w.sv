@@ -44,7 +44,19 @@ module chb_ram_1r1w #(
   // ==========================================================================
   // Read port
   // ==========================================================================
-  assign read_data_o = storage[read_addr_i];
+  // An AND-OR on a decoded address maps to fewer cells than a mux tree
+  logic [DEPTH-1:0] read_select;
+
+  for (genvar row = 0; row < DEPTH; row++) begin : g_select
+    assign read_select[row] = (read_addr_i == ADDR_W'(row));
+  end
+
+  always_comb begin
+    read_data_o = '0;
+    for (int row = 0; row < DEPTH; row++) begin
+      read_data_o |= {WIDTH{read_select[row]}} & storage[row];
+    end
+  end
 
   // ==========================================================================
   // Assertions

@@ -118,26 +118,39 @@ module chb_telemetry
   // The 64-bit add is split over two cycles. The low half is added in the
   // response cycle and the high half takes the carry one cycle later, when
   // both halves are written together.
-  logic [NCL-1:0][ENERGY_W-1:0] energy_n;
+  logic [NCL-1:0][ENERGY_W-1:0] energy;
 
   logic                         response_hit;
-  logic [CLUSTER_W-1:0]         response_cluster;
+  logic [NCL-1:0]               response_select;
   logic [HALF_W-1:0]            response_low;
   logic [HALF_W:0]              low_sum;
 
   logic                         sum_valid;
-  logic [CLUSTER_W-1:0]         sum_cluster;
+  logic [NCL-1:0]               sum_select;
   logic [HALF_W-1:0]            sum_low;
   logic                         sum_carry;
+  logic [HALF_W-1:0]            sum_old_high;
   logic [HALF_W-1:0]            sum_high;
   logic [ENERGY_W-1:0]          energy_next;
 
-  assign response_hit     = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
-  assign response_cluster = alog_rsp_i.tag[CLUSTER_W-1:0];
+  assign response_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
 
-  // Counters are stored inverted, so the inversion sits after each mux
-  assign response_low = ~energy_n[response_cluster][HALF_W-1:0];
-  assign low_sum      = response_low + alog_rsp_i.res[HALF_W-1:0];
+  for (genvar c = 0; c < NCL; c++) begin : g_response_select
+    assign response_select[c] = (alog_rsp_i.tag[CLUSTER_W-1:0] == CLUSTER_W'(c));
+  end
+
+  // Counter reads are AND-OR on one-hot selects, which map to fewer cells
+  // than mux trees
+  always_comb begin
+    response_low = '0;
+    sum_old_high = '0;
+    for (int c = 0; c < NCL; c++) begin
+      response_low |= {HALF_W{response_select[c]}} & energy[c][HALF_W-1:0];
+      sum_old_high |= {HALF_W{sum_select[c]}} & energy[c][ENERGY_W-1:HALF_W];
+    end
+  end
+
+  assign low_sum = response_low + alog_rsp_i.res[HALF_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,39 +161,39 @@ module chb_telemetry
   end
 
   always_ff @(posedge clk) begin
-    sum_cluster <= response_cluster;
-    sum_low     <= low_sum[HALF_W-1:0];
-    sum_carry   <= low_sum[HALF_W];
+    sum_select <= response_select;
+    sum_low    <= low_sum[HALF_W-1:0];
+    sum_carry  <= low_sum[HALF_W];
   end
 
-  assign sum_high    = ~energy_n[sum_cluster][ENERGY_W-1:HALF_W] + HALF_W'(sum_carry);
+  assign sum_high    = sum_old_high + HALF_W'(sum_carry);
   assign energy_next = {sum_high, sum_low};
 
   // ==========================================================================
   // Energy counters
   // ==========================================================================
-  // The library flops with a reset have an inverted output only, so every
-  // counter holds its complement and reads need no inverter per bit
+  // Reset flops have an inverted output only, so each counter holds its
+  // complement and its output pin gives the true value
   for (genvar c = 0; c < NCL; c++) begin : g_counter
     logic                counter_clk;
-    logic [ENERGY_W-1:0] value_n;
+    logic [ENERGY_W-1:0] stored_n;
 
     chb_clock_gate u_gate (
       .clk      (clk),
-      .en_i     ((sum_valid && (sum_cluster == CLUSTER_W'(c))) || !rst_n),
+      .en_i     ((sum_valid && sum_select[c]) || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (counter_clk)
     );
 
     always_ff @(posedge counter_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value_n <= '1;
+        stored_n <= '1;
       end else begin
-        value_n <= ~energy_next;
+        stored_n <= ~energy_next;
       end
     end
 
-    assign energy_n[c] = value_n;
+    assign energy[c] = ~stored_n;
   end
 
   // ==========================================================================
@@ -188,14 +201,25 @@ module chb_telemetry
   // ==========================================================================
   // Loaded on the edge that ends the setup phase of a low-word read, the same
   // edge on which the APB slave samples the low word
-  logic [ENERGY_W-1:0] bus_energy_n;
+  logic [NCL-1:0]      bus_select;
+  logic [ENERGY_W-1:0] bus_energy;
   logic                hold_load;
   logic                hold_clk;
   logic [HALF_W-1:0]   hold_n;
   logic [HALF_W-1:0]   hold;
 
-  assign bus_energy_n = energy_n[bus_word_i[CLUSTER_W:1]];
-  assign hold_load    = bus_setup_i && energy_low_hit;
+  for (genvar c = 0; c < NCL; c++) begin : g_bus_select
+    assign bus_select[c] = (bus_word_i[CLUSTER_W:1] == CLUSTER_W'(c));
+  end
+
+  always_comb begin
+    bus_energy = '0;
+    for (int c = 0; c < NCL; c++) begin
+      bus_energy |= {ENERGY_W{bus_select[c]}} & energy[c];
+    end
+  end
+
+  assign hold_load = bus_setup_i && energy_low_hit;
 
   chb_clock_gate u_gate_hold (
     .clk      (clk),
@@ -208,7 +232,7 @@ module chb_telemetry
     if (!rst_n) begin
       hold_n <= '1;
     end else begin
-      hold_n <= bus_energy_n[ENERGY_W-1:HALF_W];
+      hold_n <= ~bus_energy[ENERGY_W-1:HALF_W];
     end
   end
 
@@ -322,7 +346,7 @@ module chb_telemetry
   // ==========================================================================
   always_comb begin
     bus_rdata_o = '0;
-    bus_rdata_o |= {APB_DATA_W{energy_low_hit}} & data_t'(~bus_energy_n[HALF_W-1:0]);
+    bus_rdata_o |= {APB_DATA_W{energy_low_hit}} & data_t'(bus_energy[HALF_W-1:0]);
     bus_rdata_o |= {APB_DATA_W{energy_hit && bus_word_i[0]}} & data_t'(hold);
     bus_rdata_o |= {APB_DATA_W{pop_hit && !log_empty}} & data_t'(head_entry);
     bus_rdata_o |= {APB_DATA_W{count_hit}} & data_t'(log_count);
@@ -365,7 +389,11 @@ module chb_telemetry
 
   a_one_update_per_cluster :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sum_valid && response_hit |-> sum_cluster != response_cluster);
+    sum_valid && response_hit |-> (sum_select & response_select) == '0);
+
+  a_updates_done_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_last_i |-> !sum_valid && outstanding == '0);
 
   // Log pointers and count
   a_count_range :
@@ -393,7 +421,7 @@ module chb_telemetry
 
   a_hold_matches_low :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold_load |=> hold == $past(~bus_energy_n[ENERGY_W-1:HALF_W]));
+    hold_load |=> hold == $past(bus_energy[ENERGY_W-1:HALF_W]));
 
   // Drop counter
   a_drops_saturate :

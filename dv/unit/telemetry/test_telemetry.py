@@ -247,8 +247,11 @@ class Bench:
 
 
 def deposit_energy(dut, cluster, value):
-    """Load a counter of the simulation build, which has no such hook in the product."""
-    dut.g_counter[cluster].value_n.value = ~value & tm.ENERGY_MASK
+    """Load a counter of the simulation build, which has no such hook in the product.
+
+    The counter flops hold the complement of the counter.
+    """
+    dut.g_counter[cluster].stored_n.value = ~value & tm.ENERGY_MASK
 
 
 # ============================================================================

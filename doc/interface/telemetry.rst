@@ -261,10 +261,12 @@ Flops
 
 The droop log is held in ``chb_ram_1r1w``, a flop array at this size (1,024 bits). Each of its 32
 rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and the read port is
-a mux on the head pointer. The energy counters, the holding register and the drop counter load
-through one clock gate each for the same reason, which makes 42 clock gates in all. Flops with a
-reset hold the complement of their value, because the library flops with a reset have an inverted
-output only. The flops of telemetry are listed in the following table.
+an AND-OR of the rows on the decoded head pointer. The energy counters, the holding register and
+the drop counter load through one clock gate each for the same reason, which makes 42 clock gates
+in all. The counters are read through AND-OR selects as well, one for the bus and one for each half
+of the adder. Flops with a reset hold the complement of their value, because the library flops
+with a reset have an inverted output only. The flops of telemetry are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -279,8 +281,8 @@ output only. The flops of telemetry are listed in the following table.
    * - Holding register
      - 32
      - High word of the last low-word read
-   * - Adder stage (valid, cluster, low sum, carry)
-     - 37
+   * - Adder stage (valid, one-hot cluster, low sum, carry)
+     - 42
      - Splits the 64-bit add over two cycles
    * - Request valid and cluster
      - 4
@@ -301,5 +303,5 @@ output only. The flops of telemetry are listed in the following table.
      - 6
      - Log level threshold
    * - Total
-     - 1,644
+     - 1,649
      -

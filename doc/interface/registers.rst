@@ -48,8 +48,9 @@ Unit ports
 ~~~~~~~~~~
 
 The APB4 pins end in ``chb_apb_slave``, which passes each access phase to ``chb_regs`` as a
-one-cycle read or write strobe on an internal register bus. The ports of ``chb_regs`` towards the
-other units are listed in the following table.
+one-cycle read or write strobe on an internal register bus. It also raises a setup strobe in each
+cycle of a read before the access edge, which the register block passes on to telemetry. The ports
+of ``chb_regs`` towards the other units are listed in the following table.
 
 ========================== ====== ===================================================================
 Port                       Dir    Description
@@ -67,6 +68,10 @@ Port                       Dir    Description
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
 ``core_power_i``           in     Core powers, read through ``CORE_POWER0-31``
+``telemetry_*``            both   Setup, read and write strobes, word offset, write data, read data and
+                                  PSLVERR of the telemetry page
+``log_level_i``            in     Interrupt source ``LOG_LEVEL`` of telemetry
+``log_drop_i``             in     Interrupt source ``LOG_DROP`` of telemetry
 ``irq_o``                  out    Interrupt, drives ``irq``
 ========================== ====== ===================================================================
 

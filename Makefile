@@ -7,7 +7,8 @@ TOP       := chb_top
 FILELIST  := rtl/chb.f
 BUILD     := build
 TEST_DIR  := $(BUILD)/test
-SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE))
+SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE)) \
+            $(if $(RTL_ROOT),--rtl-root $(RTL_ROOT))
 SIM_JOBS  ?= 4
 export TMPDIR := /tmp
 
@@ -16,12 +17,13 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity bench-lns bench-dvfs
-TOP_BENCHES  := top-control top-epoch
-TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
-                dv/tests/test_dvfs.py dv/tests/test_power.py
-TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
+                 bench-conv bench-activity bench-lns bench-dvfs
+TOP_BENCHES   := top-control top-epoch top-telemetry
+TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
+                 dv/tests/test_dvfs.py dv/tests/test_power.py
+TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+TOP_TELEMETRY := dv/tests/test_telemetry.py
 
 .PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
@@ -70,6 +72,9 @@ top-control:
 
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
+
+top-telemetry:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_TELEMETRY) --build $(TEST_DIR)/top_telemetry
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

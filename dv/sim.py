@@ -30,11 +30,11 @@ def expand(root, sources):
 
 
 def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="1",
-        plusargs=(), waves=False):
+        plusargs=(), waves=False, rtl_root=None):
     build_dir = root / build
     runner = get_runner("verilator")
     runner.build(
-        sources=expand(root, sources),
+        sources=expand(Path(rtl_root) if rtl_root else root, sources),
         hdl_toplevel=top,
         build_dir=build_dir,
         defines=dict(item.split("=", 1) if "=" in item else (item, 1) for item in defines),
@@ -86,9 +86,11 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--plusargs", nargs="*", default=[])
     parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--rtl-root", default=None, help="tree the sources are taken from")
     args = parser.parse_args()
     return run(args.top, args.sources, args.tests, args.build, testcase=args.testcase,
-               defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves)
+               defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves,
+               rtl_root=args.rtl_root)
 
 
 if __name__ == "__main__":

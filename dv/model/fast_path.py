@@ -135,6 +135,13 @@ class FastPathModel:
                     and not emergency[cluster] and not self.warning[cluster])
                 for cluster in range(NUM_CLUSTERS)]
 
+    def event_start_now(self):
+        """Droop event start of every cluster in this cycle."""
+        raw = self.raw_warning()
+        emergency = self.emergency()
+        return [int(self.event_start[cluster] is None and bool(raw[cluster] or emergency[cluster]))
+                for cluster in range(NUM_CLUSTERS)]
+
     def critical(self):
         return [sensor.critical for sensor in self.sensors]
 

@@ -16,6 +16,7 @@ AVERAGE_ZERO   = 1 << 22
 LOG_BOOT_RATIO = 4 << 10
 BOOT_RATIO     = 16
 BOOT_VCODE     = 64
+IRQ_SOURCES    = 14
 
 RO  = "RO"
 RW  = "RW"
@@ -106,8 +107,8 @@ def _build():
     add("ID", 0x000, RO, Field("ID", 0, 32, ID_VALUE))
     add("CTRL", 0x004, W1S, Field("COMMIT", 0, 1))
     add("TIMESTAMP", 0x008, RO, Field("TIMESTAMP", 0, 32))
-    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, 12))
-    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, 12))
+    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, IRQ_SOURCES))
+    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, IRQ_SOURCES))
     add("LNS_STATUS", 0x018, W1C, Field("OVERFLOW", 0, 1), Field("UNDERFLOW", 1, 1))
     for n in range(8):
         add(f"DROOP_COUNT{n}", 0x040 + 4 * n, WC, Field("COUNT", 0, 16))
@@ -203,6 +204,15 @@ def _build():
         Field("BUSY", 0, 8), Field("FAULT", 8, 8), Field("STUCK", 16, 8),
         Field("TIMEOUT", 24, 1), Field("FAULT_RISE", 25, 1))
     add("DVFS_FAULT", 0x914, W1P, Field("FAULT", 0, 8))
+
+    # Telemetry
+    for n in range(8):
+        add(f"ENERGY_LO{n}", TELEMETRY_BASE + 8 * n, RO, Field("ENERGY", 0, 32))
+        add(f"ENERGY_HI{n}", TELEMETRY_BASE + 8 * n + 4, RO, Field("ENERGY", 0, 32))
+    add("DROOP_LOG_POP", 0xC40, RO, Field("ENTRY", 0, 32))
+    add("DROOP_LOG_COUNT", 0xC44, RO, Field("COUNT", 0, 6))
+    add("DROOP_LOG_DROPS", 0xC48, WC, Field("COUNT", 0, 16))
+    add("DROOP_LOG_LEVEL", 0xC4C, RW, Field("LEVEL", 0, 6, 16))
     return regs
 
 
@@ -221,6 +231,9 @@ IRQ_DVFS_FAULT     = 8
 IRQ_DVFS_TIMEOUT   = 9
 IRQ_LNS_OVERFLOW   = 10
 IRQ_LNS_UNDERFLOW  = 11
+IRQ_LOG_LEVEL      = 12
+IRQ_LOG_DROP       = 13
+IRQ_ALL            = (1 << IRQ_SOURCES) - 1
 
 
 class RegisterMap:
@@ -256,8 +269,6 @@ class RegisterMap:
     # ========================================================================
     def defined(self, address):
         if address % 4 or address >= ADDRESS_SPACE:
-            return False
-        if TELEMETRY_BASE <= address <= TELEMETRY_END:
             return False
         return address in self.by_address
 

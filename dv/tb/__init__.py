@@ -11,6 +11,7 @@ from .monitors import PortMonitor, Scoreboard
 from .responders import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, STUCK,
                          Handshake, PllResponder, RegulatorResponder)
 from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .telemetry import TelemetryScoreboard
 
 __all__ = [
     "AFTER_RESET", "CLOCK_PERIOD_PS", "CORES_PER_CLUSTER", "DOUBLE", "EPOCH_CYCLES", "LATE",
@@ -18,5 +19,5 @@ __all__ = [
     "ApbAgent", "ApbTransfer", "ChbEnv", "ChbTest", "ClockReset", "CoreAgent", "DvfsScoreboard",
     "FastPathScoreboard", "Handshake", "IrqScoreboard", "PllResponder", "PortMonitor",
     "RegulatorResponder", "ReleaseChecker", "Scoreboard", "SensorAgent", "Tb",
-    "WatchdogExpired", "pack", "test", "unpack",
+    "TelemetryScoreboard", "WatchdogExpired", "pack", "test", "unpack",
 ]

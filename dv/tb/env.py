@@ -15,6 +15,7 @@ from .clocking import EPOCH_CYCLES, ClockReset
 from .monitors import PortMonitor
 from .responders import PllResponder, RegulatorResponder
 from .scoreboards import IRQ_MODELED, DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
 
@@ -31,6 +32,7 @@ class ChbEnv(uvm_env):
         self.fast_path = FastPathScoreboard("fast_path", self)
         self.release = ReleaseChecker("release", self)
         self.dvfs = DvfsScoreboard("dvfs", self)
+        self.telemetry = TelemetryScoreboard("telemetry", self)
         self.irq = IrqScoreboard("irq", self)
 
     def connect_phase(self):
@@ -57,10 +59,12 @@ class Tb:
         self.fast_path = env.fast_path
         self.release = env.release
         self.dvfs = env.dvfs
+        self.telemetry = env.telemetry
         self.irq = env.irq
         self.dvfs.attach(self, self.fast_path)
         self.fast_path.attach(self)
         self.release.attach(self)
+        self.telemetry.attach(self)
         self.irq.attach(self)
         self.fast_path.fault_source = self.dvfs.stuck_flags
         self.fast_path.dvfs_fault_source = self.dvfs.fault_flag

@@ -4,6 +4,7 @@
 
 from model.dvfs import DvfsModel, OrderingChecker, dvfs_settings_from
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
+from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 
 from .monitors import Scoreboard
 
@@ -107,6 +108,7 @@ class FastPathScoreboard(Scoreboard):
             "stretch": list(model.stretch),
             "ext_active": model.ext_active,
             "last_event": list(model.last_event),
+            "event_start": model.event_start_now(),
         }
         previous = self.history[-1][1] if self.history else None
         for name in ("hot", "critical", "invalid"):
@@ -398,16 +400,16 @@ class DvfsScoreboard(Scoreboard):
         super().check()
 
 
-# IRQ_STATUS bits whose sources the fast-path and DVFS models provide
-IRQ_MODELED = 0x31F
-STATUS_MASK = 0xFFF
+# IRQ_STATUS bits whose sources the fast-path, DVFS and telemetry models provide
+IRQ_MODELED = 0x331F
+STATUS_MASK = IRQ_ALL
 COUNT_MAX   = 0xFFFF
 
 
 class IrqScoreboard(Scoreboard):
     """IRQ_STATUS, the irq pin and the droop and DVFS timeout counters.
 
-    Sources come from the fast-path and DVFS models of the same cycle. The
+    Sources come from the fast-path, DVFS and telemetry models of the same cycle. The
     power and limit sources are not modelled here, so the irq pin is only
     compared while IRQ_ENABLE selects modelled sources alone, and status
     reads are compared on the modelled bits.
@@ -473,6 +475,8 @@ class IrqScoreboard(Scoreboard):
         sources |= int(any(rises)) << 1
         sources |= fast["hot_rise"] << 2 | fast["critical_rise"] << 3 | fast["invalid_rise"] << 4
         sources |= (dvfs >> 25 & 1) << 8 | (dvfs >> 24 & 1) << 9
+        log_level, log_drop = tb.telemetry.sources if tb.telemetry.enabled else (0, 0)
+        sources |= log_level << IRQ_LOG_LEVEL | log_drop << IRQ_LOG_DROP
         self.previous_emergency = fast["emergency"]
 
         # Writes accepted in this cycle

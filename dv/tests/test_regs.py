@@ -4,8 +4,8 @@
 
 import random
 
-from model.regs import (ADDRESS_SPACE, IRQ_DROOP_END, IRQ_EMERGENCY, RO, RW, RWS, TELEMETRY_BASE,
-                        TELEMETRY_END)
+from model.regs import (ADDRESS_SPACE, IRQ_ALL, IRQ_DROOP_END, IRQ_EMERGENCY, RO, RW, RWS,
+                        TELEMETRY_BASE, TELEMETRY_END)
 from tb import EPOCH_CYCLES, ChbTest, test
 
 SEED_ACCESS_PATTERNS = 0x5EED_0101
@@ -119,7 +119,7 @@ class SlaveErrors(ChbTest):
                 errors.append(f"write 0x{address:03x}: no PSLVERR")
 
         # Unaligned offsets of a defined register
-        for address in (0x101, 0x102, 0x103, 0x005, 0x54E):
+        for address in (0x101, 0x102, 0x103, 0x005, 0x54E, 0xC42):
             value, error = await tb.apb.read(address)
             if not error or value != 0:
                 errors.append(f"read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}")
@@ -127,16 +127,18 @@ class SlaveErrors(ChbTest):
                 errors.append(f"write 0x{address:03x}: no PSLVERR")
         await read_expect(tb, errors, "MARGIN_DEBOUNCE", 4, " after unaligned writes")
 
-        # Reserved telemetry range, every word
+        # Undefined words of the telemetry range
         for address in range(TELEMETRY_BASE, TELEMETRY_END + 1, 4):
+            if tb.regs.defined(address):
+                continue
             value, error = await tb.apb.read(address)
             if not error or value != 0:
                 errors.append(f"telemetry read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}")
             if not await tb.apb.write(address, 0):
                 errors.append(f"telemetry write 0x{address:03x}: no PSLVERR")
 
-        # Partial strobes on an RW and an RWS register, and on a W1C register
-        for name in ("DROOP_TIMING", "WEIGHT3", "IRQ_ENABLE"):
+        # Partial strobes on RW and RWS registers
+        for name in ("DROOP_TIMING", "WEIGHT3", "IRQ_ENABLE", "DROOP_LOG_LEVEL"):
             before = await tb.read(name)
             for strobe in range(0xF):
                 if not await tb.write(name, 0x1234_5678 ^ strobe, strb=strobe):
@@ -154,7 +156,7 @@ class SlaveErrors(ChbTest):
 
         # Writes to the W1C, WC and W1P registers are accepted
         for name in ("IRQ_STATUS", "LNS_STATUS", "DROOP_COUNT0", "DVFS_TIMEOUT_COUNT",
-                     "SENSOR_INVALID", "DVFS_FAULT"):
+                     "SENSOR_INVALID", "DVFS_FAULT", "DROOP_LOG_DROPS"):
             if await tb.apb.write(tb.regs.lookup(name).address, 0):
                 errors.append(f"{name}: PSLVERR on a full write")
         report(self, errors)
@@ -329,7 +331,7 @@ class InterruptStatusW1C(ChbTest):
         await read_expect(tb, errors, "IRQ_STATUS", 1 << IRQ_DROOP_END, " after W1C")
 
         # W1C in the source cycle: set wins
-        await tb.write("IRQ_STATUS", 0xFFF)
+        await tb.write("IRQ_STATUS", IRQ_ALL)
         access = tb.cycle + 10
         tb.cores.schedule_margin(access - 1, 9, 5)
         tb.cores.schedule_margin(access, 9, 63)
@@ -338,7 +340,7 @@ class InterruptStatusW1C(ChbTest):
         status = await tb.read("IRQ_STATUS")
         if not status >> IRQ_EMERGENCY & 1:
             errors.append(f"EMERGENCY cleared by a W1C in its source cycle (0x{status:03x})")
-        await tb.write("IRQ_STATUS", 0xFFF)
+        await tb.write("IRQ_STATUS", IRQ_ALL)
         await tb.cycles(2)
         await read_expect(tb, errors, "IRQ_STATUS", 0, " after the final clear")
         tb.irq.check()

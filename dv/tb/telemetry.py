@@ -1,0 +1,182 @@
+# ============================================================================
+# telemetry.py : energy counter and droop log scoreboard
+# ============================================================================
+
+from model.telemetry import NUM_CLUSTERS, TelemetryModel
+
+from .monitors import Scoreboard
+
+ENERGY_BASE     = 0xC00
+ENERGY_END      = 0xC3C
+POP_ADDR        = 0xC40
+COUNT_ADDR      = 0xC44
+DROPS_ADDR      = 0xC48
+LEVEL_ADDR      = 0xC4C
+TELEMETRY_END   = 0xCFF
+CLUSTER_POWER   = 0x700
+POWER_WORD_MASK = 0x1FFFF
+HISTORY_CYCLES  = 64
+
+
+class TelemetryScoreboard(Scoreboard):
+    """Steps the telemetry model beside the design and checks every telemetry read.
+
+    Records come from the fast-path model of the same cycle. A read is
+    compared with the model as it stood in the setup phase of the read.
+    Published powers are taken from reads of CLUSTER_POWERn, so energy is
+    checked tightly only in epochs whose powers a test has read.
+    """
+
+    def attach(self, tb):
+        self.tb = tb
+        self.model = TelemetryModel()
+        self.enabled = True
+        self.history = {}
+        self.sources = (0, 0)
+        self.energy_checks = []
+        self.pops = []
+        self.apb_seen = 0
+        self.commits_seen = 0
+        self.waited = False
+        tb.clock.checkers.append(self._check)
+
+    def start(self):
+        self.errors = []
+        self.enabled = True
+
+    def state_at(self, cycle):
+        return self.history.get(cycle)
+
+    # ========================================================================
+    # Per cycle
+    # ========================================================================
+    def _remember(self, cycle, state):
+        self.history[cycle] = state
+        self.history.pop(cycle - HISTORY_CYCLES, None)
+
+    def _check(self, cycle):
+        tb = self.tb
+        if not self.enabled:
+            return
+        model = self.model
+        if tb.clock.in_reset:
+            model.reset()
+            self._remember(cycle, model.state())
+            self.apb_seen = len(tb.apb.transfers)
+            self.commits_seen = 0
+            self.sources = (0, 0)
+            self.waited = False
+            return
+        dut = tb.dut
+        if cycle == tb.clock.release_cycle:
+            self.waited = bool(int(dut.psel.value) and int(dut.penable.value))
+
+        when, fast = tb.fast_path.history[-1]
+        if when != cycle:
+            self.fail(f"cycle {cycle}: no fast-path status for this cycle")
+            return
+        state = model.state()
+        self._remember(cycle, state)
+
+        # Power words stay zero until settings are committed
+        if tb.regs.commits != self.commits_seen:
+            self.commits_seen = tb.regs.commits
+            if model.energy.zero_until is None:
+                model.energy.zero_until = tb.clock.epoch(cycle)
+
+        # Transfers completed in this cycle
+        pop = clear = False
+        level = None
+        transfers = tb.apb.transfers
+        while self.apb_seen < len(transfers):
+            transfer = transfers[self.apb_seen]
+            self.apb_seen += 1
+            setup = transfer.cycle - 1
+            if self.waited and transfer.cycle == tb.clock.release_cycle + 1:
+                setup -= 1
+            if transfer.write:
+                action = self._write(transfer)
+                clear = clear or action == "clear"
+                if action == "level":
+                    level = transfer.wdata
+            else:
+                pop = self._read(transfer, setup) or pop
+
+        lost = model.step(fast["event_end"], fast["event_start"], fast["last_event"], pop, clear, level)
+        self.sources = (state.level_source, int(lost > 0))
+
+    # ========================================================================
+    # Register accesses
+    # ========================================================================
+    def _write(self, transfer):
+        address = transfer.addr
+        if not ENERGY_BASE <= address <= TELEMETRY_END:
+            return None
+        expected_error = self.tb.regs.write_error(address, transfer.strb)
+        self.compare(f"PSLVERR of a write to 0x{address:03x} in cycle {transfer.cycle}",
+                     transfer.error, expected_error)
+        if transfer.error:
+            return None
+        if address == DROPS_ADDR:
+            return "clear"
+        if address == LEVEL_ADDR:
+            return "level"
+        return None
+
+    def _read(self, transfer, setup):
+        """Check one read. Returns True for a pop that removes an entry."""
+        tb = self.tb
+        address = transfer.addr
+        value = transfer.rdata
+        epoch, epoch_cycle = tb.clock.epoch(setup), tb.clock.epoch_cycle(setup)
+        energy = self.model.energy
+
+        if CLUSTER_POWER <= address < CLUSTER_POWER + 4 * NUM_CLUSTERS and not transfer.error:
+            error = energy.note_power(epoch, (address - CLUSTER_POWER) // 4, value & POWER_WORD_MASK)
+            if error:
+                self.fail(error)
+            return False
+        if not ENERGY_BASE <= address <= TELEMETRY_END:
+            return False
+        before = self.state_at(setup)
+        if before is None:
+            self.fail(f"cycle {transfer.cycle}: no telemetry state for setup cycle {setup}")
+            return False
+        self.compare(f"PSLVERR of a read of 0x{address:03x} in cycle {transfer.cycle}",
+                     transfer.error, self.tb.regs.read_error(address))
+        if transfer.error:
+            return False
+
+        where = f"read of 0x{address:03x} with setup in cycle {setup}"
+        if address == POP_ADDR:
+            self.compare(f"DROOP_LOG_POP {where}", f"0x{value:08x}", f"0x{before.head:08x}")
+            self.pops.append((transfer.cycle, value, before.count))
+            return before.count > 0
+        if address == COUNT_ADDR:
+            self.compare(f"DROOP_LOG_COUNT {where}", value, before.count)
+        elif address == DROPS_ADDR:
+            self.compare(f"DROOP_LOG_DROPS {where}", value, before.drops)
+        elif address == LEVEL_ADDR:
+            self.compare(f"DROOP_LOG_LEVEL {where}", value, before.level)
+        elif address <= ENERGY_END and address % 8 == 0:
+            cluster = (address - ENERGY_BASE) // 8
+            self.compared += 1
+            if not energy.low_word_matches(cluster, epoch, epoch_cycle, value):
+                self.fail(f"ENERGY_LO{cluster} 0x{value:08x} {where} is outside the model bounds")
+            self.model.hold_source = (cluster, value, epoch, epoch_cycle)
+        elif address <= ENERGY_END:
+            self._read_high(value, where)
+        return False
+
+    def _read_high(self, value, where):
+        source = self.model.hold_source
+        self.compared += 1
+        if source is None:
+            if value != 0:
+                self.fail(f"ENERGY_HI 0x{value:08x} {where} with no low-word read since reset")
+            return
+        cluster, low_word, epoch, epoch_cycle = source
+        check = self.model.energy.observe(cluster, epoch, epoch_cycle, (value << 32) | low_word)
+        self.energy_checks.append(check)
+        if check.error:
+            self.fail(check.error)

@@ -71,7 +71,7 @@ class TelemetryScoreboard(Scoreboard):
         if cycle == tb.clock.release_cycle:
             self.waited = bool(int(dut.psel.value) and int(dut.penable.value))
 
-        when, fast = tb.fast_path.history[-1]
+        when, fast = tb.fast_path.history[-1] if tb.fast_path.history else (None, None)
         if when != cycle:
             self.fail(f"cycle {cycle}: no fast-path status for this cycle")
             return

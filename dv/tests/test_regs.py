@@ -394,7 +394,7 @@ class CounterSaturation(ChbTest):
 
     async def body(self, tb):
         errors = []
-        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.irq):
+        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
             scoreboard.enabled = False
         for cluster in range(8):
             await tb.write(f"MARGIN_THRESHOLD{cluster}", 10 << 8)
@@ -419,5 +419,11 @@ class CounterSaturation(ChbTest):
             await read_expect(tb, errors, f"DROOP_COUNT{cluster}", COUNT_MAX, " after saturation")
         await tb.write("DROOP_COUNT3", 0)
         await read_expect(tb, errors, "DROOP_COUNT3", 0, " after the clear")
+
+        # The droop log is full and its lost records saturate
+        await read_expect(tb, errors, "DROOP_LOG_COUNT", 32, " after saturation")
+        await read_expect(tb, errors, "DROOP_LOG_DROPS", COUNT_MAX, " after saturation")
+        await tb.write("DROOP_LOG_DROPS", 0)
+        await read_expect(tb, errors, "DROOP_LOG_DROPS", 0, " after the clear")
         await read_expect(tb, errors, "DROOP_COUNT2", COUNT_MAX, " beside the clear")
         report(self, errors)

@@ -189,7 +189,8 @@ class EnergyAtSeveralPowers(ChbTest):
             if leak_a is not None:
                 await program_power(tb, leak_a, b_coef, b_shift)
             for _ in range(PHASE_EPOCHS):
-                await tb.epochs(1)
+                if tb.epoch() == previous[0]:
+                    await tb.epochs(1)
                 current = await read_epoch(tb)
                 checked += increment_errors(previous, current, errors)
                 for cluster, word in enumerate(current[1]):

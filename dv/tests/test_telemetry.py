@@ -2,6 +2,8 @@
 # test_telemetry.py : energy counters, droop log and log interrupts
 # ============================================================================
 
+import random
+
 import cocotb
 
 from model.lns import ZERO_BIT
@@ -9,6 +11,8 @@ from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 from model.telemetry import (LEVEL_RESET, LOG_DEPTH, TIMESTAMP_MASK, UPDATE_DONE_CYCLE,
                              antilog_results, pack_record)
 from tb import NUM_CLUSTERS, NUM_SENSORS, ChbTest, test
+
+SEED_LOG_TRAFFIC = 0x5EED_C001
 
 EMERG_THRESHOLD = 10
 IDLE_CODE       = 63
@@ -25,6 +29,10 @@ COUNT     = 0xC44
 DROPS     = 0xC48
 LEVEL     = 0xC4C
 IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+
+TRAFFIC_CYCLES  = 4000
+RESTART_GAP     = 12
 
 # Leakage settings per phase: LEAK_A word, B_COEF and B_SHIFT. With LOG_C at
 # the zero word a cluster's power is LEAK_A x 2^(B_COEF x T / 2^(B_SHIFT + 10)).
@@ -443,6 +451,63 @@ class LogRestartInHandOver(ChbTest):
         await restart_round(tb, 4, 11)
         await expect(tb, errors, "DROOP_LOG_DROPS", 2 * NUM_CLUSTERS, " on a full log")
         compare_entries(errors, "full log", await pop_all(tb), kept)
+        finish(self, tb, errors)
+
+
+@test()
+class LogRandomTraffic(ChbTest):
+    """Droops on random clusters against random pops, clears, levels and enables.
+
+    A cluster restarts no sooner than 12 cycles after its end, so its record
+    always leaves before the restart and every loss is a full-log drop.
+    """
+
+    async def body(self, tb):
+        errors = []
+        rng = random.Random(SEED_LOG_TRAFFIC)
+        await start(tb)
+
+        # Droop schedule
+        begin = tb.cycle + 20
+        stop = begin + TRAFFIC_CYCLES
+        for cluster in range(NUM_CLUSTERS):
+            cycle = begin + rng.randrange(40)
+            while True:
+                length = rng.randrange(1, 7)
+                if cycle + length + 2 >= stop:
+                    break
+                droop(tb, cluster, cycle, cycle + length, rng.randrange(1, EMERG_THRESHOLD + 1))
+                cycle += length + RESTART_GAP + rng.randrange(60)
+
+        # Firmware traffic until the schedule ends
+        choices = [POP] * 6 + [COUNT] * 2 + [DROPS, LEVEL, IRQ_STATUS, IRQ_ENABLE]
+        while tb.cycle < stop:
+            address = rng.choice(choices)
+            if address in (POP, COUNT) or rng.random() < 0.5:
+                await tb.apb.read(address)
+            elif address == DROPS:
+                await tb.write("DROOP_LOG_DROPS", 0)
+            elif address == LEVEL:
+                await tb.write("DROOP_LOG_LEVEL", rng.choice((0, 1, 4, 16, 31, 32, 33)))
+            elif address == IRQ_STATUS:
+                await tb.write("IRQ_STATUS", rng.choice((1 << IRQ_LOG_LEVEL, 1 << IRQ_LOG_DROP, IRQ_ALL)))
+            else:
+                await tb.write("IRQ_ENABLE", rng.randrange(4) << IRQ_LOG_LEVEL)
+            await tb.cycles(rng.randrange(12))
+        await tb.cycles(HAND_OVER_GAP)
+
+        # Every ended event is logged or counted once
+        model = tb.telemetry.model
+        if model.lost > 0xFFFF or model.logged + model.lost != model.ended:
+            errors.append(f"model: {model.ended} ended, {model.logged} logged, {model.lost} lost")
+        await tb.write("IRQ_ENABLE", 0)
+        popped = len([value for _, value, count in tb.telemetry.pops if count])
+        held = await tb.read("DROOP_LOG_COUNT")
+        self.logger.info(f"{model.ended} events: {popped} popped, {held} held, {model.lost} lost, "
+                         f"{len(tb.telemetry.pops) - popped} empty pops")
+        if popped + held + model.lost != model.ended or model.lost == 0 or popped < LOG_DEPTH:
+            errors.append(f"{model.ended} ended events against {popped} popped, {held} held and "
+                          f"{model.lost} lost")
         finish(self, tb, errors)
 
 

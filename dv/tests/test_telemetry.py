@@ -14,25 +14,26 @@ from tb import NUM_CLUSTERS, NUM_SENSORS, ChbTest, test
 
 SEED_LOG_TRAFFIC = 0x5EED_C001
 
-EMERG_THRESHOLD = 10
-IDLE_CODE       = 63
-EVENT_CYCLES    = 3
-HAND_OVER_GAP   = 24
-READ_CYCLE      = 40
-SWEEP_CYCLES    = 34
-SWEEP_CLUSTERS  = (0, 3, 7)
-CROSSING_EPOCHS = 8
+EMERG_THRESHOLD  = 10
+IDLE_CODE        = 63
+EVENT_CYCLES     = 3
+HAND_OVER_GAP    = 24
+RESTART_GAP      = 12
+TRAFFIC_CYCLES   = 4000
+READ_CYCLE       = 40
+SWEEP_CYCLES     = 34
+SWEEP_CLUSTERS   = (0, 3, 7)
+CROSSING_EPOCHS  = 8
 CROSSING_CARRIES = 2
+PHASE_EPOCHS     = 10
 
-POP       = 0xC40
-COUNT     = 0xC44
-DROPS     = 0xC48
-LEVEL     = 0xC4C
 IRQ_STATUS = 0x010
 IRQ_ENABLE = 0x014
-
-TRAFFIC_CYCLES  = 4000
-RESTART_GAP     = 12
+ENERGY_LO  = 0xC00
+POP        = 0xC40
+COUNT      = 0xC44
+DROPS      = 0xC48
+LEVEL      = 0xC4C
 
 # Leakage settings per phase: LEAK_A word, B_COEF and B_SHIFT. With LOG_C at
 # the zero word a cluster's power is LEAK_A x 2^(B_COEF x T / 2^(B_SHIFT + 10)).
@@ -43,8 +44,7 @@ POWER_PHASES = (
     ("kilowatts", 12544, 1, 0),
     ("zero", ZERO_BIT, 0, 0),
 )
-PHASE_EPOCHS  = 10
-SENSOR_CODES  = [100 + 100 * sensor for sensor in range(NUM_SENSORS)]
+SENSOR_CODES = [100 + 100 * sensor for sensor in range(NUM_SENSORS)]
 
 # About 2^15.1 to 2^15.8 W adds 2.3e9 to 3.7e9 per epoch, so the low word
 # carries in most epochs and the counters of the clusters differ
@@ -114,6 +114,7 @@ def finish(test, tb, errors):
         test.logger.error(line)
     tb.telemetry.check()
     tb.fast_path.check()
+    tb.release.check()
     tb.irq.check()
     assert not errors, f"{len(errors)} telemetry errors"
 
@@ -241,7 +242,7 @@ class EnergyCarryAndUpdateCycle(ChbTest):
             carries = 0
             for _ in range(CROSSING_EPOCHS):
                 epoch = tb.epoch() + 1
-                await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, 1), 0xC00 + 8 * cluster)
+                await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, 1), ENERGY_LO + 8 * cluster)
                 await read_powers(tb)
                 await tb.until(tb.clock.cycle_of(epoch, UPDATE_DONE_CYCLE))
                 await tb.read(f"ENERGY_HI{cluster}")
@@ -259,7 +260,7 @@ class EnergyCarryAndUpdateCycle(ChbTest):
 
         # Another low word between the pair replaces the holding register
         epoch = tb.epoch() + 1
-        await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, 1), 0xC00)
+        await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, 1), ENERGY_LO)
         await tb.read("ENERGY_LO5")
         await read_powers(tb)
         await tb.until(tb.clock.cycle_of(epoch, READ_CYCLE))
@@ -275,7 +276,7 @@ class EnergyCarryAndUpdateCycle(ChbTest):
             outcome = {}
             for cycle in range(SWEEP_CYCLES):
                 epoch = tb.epoch() + 1
-                await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, cycle) + 1, 0xC00 + 8 * cluster)
+                await tb.apb.read_accepted_in(tb.clock.cycle_of(epoch, cycle) + 1, ENERGY_LO + 8 * cluster)
                 await read_powers(tb)
                 await tb.read(f"ENERGY_HI{cluster}")
                 through = checks[-1].through
@@ -572,7 +573,7 @@ class TelemetryResetInTraffic(ChbTest):
     async def read_stream(self, tb):
         while True:
             await tb.apb.read(POP)
-            await tb.apb.read(0xC00 + 8 * (tb.cycle % NUM_CLUSTERS))
+            await tb.apb.read(ENERGY_LO + 8 * (tb.cycle % NUM_CLUSTERS))
             await tb.apb.read(DROPS)
 
 

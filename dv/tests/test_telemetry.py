@@ -324,6 +324,9 @@ class LogFullDrops(ChbTest):
         await fill(tb, 2, first_round=4)
         await expect(tb, errors, "DROOP_LOG_COUNT", LOG_DEPTH, " after 16 more")
         await expect(tb, errors, "DROOP_LOG_DROPS", 16, " after 16 more")
+        if not await tb.write("DROOP_LOG_DROPS", 0, strb=0x3):
+            errors.append("partial-strobe clear of DROOP_LOG_DROPS without PSLVERR")
+        await expect(tb, errors, "DROOP_LOG_DROPS", 16, " after a partial-strobe clear")
         compare_entries(errors, "full log", await pop_all(tb), kept)
 
         # Entries plus drops equal the events that ended

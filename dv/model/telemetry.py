@@ -20,6 +20,7 @@ LOG_FRACTION      = 10
 SIGNIFICAND_SHIFT = 4
 INCREMENT_MAX     = (1 << 32) - 1
 UPDATE_DONE_CYCLE = 32
+UPDATE_DELAY      = 4
 
 CLUSTER_SHIFT   = 29
 TIMESTAMP_SHIFT = 6
@@ -65,7 +66,7 @@ def antilog_results(word):
 @dataclass
 class EnergyCheck:
     cluster: int
-    setup: int
+    epoch: int
     value: int
     through: tuple
     error: str = None
@@ -75,9 +76,9 @@ class EnergyModel:
     """Counters known at an anchor, plus the epochs added since.
 
     The published power of an epoch is known from a read of CLUSTER_POWERn
-    in that epoch. Increments of a power word are learned the first time a
-    single unknown epoch separates two full reads, and must then repeat
-    exactly, because the converter holds no state.
+    in that epoch. The increment of a power word is learned from the first
+    two full reads between which every epoch not yet learned has that word.
+    It must then repeat exactly, because the converter holds no state.
     """
 
     def __init__(self):
@@ -89,6 +90,7 @@ class EnergyModel:
         self.published = {}
         self.zero_until = None
         self.learned = {}
+        self.converter_free = True
 
     def note_power(self, epoch, cluster, word):
         """Returns an error when two reads in one epoch disagree."""
@@ -136,8 +138,14 @@ class EnergyModel:
                    for epoch in self.candidates(cluster, setup_epoch, setup_epoch_cycle))
 
     def candidates(self, cluster, setup_epoch, setup_epoch_cycle):
-        """Epochs whose update a read may include, from its setup cycle."""
-        if setup_epoch_cycle >= UPDATE_DONE_CYCLE:
+        """Epochs whose update a read may include, from its setup cycle.
+
+        With the converter free of the limit stage, counter n takes its new
+        value in cycle n + 4. Otherwise only the bound of cycle 32 holds.
+        """
+        if self.converter_free:
+            through = (setup_epoch if setup_epoch_cycle >= cluster + UPDATE_DELAY else setup_epoch - 1,)
+        elif setup_epoch_cycle >= UPDATE_DONE_CYCLE:
             through = (setup_epoch,)
         else:
             through = (setup_epoch - 1, setup_epoch)

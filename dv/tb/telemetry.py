@@ -22,7 +22,8 @@ class TelemetryScoreboard(Scoreboard):
     """Steps the telemetry model beside the design and checks every telemetry read.
 
     Records come from the fast-path model of the same cycle. A read is
-    compared with the model as it stood in the setup phase of the read.
+    compared with the model as it stood in the cycle before the access edge,
+    which is the setup phase unless the read waited.
     Published powers are taken from reads of CLUSTER_POWERn, so energy is
     checked tightly only in epochs whose powers a test has read.
     """
@@ -37,7 +38,6 @@ class TelemetryScoreboard(Scoreboard):
         self.pops = []
         self.apb_seen = 0
         self.commits_seen = 0
-        self.waited = False
         tb.clock.checkers.append(self._check)
 
     def start(self):
@@ -65,11 +65,7 @@ class TelemetryScoreboard(Scoreboard):
             self.apb_seen = len(tb.apb.transfers)
             self.commits_seen = 0
             self.sources = (0, 0)
-            self.waited = False
             return
-        dut = tb.dut
-        if cycle == tb.clock.release_cycle:
-            self.waited = bool(int(dut.psel.value) and int(dut.penable.value))
 
         when, fast = tb.fast_path.history[-1] if tb.fast_path.history else (None, None)
         if when != cycle:
@@ -92,8 +88,6 @@ class TelemetryScoreboard(Scoreboard):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
             setup = transfer.cycle - 1
-            if self.waited and transfer.cycle == tb.clock.release_cycle + 1:
-                setup -= 1
             if transfer.write:
                 action = self._write(transfer)
                 clear = clear or action == "clear"
@@ -130,6 +124,7 @@ class TelemetryScoreboard(Scoreboard):
         value = transfer.rdata
         epoch, epoch_cycle = tb.clock.epoch(setup), tb.clock.epoch_cycle(setup)
         energy = self.model.energy
+        energy.converter_free = not tb.regs.active_field("LIMIT_CTRL", "ENABLE")
 
         if CLUSTER_POWER <= address < CLUSTER_POWER + 4 * NUM_CLUSTERS and not transfer.error:
             error = energy.note_power(epoch, (address - CLUSTER_POWER) // 4, value & POWER_WORD_MASK)

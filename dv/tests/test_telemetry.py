@@ -8,8 +8,8 @@ import cocotb
 
 from model.lns import ZERO_BIT
 from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
-from model.telemetry import (LEVEL_RESET, LOG_DEPTH, TIMESTAMP_MASK, UPDATE_DONE_CYCLE,
-                             antilog_results, pack_record)
+from model.telemetry import (LEVEL_RESET, LOG_DEPTH, TIMESTAMP_MASK, UPDATE_DELAY,
+                             UPDATE_DONE_CYCLE, antilog_results, pack_record)
 from tb import NUM_CLUSTERS, NUM_SENSORS, ChbTest, test
 
 SEED_LOG_TRAFFIC = 0x5EED_C001
@@ -283,7 +283,8 @@ class EnergyCarryAndUpdateCycle(ChbTest):
                 outcome[cycle] = "new" if through == (epoch,) else "old" if through == (epoch - 1,) else through
             old = [cycle for cycle, seen in outcome.items() if seen == "old"]
             new = [cycle for cycle, seen in outcome.items() if seen == "new"]
-            if len(old) + len(new) != SWEEP_CYCLES or not old or not new or max(old) > min(new):
+            if (len(old) + len(new) != SWEEP_CYCLES or not old or not new or max(old) > min(new)
+                    or min(new) != cluster + UPDATE_DELAY):
                 errors.append(f"cluster {cluster}: reads by setup cycle {outcome}")
             else:
                 self.logger.info(f"cluster {cluster}: counter seen updated from setup cycle {min(new)}")

@@ -7,7 +7,8 @@ TOP       := chb_top
 FILELIST  := rtl/chb.f
 BUILD     := build
 TEST_DIR  := $(BUILD)/test
-SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE))
+SIM       = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE)) \
+            $(if $(RTL_ROOT),--rtl-root $(RTL_ROOT))
 SIM_JOBS  ?= 4
 export TMPDIR := /tmp
 
@@ -16,13 +17,14 @@ PKG       := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
-TOP_BENCHES  := top-control top-epoch top-seed5
-TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
-                dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
-TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
-TOP_SEED5    := dv/tests/test_reset.py dv/tests/test_regs.py
+UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
+                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5
+TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
+                 dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
+TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+TOP_TELEMETRY := dv/tests/test_telemetry.py
+TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 
 .PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
@@ -75,6 +77,9 @@ top-epoch:
 # Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
 top-seed5:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SEED5) --seed 5 --build $(TEST_DIR)/top_seed5
+
+top-telemetry:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_TELEMETRY) --build $(TEST_DIR)/top_telemetry
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

@@ -10,7 +10,3 @@ lint_off -rule UNUSEDPARAM -file "*/chb_pkg.sv"
 // The reset synchronizer flops its own reset input as data by design
 lint_off -rule SYNCASYNCNET -file "*/chb_reset_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*/chb_top.sv" -match "*rst_n*"
-
-// Droop records and the low antilog port wait for the telemetry unit
-lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*droop_rec*"
-lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*telemetry_alog_ready*"

@@ -393,6 +393,16 @@ A cluster at its upper clamp is not clamped while the die is over its limit, bec
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum
 and over its share, and the die comes down to its limit.
 
+A cluster whose budget ``g_c`` after the split and the cap is zero or negative goes to ``lo_c``
+in that run, whatever ``log_f_c`` was, because its budget has no log. The step ``k_c`` of that
+cluster is still requested and is ignored. The rule does not set ``clamped[c]``, and it gives
+way only to manual mode and to a zero ``P_c``. Two splits show it. With ``B`` = 64 W, equal
+weights, clusters 0 to 5 at ``lo_c`` drawing 12 W each and clusters 6 and 7 drawing 2 W, the
+pool is -24 W and ``g_6 = g_7`` = -4 W, so clusters 6 and 7 go to ``lo_c``. With ``B`` = 16 W,
+weights of 1/2 on clusters 0 and 7 and zero elsewhere, cluster 0 at ``lo_c`` drawing 16 W and
+cluster 7 drawing 4 W, the split leaves ``g_7`` at exactly the zero word, and cluster 7 goes
+to ``lo_c``.
+
 The current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped
 even when it received part of the pool. ``P_c > I_c`` is the current-limit test
 ``P_c / V_c > CURRENT_MAX`` written without a division.

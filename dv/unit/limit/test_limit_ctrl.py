@@ -337,6 +337,83 @@ async def test_pool_absorbed_at_upper_clamp(dut):
     assert all(value < 4 * 1024 for value in status["log_f"][1:]), "hot clusters do not come down"
 
 
+def split_config(limit, weight):
+    """Fixed-point averages at a constant die power, gain 1/2, minimum at the boot state."""
+    return LimitConfig(
+        enable=1,
+        limit=[from_float(limit), from_float(limit)],
+        log_alpha=[from_float(1 / 8), from_float(1 / 32)],
+        log_keep=[from_float(7 / 8), from_float(31 / 32)],
+        current_max=from_float(1000.0),
+        weight=weight,
+        gain_coef=32,
+        gain_shift=6,
+        log_f_min=4 * 1024,
+        log_f_max=7 * 1024,
+        log_f_hot=7 * 1024,
+        log_f_ext=7 * 1024,
+        log_f_safe=7 * 1024,
+    )
+
+
+async def lift_then_split(dut, limits, weight, inputs):
+    """Runs at the first limit raise the light clusters, and the last limit leaves them short.
+
+    Returns the bench status and the model after the last run.
+    """
+    bench = LimitBench(dut, split_config(limits[0], weight))
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(len(limits) + 2)}
+    await bench.reset()
+    await bench.run(EPOCH)
+    for epoch, limit in enumerate(limits, start=1):
+        bench.cfg.limit = [from_float(limit), from_float(limit)]
+        bench.drive_cfg()
+        await run_epochs(bench, model, 1, first_run_epoch=epoch, label=f"limit {limit} W")
+    return bench.status(), model
+
+
+@cocotb.test()
+async def test_negative_budget_to_minimum(dut):
+    """Six clusters pinned at their minimum over their share leave two light ones a negative budget."""
+    heavy, light = 12.0, 2.0
+    inputs = LimitInputs(
+        die_power=from_float(6 * heavy + 2 * light),
+        cluster_power=[from_float(heavy)] * 6 + [from_float(light)] * 2,
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    status, model = await lift_then_split(dut, [90.0, 90.0, 64.0],
+                                          [from_float(1 / CLUSTERS)] * CLUSTERS, inputs)
+
+    # The model shows the review case, a -24 W pool and -4 W for each light cluster
+    trace = model.trace
+    assert math.isclose(to_float(trace["budget"]), 64.0, rel_tol=0.002)
+    assert math.isclose(to_float(trace["pool"]), -24.0, rel_tol=0.02)
+    for c in (6, 7):
+        assert math.isclose(to_float(trace["grant"][c]), -4.0, rel_tol=0.05)
+    assert status["log_f"][:6] == [4 * 1024] * 6
+    assert status["log_f"][6:] == [4 * 1024] * 2, "light clusters with a negative budget kept up"
+
+
+@cocotb.test()
+async def test_zero_budget_to_minimum(dut):
+    """A split that leaves cluster 7 a budget of exactly zero sends it to its minimum."""
+    # Half weights on clusters 0 and 7 and no power elsewhere make the budget of cluster 7
+    # exactly B - P_0, and B equals the limit because the average sits at the die power.
+    weight = [from_float(0.5)] + [ZERO_WORD] * 6 + [from_float(0.5)]
+    inputs = LimitInputs(
+        die_power=from_float(20.0),
+        cluster_power=[from_float(16.0)] + [ZERO_WORD] * 6 + [from_float(4.0)],
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    status, model = await lift_then_split(dut, [24.0, 24.0, 16.0], weight, inputs)
+
+    assert model.trace["budget"] == from_float(16.0)
+    assert model.trace["grant"][7] == ZERO_WORD, "the split does not leave an exact zero"
+    assert status["log_f"][0] == 4 * 1024
+    assert status["log_f"][7] == 4 * 1024, "cluster 7 with a zero budget kept up"
+
+
 @cocotb.test()
 async def test_caps_zero_power_and_manual(dut):
     """Hot, external and safe caps, a zero cluster power, a zero budget and manual mode."""

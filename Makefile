@@ -28,6 +28,8 @@ TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
 
+LIMIT_RTL := rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
+
 ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
              rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
 
@@ -36,12 +38,12 @@ bench-power:
 	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
 
 bench-limit:
-	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_limit_law.sv \
-	  rtl/chb_limit_ctrl.sv --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
+	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv $(LIMIT_RTL) \
+	  --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
 
 bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
-	  rtl/chb_power_seq.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
+	  rtl/chb_power_seq.sv $(LIMIT_RTL) dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 
 bench-margin bench-droop bench-thermal: bench-%:

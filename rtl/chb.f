@@ -21,6 +21,8 @@ rtl/chb_alog_conv.sv
 rtl/chb_lns_tables.sv
 rtl/chb_lns_unit.sv
 rtl/chb_power_seq.sv
+rtl/chb_limit_seq.sv
+rtl/chb_limit_store.sv
 rtl/chb_limit_law.sv
 rtl/chb_limit_ctrl.sv
 rtl/chb_dvfs_seq.sv

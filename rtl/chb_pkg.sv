@@ -224,6 +224,20 @@ package chb_pkg;
   localparam int unsigned WIN_SHORT = 0;
   localparam int unsigned WIN_LONG  = 1;
 
+  // Limit controller result destinations, carried in the upper four tag bits
+  typedef enum logic [3:0] {
+    LIMIT_DST_DECAY    = 4'd0,
+    LIMIT_DST_CAP      = 4'd1,
+    LIMIT_DST_AVERAGE  = 4'd2,
+    LIMIT_DST_HEADROOM = 4'd3,
+    LIMIT_DST_BUDGET   = 4'd4,
+    LIMIT_DST_SHARE    = 4'd5,
+    LIMIT_DST_TERM     = 4'd6,
+    LIMIT_DST_TEMP     = 4'd7,
+    LIMIT_DST_GRANT    = 4'd8,
+    LIMIT_DST_GAIN     = 4'd9
+  } chb_limit_dst_e;
+
   typedef struct packed {
     logic [NUM_OP_POINTS-1:0][RATIO_W-1:0]  op_ratio;
     logic [NUM_OP_POINTS-1:0][VCODE_W-1:0]  op_vcode;

@@ -10,9 +10,10 @@ from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_S
 CLUSTERS = 8
 
 # Gap in front of every item, in list order
+GRANT_GAP = 10
 GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [9] + [0] * 7
-        + [0] * 4 + [4, 0, 0, 0] + [0] * 2 + [7, 0] + [0] + [8] + [9] + [9] + [0] * 7
-        + [2] + [0] * 7 + [2] + [0] * 7 + [2] + [0] * 7)
+        + [3] + [0] * 7 + [6] + [0] * 3 + [8, 0] + [9] + [9] + [GRANT_GAP] + [0] * 7
+        + [2] + [0] * 7 + [2] + [0] * 7)
 FIRST_ITEM = 2
 LNS_LATENCY = 8
 ALOG_LATENCY = 3
@@ -138,39 +139,42 @@ class LimitModel:
         binding_zero, _, binding_log = split(binding)
         over_limit = binding_zero or binding_log < 0
 
-        # Shares and clamps
-        share = []
+        # Shares and clamps, the shares held in the cluster bank
+        temp = [ZERO_WORD] * CLUSTERS
         for c in range(CLUSTERS):
-            share.append(self.issue(OP_MUL, cfg.weight[c], budget)[0])
+            temp[c] = self.issue(OP_MUL, cfg.weight[c], budget)[0]
             lower, upper = self.clamps(cfg, inputs, c)
             self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
                                   or (self.log_f[c] >= upper and not over_limit)
-                                  or (self.log_f[c] <= lower and greater(power[c], share[c])))
-        trace["share"] = list(share)
+                                  or (self.log_f[c] <= lower and greater(power[c], temp[c])))
+        trace["share"] = list(temp)
 
-        # Pool
-        term = []
+        # Pool terms, and the pool and unclamped weight trees side by side in the bank
         for c in range(CLUSTERS):
-            res = self.issue(OP_SUB, share[c], power[c])[0]
-            term.append(res if self.clamped[c] else ZERO_WORD)
-        trace["term"] = list(term)
+            res = self.issue(OP_SUB, temp[c], power[c])[0]
+            temp[c] = res if self.clamped[c] else ZERO_WORD
+        trace["term"] = list(temp)
         weight = [ZERO_WORD if self.clamped[c] else cfg.weight[c] for c in range(CLUSTERS)]
-        level1 = [self.issue(OP_ADD, weight[2 * j], weight[2 * j + 1])[0] for j in range(4)]
-        pool1 = [self.issue(OP_ADD, term[2 * j], term[2 * j + 1])[0] for j in range(4)]
-        level2 = [self.issue(OP_ADD, level1[2 * j], level1[2 * j + 1])[0] for j in range(2)]
-        pool2 = [self.issue(OP_ADD, pool1[2 * j], pool1[2 * j + 1])[0] for j in range(2)]
-        unclamped = self.issue(OP_ADD, level2[0], level2[1])[0]
-        pool = self.issue(OP_ADD, pool2[0], pool2[1])[0]
-        ratio = self.issue(OP_DIV, pool, unclamped)[0]
+        for j in range(4):
+            temp[2 * j] = self.issue(OP_ADD, temp[2 * j], temp[2 * j + 1])[0]
+            temp[2 * j + 1] = self.issue(OP_ADD, weight[2 * j], weight[2 * j + 1])[0]
+        for j in range(2):
+            for odd in range(2):
+                temp[4 * j + odd] = self.issue(OP_ADD, temp[4 * j + odd],
+                                               temp[4 * j + 2 + odd])[0]
+        for odd in range(2):
+            temp[odd] = self.issue(OP_ADD, temp[odd], temp[4 + odd])[0]
+        pool, unclamped = temp[0], temp[1]
         trace["pool"] = pool
         trace["unclamped_weight"] = unclamped
-        extra = [self.issue(OP_MUL, ZERO_WORD if self.clamped[c] else ratio, cfg.weight[c])[0]
-                 for c in range(CLUSTERS)]
+        ratio = self.issue(OP_DIV, pool, unclamped)[0]
+        shifted = self.issue(OP_ADD, budget, ratio)[0]
+        trace["shifted_budget"] = shifted
 
-        # Budgets with the current cap last
+        # Budgets recomputed from the weights, with the current cap last
         grant = []
         for c in range(CLUSTERS):
-            res = self.issue(OP_ADD, share[c], extra[c])[0]
+            res = self.issue(OP_MUL, cfg.weight[c], budget if self.clamped[c] else shifted)[0]
             if greater(res, cap[c]):
                 res = cap[c]
                 self.clamped[c] = 1

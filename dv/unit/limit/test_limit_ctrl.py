@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from limit_reference import CLUSTERS, LimitConfig, LimitInputs, LimitModel, item_cycles
+from limit_reference import CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles
 from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
                                   LnsResponder, antilog, from_float, pack, pack_array, split,
                                   to_float, unpack, unpack_array)
@@ -466,8 +466,8 @@ async def test_overrun(dut):
     # Only the late run uses the LNS unit in epochs 1 and 2
     late = [request for request in bench.lns.accepted
             if EPOCH <= request["cycle"] < 3 * EPOCH]
-    assert len(late) == 82
-    assert len(bench.accepted_in(3)) == 82
+    assert len(late) == len(GAPS)
+    assert len(bench.accepted_in(3)) == len(GAPS)
 
 
 @cocotb.test()

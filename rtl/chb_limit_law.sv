@@ -153,31 +153,27 @@ module chb_limit_law
   // Frequency law
   // ==========================================================================
   logic signed [LNS_LOG_W:0] law_sum;
-  log_t                      law_target;
+  logic signed [LNS_LOG_W:0] law_target;
+  logic signed [LNS_LOG_W:0] law_lower;
+  logic signed [LNS_LOG_W:0] law_upper;
   log_t                      law_clamped;
   log_t                      law_step;
   log_t                      log_f_next;
 
-  assign law_step = step_i.zero ? '0 : step_i.log_mag;
-  assign law_sum  = {log_f_now[LNS_LOG_W-1], log_f_now} + {law_step[LNS_LOG_W-1], law_step};
+  // A zero power holds the state, so its step counts as zero
+  assign law_step  = (step_i.zero || power_zero_i) ? '0 : step_i.log_mag;
+  assign law_sum   = {log_f_now[LNS_LOG_W-1], log_f_now} + {law_step[LNS_LOG_W-1], law_step};
+  assign law_lower = {lower[LNS_LOG_W-1], lower};
+  assign law_upper = {upper[LNS_LOG_W-1], upper};
 
+  // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it
   always_comb begin
-    if (power_zero_i) begin
-      law_target = log_f_now;
-    end else if (budget_empty_i) begin
-      law_target = lower;
-    end else if (law_sum > (LNS_LOG_W + 1)'(signed'(LNS_LOG_MAX))) begin
-      law_target = LNS_LOG_MAX;
-    end else if (law_sum < (LNS_LOG_W + 1)'(signed'(LNS_LOG_MIN))) begin
-      law_target = LNS_LOG_MIN;
-    end else begin
-      law_target = log_t'(law_sum);
-    end
-
-    law_clamped = (law_target < lower) ? lower : law_target;
-    law_clamped = (law_clamped > upper) ? upper : law_clamped;
+    law_target = (budget_empty_i && !power_zero_i) ? law_lower : law_sum;
+    law_target = (law_target < law_lower) ? law_lower : law_target;
+    law_target = (law_target > law_upper) ? law_upper : law_target;
   end
 
+  assign law_clamped = log_t'(law_target);
   assign log_f_next = manual_q ? log_f_now : law_clamped;
 
   for (genvar c = 0; c < NCL; c++) begin : g_log_f

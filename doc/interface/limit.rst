@@ -225,67 +225,49 @@ order. The items are listed in order in the following table.
      - ``s_c``
      - ``P_c``
      - term ``t_c``
-   * - 36 to 39
-     - 0
+   * - 36 to 43
+     - 3, then 0
      - ADD
-     - ``w'_2j`` (j = 0 to 3)
-     - ``w'_2j+1``
-     - ``W1_j``
-   * - 40 to 43
-     - 4, then 0
+     - ``t_2j``, then ``w'_2j`` (j = 0 to 3)
+     - ``t_2j+1``, then ``w'_2j+1``
+     - ``u_j``, then ``W1_j``
+   * - 44 to 47
+     - 6, then 0
      - ADD
-     - ``t_2j`` (j = 0 to 3)
-     - ``t_2j+1``
-     - ``u_j``
-   * - 44, 45
-     - 0
+     - ``u_2j``, then ``W1_2j`` (j = 0, 1)
+     - ``u_2j+1``, then ``W1_2j+1``
+     - ``v_j``, then ``W2_j``
+   * - 48, 49
+     - 8, 0
      - ADD
-     - ``W1_2j`` (j = 0, 1)
-     - ``W1_2j+1``
-     - ``W2_j``
-   * - 46, 47
-     - 7, 0
-     - ADD
-     - ``u_2j`` (j = 0, 1)
-     - ``u_2j+1``
-     - ``v_j``
-   * - 48
-     - 0
-     - ADD
-     - ``W2_0``
-     - ``W2_1``
-     - unclamped weight ``W_u``
-   * - 49
-     - 8
-     - ADD
-     - ``v_0``
-     - ``v_1``
-     - pool ``R``
+     - ``v_0``, then ``W2_0``
+     - ``v_1``, then ``W2_1``
+     - pool ``R``, then unclamped weight ``W_u``
    * - 50
      - 9
      - DIV
      - ``R``
      - ``W_u``
      - pool per weight ``r``
-   * - 51 to 58
-     - 9, then 0
-     - MUL
-     - ``r``, or the zero word when c is clamped
-     - ``WEIGHT[c]``
-     - ``x_c``
-   * - 59 to 66
-     - 2, then 0
+   * - 51
+     - 9
      - ADD
-     - ``s_c``
-     - ``x_c``
+     - ``B``
+     - ``r``
+     - shifted budget ``B'``
+   * - 52 to 59
+     - 10, then 0
+     - MUL
+     - ``WEIGHT[c]``
+     - ``B`` when c is clamped, else ``B'``
      - budget ``g_c``
-   * - 67 to 74
+   * - 60 to 67
      - 2, then 0
      - DIV
      - ``g_c``
      - ``P_c``
      - ratio ``d_c``
-   * - 75 to 82
+   * - 68 to 75
      - 2, then 0
      - SCALE
      - ``d_c``, ``coef = GAIN_COEF``, ``shift = GAIN_SHIFT``
@@ -293,7 +275,8 @@ order. The items are listed in order in the following table.
      - step ``k_c``
 
 Every item that uses a result is at least 10 cycles after the request that produced it even
-without a wait, so the list holds for any LNS latency up to 8 cycles.
+without a wait, so the list holds for any LNS latency up to 8 cycles. The gap in front of item 52
+is one cycle longer than that rule needs, which keeps the posting cycle given under posting.
 
 Result rules
 ~~~~~~~~~~~~
@@ -366,10 +349,10 @@ completes in that cycle. ``status_o.finish_cycle`` takes the epoch cycle in whic
 antilog result arrived.
 
 The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
-latency L and the antilog latency A. While the power stage runs its list, item 82 is accepted in
+latency L and the antilog latency A. While the power stage runs its list, item 75 is accepted in
 epoch cycle 263, so the last antilog request is presented in cycle 264 + L and
 ``target_valid_o`` is high in cycle 265 + L + A (272 with L = 5 and A = 2). In an epoch without a
-power run item 82 is accepted in cycle 159.
+power run item 75 is accepted in cycle 158.
 
 Averages
 ~~~~~~~~
@@ -386,8 +369,11 @@ Pool
 A clamped cluster gives its term ``t_c = s_c - P_c`` to the pool. The term is positive for a
 clamped cluster under its share and negative for a cluster over its share that cannot go lower,
 so the pool ``R`` may be negative. The pool is spread in one pass over the unclamped clusters in
-proportion to their weights, ``g_c = s_c + r x WEIGHT[c]`` with ``r = R / W_u``. A clamped cluster
-keeps its share. When every cluster is clamped, ``W_u`` is zero and every ``x_c`` is zero.
+proportion to their weights. With ``r = R / W_u`` and ``B' = B + r``, an unclamped cluster
+receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]``, and a clamped
+cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from the weights, so no share
+is held between the split and the budgets. When every cluster is clamped, ``W_u`` is zero and
+``B'`` is not used.
 
 A cluster at its upper clamp is not clamped while the die is over its limit, because it can
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum

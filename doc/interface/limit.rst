@@ -427,3 +427,88 @@ The status fields are listed in the following table.
      - Finish cycle of the latest run as given under posting, reset 0
    * - ``overrun``
      - One-cycle overrun pulse
+
+Flop inventory
+~~~~~~~~~~~~~~
+
+The controller holds one working bank of eight LNS words beside the log-frequency states. Values
+that one setting and one held word already give are recomputed on the LNS unit where they are
+needed. The shares are recomputed as ``WEIGHT[c] x B`` for the budgets, and the weight sums and
+the pool share the working bank with the terms. The current cap is the exception, because
+``V_c`` is the power sequencer's working store and changes from cycle 16, long before the
+budgets return. Banks marked as gated are clocked through one clock gate per word instead of a
+hold multiplexer per bit. The flops are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 8 48
+
+   * - State held
+     - Bits
+     - Gated
+     - Why
+   * - Run start, active run, overrun pulse, ``exceeded`` history and rise pulse
+     - 6
+     - no
+     - Start rule and one-cycle pulses
+   * - Phase, item index, gap count, request valid
+     - 13
+     - no
+     - Position in the item list
+   * - LNS request
+     - 64
+     - yes
+     - Held until the arbiter accepts it
+   * - ``avg_S``, ``avg_L``
+     - 46
+     - yes
+     - Loop state of the running averages
+   * - ``headroom[w]``
+     - 34
+     - yes
+     - Status, read by firmware at any time. ``exceeded[w]`` is its sign
+   * - Extensions of ``m_S`` and ``m_L``
+     - 12
+     - no
+     - The working bank holds 17-bit words only
+   * - Die budget ``B``
+     - 17
+     - yes
+     - Read by the shares, by ``B'`` and by the budgets of clamped clusters
+   * - Working bank, 8 x 17
+     - 136
+     - yes
+     - Holds in turn ``m_w`` and ``n_w``, the errors, the shares, the terms, both sum trees,
+       ``r``, ``B'``, the budgets and the ratios
+   * - Current caps ``I_c``, 8 x 17
+     - 136
+     - yes
+     - ``V_c`` is gone by the time the budgets are capped
+   * - ``loaded``, over-limit, ``clamped``, ``current_limited``, budget empty
+     - 26
+     - no
+     - Decisions taken at one result and used at a later one, and status
+   * - Manual, external, hot and safe conditions
+     - 18
+     - no
+     - Sampled in cycle 0 for the whole run
+   * - ``log_f_c``, 8 x 15
+     - 120
+     - yes
+     - Controller state of the frequency law
+   * - Antilog request and valid
+     - 25
+     - yes
+     - One request per cycle after a step result
+   * - ``target_ratio_o``, 8 x 8
+     - 64
+     - yes
+     - Posted ratios, copied by the DVFS sequencer at the posting pulse
+   * - Posting pulse, antilog count, finish cycle
+     - 14
+     - no
+     - Posting and status
+
+The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
+bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
+``make synth-units`` reports FLOPS_MEASURED flops for the unit.

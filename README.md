@@ -134,6 +134,5 @@ Each line below is a missed target, a feature not yet built or a known weakness.
 - The architecture changes made for area after the plan review (the settings shared across
   clusters, the partial-sum ring, the complement storage in the register block) have not had an
   independent review of their own.
-- `chb_limit_ctrl.sv` holds about 690 lines of logic, above the 600-line split guideline.
 - The RTL is formatted by hand in the Verible layout with aligned columns; `verible-verilog-format`
   with default options is not applied because it removes the alignment.

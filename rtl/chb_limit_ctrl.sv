@@ -30,10 +30,7 @@ module chb_limit_ctrl
   input  logic                                                  lns_req_ready_i,
   output chb_lns_req_t                                          lns_req_o,
   input  logic                                                  lns_rsp_valid_i,
-  // Overflow and underflow are counted by the register block
-  /* verilator lint_off UNUSEDSIGNAL */
   input  chb_lns_rsp_t                                          lns_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   output logic                                                  alog_req_valid_o,
   input  logic                                                  alog_req_ready_i,

@@ -90,7 +90,7 @@ module chb_limit_store
     return result_hit_o && (result_dest == dest);
   endfunction
 
-  // Binding error: a zero error wins, then the smaller log, the short window on a tie
+  // A zero error binds first, then the smaller log, and the short window on a tie
   assign error_long_o = !temp[4].zero
                         && (temp[5].zero || (temp[5].log_mag < temp[4].log_mag));
 
@@ -148,10 +148,10 @@ module chb_limit_store
   // Window registers
   // ==========================================================================
   for (genvar w = 0; w < 2; w++) begin : g_window
-    logic                         average_clk;
-    logic                         headroom_clk;
-    logic [LNS_W+LNS_EXT_W-1:0]   average_entry;
-    chb_lns_t                     headroom_entry;
+    logic                             average_clk;
+    logic                             headroom_clk;
+    logic     [LNS_W+LNS_EXT_W-1:0]   average_entry;
+    chb_lns_t                         headroom_entry;
 
     chb_clock_gate u_gate_average (
         .clk      (clk),
@@ -185,7 +185,7 @@ module chb_limit_store
       end
     end
 
-    // Only the decay of the average carries an extension; its word goes to the temp bank
+    // Only the decay of the average carries an extension, and its word goes to the bank
     always_ff @(posedge clk) begin
       if (hit(LIMIT_DST_DECAY) && result_index == 3'(2 * w)) begin
         decay_ext_o[w] <= lns_rsp_i.res_ext;

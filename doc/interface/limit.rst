@@ -370,10 +370,10 @@ A clamped cluster gives its term ``t_c = s_c - P_c`` to the pool. The term is po
 clamped cluster under its share and negative for a cluster over its share that cannot go lower,
 so the pool ``R`` may be negative. The pool is spread in one pass over the unclamped clusters in
 proportion to their weights. With ``r = R / W_u`` and ``B' = B + r``, an unclamped cluster
-receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]``, and a clamped
-cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from the weights, so no share
-is held between the split and the budgets. When every cluster is clamped, ``W_u`` is zero and
-``B'`` is not used.
+receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]`` to within one
+rounding, and a clamped cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from
+the weights, so no share is held between the split and the budgets. When every cluster is
+clamped, ``W_u`` is zero and ``B'`` is not used.
 
 A cluster at its upper clamp is not clamped while the die is over its limit, because it can
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum

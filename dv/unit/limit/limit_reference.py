@@ -9,7 +9,8 @@ from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_S
 
 CLUSTERS = 8
 
-# Gap in front of every item, in list order
+# Gap in front of every item, in list order. The budgets wait one cycle more than their
+# operand needs, which keeps the posting cycle of the specification.
 GRANT_GAP = 10
 GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [9] + [0] * 7
         + [3] + [0] * 7 + [6] + [0] * 3 + [8, 0] + [9] + [9] + [GRANT_GAP] + [0] * 7
@@ -139,32 +140,32 @@ class LimitModel:
         binding_zero, _, binding_log = split(binding)
         over_limit = binding_zero or binding_log < 0
 
-        # Shares and clamps, the shares held in the cluster bank
-        temp = [ZERO_WORD] * CLUSTERS
+        # Shares and clamps
+        share = []
         for c in range(CLUSTERS):
-            temp[c] = self.issue(OP_MUL, cfg.weight[c], budget)[0]
+            share.append(self.issue(OP_MUL, cfg.weight[c], budget)[0])
             lower, upper = self.clamps(cfg, inputs, c)
             self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
                                   or (self.log_f[c] >= upper and not over_limit)
-                                  or (self.log_f[c] <= lower and greater(power[c], temp[c])))
-        trace["share"] = list(temp)
+                                  or (self.log_f[c] <= lower and greater(power[c], share[c])))
+        trace["share"] = list(share)
 
-        # Pool terms, and the pool and unclamped weight trees side by side in the bank
+        # Pool and unclamped weight, the two sums issued in alternation at each level
+        term = []
         for c in range(CLUSTERS):
-            res = self.issue(OP_SUB, temp[c], power[c])[0]
-            temp[c] = res if self.clamped[c] else ZERO_WORD
-        trace["term"] = list(temp)
-        weight = [ZERO_WORD if self.clamped[c] else cfg.weight[c] for c in range(CLUSTERS)]
-        for j in range(4):
-            temp[2 * j] = self.issue(OP_ADD, temp[2 * j], temp[2 * j + 1])[0]
-            temp[2 * j + 1] = self.issue(OP_ADD, weight[2 * j], weight[2 * j + 1])[0]
-        for j in range(2):
-            for odd in range(2):
-                temp[4 * j + odd] = self.issue(OP_ADD, temp[4 * j + odd],
-                                               temp[4 * j + 2 + odd])[0]
-        for odd in range(2):
-            temp[odd] = self.issue(OP_ADD, temp[odd], temp[4 + odd])[0]
-        pool, unclamped = temp[0], temp[1]
+            res = self.issue(OP_SUB, share[c], power[c])[0]
+            term.append(res if self.clamped[c] else ZERO_WORD)
+        trace["term"] = list(term)
+        pool_level = term
+        weight_level = [ZERO_WORD if self.clamped[c] else cfg.weight[c] for c in range(CLUSTERS)]
+        while len(pool_level) > 1:
+            pool_next, weight_next = [], []
+            for j in range(len(pool_level) // 2):
+                pool_next.append(self.issue(OP_ADD, pool_level[2 * j], pool_level[2 * j + 1])[0])
+                weight_next.append(self.issue(OP_ADD, weight_level[2 * j],
+                                              weight_level[2 * j + 1])[0])
+            pool_level, weight_level = pool_next, weight_next
+        pool, unclamped = pool_level[0], weight_level[0]
         trace["pool"] = pool
         trace["unclamped_weight"] = unclamped
         ratio = self.issue(OP_DIV, pool, unclamped)[0]

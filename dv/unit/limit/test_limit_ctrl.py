@@ -20,6 +20,7 @@ EPOCH     = 320
 SEED_RANDOM_RUNS = 0x5EED_0801
 SEED_CAPS        = 0x5EED_0802
 SEED_AVERAGE     = 0x5EED_0803
+SEED_STALLS      = 0x5EED_0804
 
 # Epoch cycles in which the power stage presents a request
 POWER_BUSY = {request[0] for request in model_run(
@@ -247,6 +248,28 @@ async def test_random_runs(dut):
     assert not bench.overrun_cycles
     dut._log.info("limit run posts in epoch cycle %d, last LNS item accepted in cycle %d",
                   last_alog + 1, accepted[-1])
+
+
+@cocotb.test()
+async def test_random_stalls(dut):
+    """Runs with the LNS port refused at random keep every operand, so the bank reuse holds."""
+    rng = random.Random(SEED_STALLS)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg, power_busy=False)
+    model = LimitModel()
+    for epoch in range(8):
+        bench.inputs[epoch] = random_inputs(rng)
+        bench.inputs[epoch].hot = [rng.randrange(2) for _ in range(CLUSTERS)]
+    refused = set()
+    for cycle in range(8 * EPOCH):
+        if rng.random() < 0.06:
+            refused.update(range(cycle, cycle + rng.randrange(1, 12)))
+    bench.lns.ready = lambda cycle: cycle not in refused
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 6, label="stalls")
+    assert not bench.overrun_cycles
+    assert len(bench.target_valid_cycles) == 6
 
 
 @cocotb.test()

@@ -511,4 +511,4 @@ hold multiplexer per bit. The flops are listed in the following table.
 
 The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
 bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
-``make synth-units`` reports FLOPS_MEASURED flops for the unit.
+``make synth-units`` reports 736 flops for the unit.

@@ -93,19 +93,19 @@ The cells per unit from `make synth` are listed below against the unit budgets.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| Register block, APB4 slave | 5,346 | 4,000 |
+| Register block, APB4 slave | 5,348 | 4,000 |
 | Margin aggregator | 2,580 | 2,000 |
 | Droop response sequencer | 927 | 1,000 |
-| Activity accumulator | 12,340 | 10,500 |
+| Activity accumulator | 12,475 | 10,500 |
 | Log and antilog converters | 2,312 | 2,500 |
-| LNS arithmetic unit | 4,742 | 5,000 |
-| Power model sequencer | 4,472 | 3,000 |
-| Limit controller | 5,833 | 2,000 |
-| DVFS sequencer | 4,044 | 1,500 |
-| Thermal and external throttle | 1,728 | 1,000 |
+| LNS arithmetic unit | 4,790 | 5,000 |
+| Power model sequencer | 4,465 | 3,000 |
+| Limit controller | 5,027 | 2,000 |
+| DVFS sequencer | 4,188 | 1,500 |
+| Thermal and external throttle | 1,794 | 1,000 |
 | Telemetry | not built | 3,500 |
 | Top and glue | 550 | 500 |
-| Total | 44,874 | 40,000 |
+| Total | 44,456 | 40,000 |
 
 ## Known issues
 

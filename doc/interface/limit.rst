@@ -225,67 +225,49 @@ order. The items are listed in order in the following table.
      - ``s_c``
      - ``P_c``
      - term ``t_c``
-   * - 36 to 39
-     - 0
+   * - 36 to 43
+     - 3, then 0
      - ADD
-     - ``w'_2j`` (j = 0 to 3)
-     - ``w'_2j+1``
-     - ``W1_j``
-   * - 40 to 43
-     - 4, then 0
+     - ``t_2j``, then ``w'_2j`` (j = 0 to 3)
+     - ``t_2j+1``, then ``w'_2j+1``
+     - ``u_j``, then ``W1_j``
+   * - 44 to 47
+     - 6, then 0
      - ADD
-     - ``t_2j`` (j = 0 to 3)
-     - ``t_2j+1``
-     - ``u_j``
-   * - 44, 45
-     - 0
+     - ``u_2j``, then ``W1_2j`` (j = 0, 1)
+     - ``u_2j+1``, then ``W1_2j+1``
+     - ``v_j``, then ``W2_j``
+   * - 48, 49
+     - 8, 0
      - ADD
-     - ``W1_2j`` (j = 0, 1)
-     - ``W1_2j+1``
-     - ``W2_j``
-   * - 46, 47
-     - 7, 0
-     - ADD
-     - ``u_2j`` (j = 0, 1)
-     - ``u_2j+1``
-     - ``v_j``
-   * - 48
-     - 0
-     - ADD
-     - ``W2_0``
-     - ``W2_1``
-     - unclamped weight ``W_u``
-   * - 49
-     - 8
-     - ADD
-     - ``v_0``
-     - ``v_1``
-     - pool ``R``
+     - ``v_0``, then ``W2_0``
+     - ``v_1``, then ``W2_1``
+     - pool ``R``, then unclamped weight ``W_u``
    * - 50
      - 9
      - DIV
      - ``R``
      - ``W_u``
      - pool per weight ``r``
-   * - 51 to 58
-     - 9, then 0
-     - MUL
-     - ``r``, or the zero word when c is clamped
-     - ``WEIGHT[c]``
-     - ``x_c``
-   * - 59 to 66
-     - 2, then 0
+   * - 51
+     - 9
      - ADD
-     - ``s_c``
-     - ``x_c``
+     - ``B``
+     - ``r``
+     - shifted budget ``B'``
+   * - 52 to 59
+     - 10, then 0
+     - MUL
+     - ``WEIGHT[c]``
+     - ``B`` when c is clamped, else ``B'``
      - budget ``g_c``
-   * - 67 to 74
+   * - 60 to 67
      - 2, then 0
      - DIV
      - ``g_c``
      - ``P_c``
      - ratio ``d_c``
-   * - 75 to 82
+   * - 68 to 75
      - 2, then 0
      - SCALE
      - ``d_c``, ``coef = GAIN_COEF``, ``shift = GAIN_SHIFT``
@@ -293,7 +275,8 @@ order. The items are listed in order in the following table.
      - step ``k_c``
 
 Every item that uses a result is at least 10 cycles after the request that produced it even
-without a wait, so the list holds for any LNS latency up to 8 cycles.
+without a wait, so the list holds for any LNS latency up to 8 cycles. The gap in front of item 52
+is one cycle longer than that rule needs, which keeps the posting cycle given under posting.
 
 Result rules
 ~~~~~~~~~~~~
@@ -366,10 +349,10 @@ completes in that cycle. ``status_o.finish_cycle`` takes the epoch cycle in whic
 antilog result arrived.
 
 The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
-latency L and the antilog latency A. While the power stage runs its list, item 82 is accepted in
+latency L and the antilog latency A. While the power stage runs its list, item 75 is accepted in
 epoch cycle 263, so the last antilog request is presented in cycle 264 + L and
 ``target_valid_o`` is high in cycle 265 + L + A (272 with L = 5 and A = 2). In an epoch without a
-power run item 82 is accepted in cycle 159.
+power run item 75 is accepted in cycle 158.
 
 Averages
 ~~~~~~~~
@@ -386,12 +369,25 @@ Pool
 A clamped cluster gives its term ``t_c = s_c - P_c`` to the pool. The term is positive for a
 clamped cluster under its share and negative for a cluster over its share that cannot go lower,
 so the pool ``R`` may be negative. The pool is spread in one pass over the unclamped clusters in
-proportion to their weights, ``g_c = s_c + r x WEIGHT[c]`` with ``r = R / W_u``. A clamped cluster
-keeps its share. When every cluster is clamped, ``W_u`` is zero and every ``x_c`` is zero.
+proportion to their weights. With ``r = R / W_u`` and ``B' = B + r``, an unclamped cluster
+receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]`` to within one
+rounding, and a clamped cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from
+the weights, so no share is held between the split and the budgets. When every cluster is
+clamped, ``W_u`` is zero and ``B'`` is not used.
 
 A cluster at its upper clamp is not clamped while the die is over its limit, because it can
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum
 and over its share, and the die comes down to its limit.
+
+A cluster whose budget ``g_c`` after the split and the cap is zero or negative goes to ``lo_c``
+in that run, whatever ``log_f_c`` was, because its budget has no log. The step ``k_c`` of that
+cluster is still requested and is ignored. The rule does not set ``clamped[c]``, and it gives
+way only to manual mode and to a zero ``P_c``. Two splits show it. With ``B`` = 64 W, equal
+weights, clusters 0 to 5 at ``lo_c`` drawing 12 W each and clusters 6 and 7 drawing 2 W, the
+pool is -24 W and ``g_6 = g_7`` = -4 W, so clusters 6 and 7 go to ``lo_c``. With ``B`` = 16 W,
+weights of 1/2 on clusters 0 and 7 and zero elsewhere, cluster 0 at ``lo_c`` drawing 16 W and
+cluster 7 drawing 4 W, the split leaves ``g_7`` at exactly the zero word, and cluster 7 goes
+to ``lo_c``.
 
 The current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped
 even when it received part of the pool. ``P_c > I_c`` is the current-limit test
@@ -431,3 +427,88 @@ The status fields are listed in the following table.
      - Finish cycle of the latest run as given under posting, reset 0
    * - ``overrun``
      - One-cycle overrun pulse
+
+Flop inventory
+~~~~~~~~~~~~~~
+
+The controller holds one working bank of eight LNS words beside the log-frequency states. Values
+that one setting and one held word already give are recomputed on the LNS unit where they are
+needed. The shares are recomputed as ``WEIGHT[c] x B`` for the budgets, and the weight sums and
+the pool share the working bank with the terms. The current cap is the exception, because
+``V_c`` is the power sequencer's working store and changes from cycle 16, long before the
+budgets return. Banks marked as gated are clocked through one clock gate per word instead of a
+hold multiplexer per bit. The flops are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 8 48
+
+   * - State held
+     - Bits
+     - Gated
+     - Why
+   * - Run start, active run, overrun pulse, ``exceeded`` history and rise pulse
+     - 6
+     - no
+     - Start rule and one-cycle pulses
+   * - Phase, item index, gap count, request valid
+     - 13
+     - no
+     - Position in the item list
+   * - LNS request
+     - 64
+     - yes
+     - Held until the arbiter accepts it
+   * - ``avg_S``, ``avg_L``
+     - 46
+     - yes
+     - Loop state of the running averages
+   * - ``headroom[w]``
+     - 34
+     - yes
+     - Status, read by firmware at any time. ``exceeded[w]`` is its sign
+   * - Extensions of ``m_S`` and ``m_L``
+     - 12
+     - no
+     - The working bank holds 17-bit words only
+   * - Die budget ``B``
+     - 17
+     - yes
+     - Read by the shares, by ``B'`` and by the budgets of clamped clusters
+   * - Working bank, 8 x 17
+     - 136
+     - yes
+     - Holds in turn ``m_w`` and ``n_w``, the errors, the shares, the terms, both sum trees,
+       ``r``, ``B'``, the budgets and the ratios
+   * - Current caps ``I_c``, 8 x 17
+     - 136
+     - yes
+     - ``V_c`` is gone by the time the budgets are capped
+   * - ``loaded``, over-limit, ``clamped``, ``current_limited``, budget empty
+     - 26
+     - no
+     - Decisions taken at one result and used at a later one, and status
+   * - Manual, external, hot and safe conditions
+     - 18
+     - no
+     - Sampled in cycle 0 for the whole run
+   * - ``log_f_c``, 8 x 15
+     - 120
+     - yes
+     - Controller state of the frequency law
+   * - Antilog request and valid
+     - 25
+     - yes
+     - One request per cycle after a step result
+   * - ``target_ratio_o``, 8 x 8
+     - 64
+     - yes
+     - Posted ratios, copied by the DVFS sequencer at the posting pulse
+   * - Posting pulse, antilog count, finish cycle
+     - 14
+     - no
+     - Posting and status
+
+The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
+bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
+``make synth-units`` reports 736 flops for the unit.

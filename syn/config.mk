@@ -25,6 +25,11 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair after clock tree synthesis aborts on the hand-placed full adder
+# cells (ODB-1200 on an output pin of a two-output cell), so hold is repaired
+# after global routing only
+export SKIP_CTS_REPAIR_TIMING = 1
+
 export CORE_UTILIZATION    = 50
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2

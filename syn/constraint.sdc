@@ -17,14 +17,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # The APB interconnect, the margin and event synchronizers of the cores and
 # the thermal sensor interface launch from flops on clk in the same island.
 # The maximum leaves 30% of the period for their clock-to-output and routing
-# to the block. The minimum of 5% is the clock-to-output of the launching
-# flop at the fast corner, the earliest the data can change.
+# to the block. The minimum of 10% is the insertion delay of the island's
+# clock tree at the launching flops, taken equal to this block's own, plus a
+# fast clock-to-output, because both ends hang from one tree.
 set apb_inputs    [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*]}]
 set core_inputs   [get_ports {margin_code[*] event_inc[*]}]
 set sensor_inputs [get_ports {thermal_code[*] thermal_valid[*]}]
 
 set input_max [expr {$clk_period * 0.30}]
-set input_min [expr {$clk_period * 0.05}]
+set input_min [expr {$clk_period * 0.10}]
 
 foreach group [list $apb_inputs $core_inputs $sensor_inputs] {
   set_input_delay -max $input_max -clock clk $group
@@ -51,9 +52,10 @@ set_false_path -from $async_inputs
 # Every output except pslverr leaves a flop. The receivers (core issue
 # logic, clock generators, regulator and PLL controllers, the APB
 # interconnect and the interrupt controller) sample on clk, so the maximum
-# leaves 30% of the period for routing and their setup. The minimum of 5%
-# is the receivers' hold time with the clock skew between the two ends, so
-# an output must not change earlier than that after the edge.
+# leaves 30% of the period for routing and their setup. The receivers hang
+# from the same clock tree, so their clock arrives later than the edge at the
+# clk port. The minimum of 5% lets an output change up to that much before
+# the port edge, which a flop of this block never does.
 set output_max [expr {$clk_period * 0.30}]
 set output_min [expr {$clk_period * 0.05}]
 

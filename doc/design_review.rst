@@ -175,3 +175,127 @@ plan as written and the plan was changed as shown.
      - The drain timer runs after every request falls. If it expires with the acknowledge still
        high, the cluster is faulted, marked stuck and held at full issue throttle.
      - ``test_dvfs.StuckAcknowledge``
+
+Review of the revised plan
+==========================
+
+The plan was revised to bring the block under its cell limit and to add telemetry (flat
+synthesis, a smaller power model store, a negative pool, the DVFS timebase and stuck acknowledge,
+thermal fraction bits, telemetry and the commit bit). A reader with no part in the revision worked
+cases through it. The following table gives each finding with the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-15
+     - Budget 64 W, equal weights, clusters 0 to 5 at minimum frequency drawing 12 W each. The pool
+       is -24 W, clusters 6 and 7 get -4 W each while drawing 2 W, and a law that takes the log of
+       the magnitude raises their frequency by 19%. A budget of exactly zero has no log.
+     - high
+     - A cluster whose budget after the split is zero or negative goes to its minimum frequency
+       without the law. The design already did this, and the tests below confirm it.
+     - ``test_limit_ctrl.test_negative_budget_to_minimum``, ``test_limit_ctrl.test_zero_budget_to_minimum``, ``test_closed_loop.ClosedLoopNegativeBudgetTest``, ``test_limit.LimitZeroBudgetTest``
+   * - DR-16
+     - A published set of cluster powers overwritten mid-stage would let the limit stage mix two
+       epochs (the pool from 10 W, the law from 25 W), depending on arbitration gaps.
+     - medium
+     - Cluster and die powers are published together at the boundary and hold for the next epoch.
+       The reworked power sequencer keeps this, and an assertion checks it.
+     - ``test_publish.PublishedPowersHoldTest`` and the publish assertion of ``chb_power_seq`` in every top-level test
+   * - DR-17
+     - All 8 clusters end a droop in cycle t and restart in cycle t + 4. Clusters 4 to 7 lose their
+       waiting records in one cycle, and a drop counter that adds 1 loses three events without
+       trace.
+     - medium
+     - The aggregator reports the number of records it loses in each cycle (``rec_lost_o``), and the
+       drop counter adds it together with the record refused by a full log.
+     - ``test_telemetry.LogRestartInHandOver``, ``test_telemetry.LogDropInterrupt``, ``test_margin_agg.test_restart_loses_waiting_records``, ``test_margin_agg.test_restart_offsets``, ``test_telemetry.test_lost_records`` (unit)
+   * - DR-18
+     - Thermal filter with 7 fraction bits at k = 7 and a steady code at the critical threshold
+       (900). y stalls at 899.008, rounds to 899, and critical never sets.
+     - medium
+     - Rising filter steps are rounded up and falling steps rounded down, so y reaches a steady
+       input exactly for every k.
+     - ``test_thermal.test_steady_at_set_thresholds`` (unit), ``test_fast_path.ThermalSteadyEveryShift``
+   * - DR-19
+     - Cluster 2 lowers its rail from 120 to 100 for ratio 30 while a commit raises ratio 30's need
+       to 110. The request in flight cannot be withdrawn, and ratio 30 runs below its table voltage.
+     - medium
+     - While a commit is pending no voltage lower starts, and the commit waits for the first
+       boundary with no lower in flight.
+     - ``test_dvfs.OpTableCommitDuringLower`` and the DVFS unit bench
+
+Review of the telemetry specification
+=====================================
+
+The telemetry section and the register block rules it depends on were read by a reviewer with no
+part in them, who had only the requirements and the specification. The following table gives each
+finding with the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-1
+     - Cluster 2 moves from ratio 30 to 20 and starts a voltage lower to code 50. Firmware commits a
+       table in which ratio 20 needs 60. The commit rule of the register block made the new table
+       active at the next boundary while the rail was still falling to 50.
+     - high
+     - The commit is held at a boundary while a voltage lower is in flight, and a lower ends with
+       its done, its second timeout or a fault, so a faulted cluster never holds a commit.
+     - ``test_dvfs.OpTableCommitDuringLower``
+   * - RV-2
+     - Firmware commits group A, and while the commit is held it writes half of group B. The next
+       boundary would make A and half of B active.
+     - medium
+     - A write of a programming copy while ``COMMIT`` reads 1 joins the pending commit, and
+       firmware waits for ``COMMIT`` to read 0 before it writes the next group.
+     - ``test_regs.WriteJoinsPendingCommit``
+   * - RV-3
+     - ``IRQ_STATUS`` and ``IRQ_ENABLE`` were given as bits 11:0, so the two telemetry sources at
+       bits 12 and 13 could be neither enabled nor seen.
+     - medium
+     - Both fields are bits 13:0.
+     - ``test_telemetry.LogLevelInterrupt``, ``test_telemetry.LogDropInterrupt``
+   * - RV-4
+     - The telemetry drop counter added the aggregator's lost-record count, which the aggregator
+       did not define.
+     - medium
+     - ``rec_lost_o`` is specified with the aggregator, counted in the start cycle of the new event.
+     - ``test_margin_agg.test_restart_offsets``
+   * - RV-5
+     - A pop whose access phase is stretched across a reset would remove an entry from a log that
+       reset had emptied, and the count would underflow.
+     - medium
+     - A transfer whose setup phase is not in a cycle out of reset completes with PSLVERR and has no
+       effect.
+     - ``test_reset.TransferAcrossReset``
+   * - RV-6
+     - The update cycle of an energy counter was not given, so a read meeting the update could not
+       be placed.
+     - low
+     - Counter ``n`` is updated in cycle ``n + 4`` of the epoch while the limit stage leaves the
+       converter free.
+     - ``test_telemetry.EnergyCarryAndUpdateCycle``
+   * - RV-7
+     - A negative published power had no stated energy outcome.
+     - low
+     - The sign is not used, so the magnitude is added.
+     - None. A negative power needs a misprogrammed model, and no test sets one.
+   * - RV-8
+     - A record meeting a full log in the setup phase of a pop could be read as dropped or as
+       written.
+     - low
+     - An entry is removed only in the access phase of a pop, so that record is dropped.
+     - ``test_telemetry.LogPopMeetsWrite``

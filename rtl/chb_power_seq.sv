@@ -1,5 +1,5 @@
 // ============================================================================
-// chb_power_seq.sv : per-core, cluster and die power model sequencer
+// chb_power_seq.sv : cluster and die power model sequencer
 // ============================================================================
 
 module chb_power_seq
@@ -42,7 +42,6 @@ module chb_power_seq
   output logic              [CFG.num_clusters-1:0][LNS_W-1:0]    cluster_power_o,
   output logic              [LNS_W-1:0]                          die_power_o,
   output logic              [CFG.num_clusters-1:0][LNS_W-1:0]    cluster_log_v_o,
-  output logic              [CFG.num_cores-1:0][LNS_W-1:0]       core_power_o,
   output chb_power_status_t                                      status_o
 );
 
@@ -55,18 +54,20 @@ module chb_power_seq
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
 
-  // LNS tag: {0, core} for a core power, else {1, first, second, cluster, index}
-  localparam logic [2:0] WRITE_FIRST   = 3'b100;
-  localparam logic [2:0] WRITE_SECOND  = 3'b010;
-  localparam logic [2:0] WRITE_CLUSTER = 3'b001;
-  localparam logic [2:0] WRITE_DIE     = 3'b000;
+  // LNS tag: {first, second, cluster, third, index}, no bank for the die power
+  localparam logic [3:0] WRITE_FIRST   = 4'b1000;
+  localparam logic [3:0] WRITE_SECOND  = 4'b0100;
+  localparam logic [3:0] WRITE_CLUSTER = 4'b0010;
+  localparam logic [3:0] WRITE_THIRD   = 4'b0001;
+  localparam logic [3:0] WRITE_DIE     = 4'b0000;
 
   typedef enum logic [3:0] {
     RND_IDLE,
     RND_WAIT,
     RND_SOURCE,
     RND_FACTOR,
-    RND_PRODUCT,
+    RND_LEAD,
+    RND_TRAIL,
     RND_PAIR,
     RND_QUAD,
     RND_CLUSTER,
@@ -98,9 +99,9 @@ module chb_power_seq
     return value;
   endfunction
 
-  function automatic logic [LNS_TAG_W-1:0] bank_tag(input logic [2:0] banks,
+  function automatic logic [LNS_TAG_W-1:0] bank_tag(input logic [3:0] banks,
                                                     input logic [2:0] index);
-    return {1'b1, banks, index};
+    return {banks, index};
   endfunction
 
   // ==========================================================================
@@ -238,15 +239,18 @@ module chb_power_seq
       end
       RND_FACTOR: begin
         slot_last  = 3'd2;
-        round_next = RND_PRODUCT;
+        round_next = RND_LEAD;
       end
-      RND_PRODUCT: begin
-        slot_last  = 3'd4;
+      RND_LEAD: begin
+        slot_last  = 3'd2;
+        round_next = RND_TRAIL;
+      end
+      RND_TRAIL: begin
+        slot_last  = 3'd2;
         round_next = RND_PAIR;
-        gap_next   = 4'd9;
+        gap_next   = 4'd2;
       end
       RND_PAIR: begin
-        slot_last  = 3'd1;
         round_next = RND_QUAD;
         gap_next   = 4'd2;
       end
@@ -256,7 +260,7 @@ module chb_power_seq
       end
       RND_CLUSTER: begin
         round_next = RND_DIE1;
-        gap_next   = 4'd6;
+        gap_next   = 4'd9;
       end
       RND_DIE1: begin
         cluster_last = 3'd3;
@@ -317,93 +321,61 @@ module chb_power_seq
   // Result decode
   // ==========================================================================
   logic       result_hit;
-  logic       core_push;
-  logic [2:0] result_banks;
+  logic [3:0] result_banks;
   logic [2:0] result_index;
 
   assign result_hit   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
-  assign core_push    = result_hit && !lns_rsp_i.tag[6];
-  assign result_banks = lns_rsp_i.tag[5:3];
+  assign result_banks = lns_rsp_i.tag[6:3];
   assign result_index = lns_rsp_i.tag[2:0];
-  assign die_done     = result_hit && lns_rsp_i.tag[6] && (result_banks == WRITE_DIE);
+  assign die_done     = result_hit && (result_banks == WRITE_DIE);
 
   // ==========================================================================
-  // Activity and core power shift registers
+  // Log activity rings
   // ==========================================================================
-  // Sums arrive in core order and products return in core order, so both stores are shift
-  // registers read at their head. A read rotates the head to the tail, and a full round of
-  // reads restores the order. The core power store drives core_power_o directly, so the
-  // outputs move while products return and during the pair round.
-  magnitude_t          log_result;
-  magnitude_t [NC-1:0] act_log;
-  chb_lns_t   [NH-1:0] even_power;
-  chb_lns_t   [NH-1:0] odd_power;
-  logic                act_push;
-  logic                act_rotate;
-  logic                pair_rotate;
-  logic                act_clk;
-  logic                even_clk;
-  logic                odd_clk;
+  // Ring 0 holds cores 4c and 4c+1, ring 1 cores 4c+2 and 4c+3. Sums arrive in core order, and
+  // each ring is read in its own round in the same order, so both are shift registers read at
+  // their head. A read rotates the head to the tail, and a full round of reads restores the order.
+  magnitude_t       log_result;
+  magnitude_t [1:0] act_head;
+  logic             act_push;
+  logic       [1:0] act_rotate;
 
-  assign log_result  = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
-  assign act_push    = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
-  assign act_rotate  = form && (round == RND_PRODUCT) && (slot != 3'd0);
-  assign pair_rotate = form && (round == RND_PAIR);
+  assign log_result    = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
+  assign act_push      = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
+  assign act_rotate[0] = form && (round == RND_LEAD) && (slot != 3'd0);
+  assign act_rotate[1] = form && (round == RND_TRAIL) && (slot != 3'd0);
 
-  chb_clock_gate u_gate_act (
-      .clk      (clk),
-      .en_i     (act_push || act_rotate || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (act_clk)
-  );
+  for (genvar r = 0; r < 2; r++) begin : g_act_ring
+    logic                ring_push;
+    logic                ring_clk;
+    magnitude_t [NH-1:0] act_log;
 
-  chb_clock_gate u_gate_even (
-      .clk      (clk),
-      .en_i     ((core_push && !lns_rsp_i.tag[0]) || pair_rotate || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (even_clk)
-  );
+    assign ring_push = act_push && (log_rsp_i.tag[1] == 1'(r));
 
-  chb_clock_gate u_gate_odd (
-      .clk      (clk),
-      .en_i     ((core_push && lns_rsp_i.tag[0]) || pair_rotate || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (odd_clk)
-  );
+    chb_clock_gate u_gate (
+        .clk      (clk),
+        .en_i     (ring_push || act_rotate[r] || !rst_n),
+        .test_en_i(1'b0),
+        .clk_o    (ring_clk)
+    );
 
-  always_ff @(posedge act_clk) begin
-    act_log <= {(act_push ? log_result : act_log[0]), act_log[NC-1:1]};
-  end
-
-  always_ff @(posedge even_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      even_power <= {NH{LNS_ZERO}};
-    end else begin
-      even_power <= {(pair_rotate ? even_power[0] : lns_rsp_i.res), even_power[NH-1:1]};
+    always_ff @(posedge ring_clk) begin
+      act_log <= {(ring_push ? log_result : act_log[0]), act_log[NH-1:1]};
     end
-  end
 
-  always_ff @(posedge odd_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      odd_power <= {NH{LNS_ZERO}};
-    end else begin
-      odd_power <= {(pair_rotate ? odd_power[0] : lns_rsp_i.res), odd_power[NH-1:1]};
-    end
-  end
-
-  for (genvar k = 0; k < NH; k++) begin : g_core_out
-    assign core_power_o[2*k]   = even_power[k];
-    assign core_power_o[2*k+1] = odd_power[k];
+    assign act_head[r] = act_log[0];
   end
 
   // ==========================================================================
   // Cluster stores
   // ==========================================================================
   // One clock gate per entry, so a write needs no hold mux. Every store is written before a
-  // run reads it, so the stores carry no reset.
+  // run reads it, so the stores carry no reset. A core power lands in the first or third store
+  // of its cluster and is replaced by the pair sum that consumes it.
   chb_lns_t [NCL-1:0] first_q;
   chb_lns_t [NCL-1:0] second_q;
   chb_lns_t [NCL-1:0] cluster_q;
+  chb_lns_t [NCL-1:0] third_q;
   chb_lns_t           die_q;
 
   for (genvar c = 0; c < NCL; c++) begin : g_cluster_store
@@ -412,12 +384,14 @@ module chb_power_seq
     logic       first_clk;
     logic       second_clk;
     logic       cluster_clk;
+    logic       third_clk;
     magnitude_t volt_entry;
     chb_lns_t   first_entry;
     chb_lns_t   second_entry;
     chb_lns_t   cluster_entry;
+    chb_lns_t   third_entry;
 
-    assign selected = result_hit && lns_rsp_i.tag[6] && (result_index == 3'(c));
+    assign selected = result_hit && (result_index == 3'(c));
 
     chb_clock_gate u_gate_volt (
         .clk      (clk),
@@ -428,23 +402,30 @@ module chb_power_seq
 
     chb_clock_gate u_gate_first (
         .clk      (clk),
-        .en_i     ((selected && result_banks[2]) || !rst_n),
+        .en_i     ((selected && result_banks[3]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (first_clk)
     );
 
     chb_clock_gate u_gate_second (
         .clk      (clk),
-        .en_i     ((selected && result_banks[1]) || !rst_n),
+        .en_i     ((selected && result_banks[2]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (second_clk)
     );
 
     chb_clock_gate u_gate_cluster (
         .clk      (clk),
-        .en_i     ((selected && result_banks[0]) || !rst_n),
+        .en_i     ((selected && result_banks[1]) || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (cluster_clk)
+    );
+
+    chb_clock_gate u_gate_third (
+        .clk      (clk),
+        .en_i     ((selected && result_banks[0]) || !rst_n),
+        .test_en_i(1'b0),
+        .clk_o    (third_clk)
     );
 
     always_ff @(posedge volt_clk) begin
@@ -463,10 +444,15 @@ module chb_power_seq
       cluster_entry <= lns_rsp_i.res;
     end
 
+    always_ff @(posedge third_clk) begin
+      third_entry <= lns_rsp_i.res;
+    end
+
     assign cluster_log_v_o[c] = positive(volt_entry);
     assign first_q[c]         = first_entry;
     assign second_q[c]        = second_entry;
     assign cluster_q[c]       = cluster_entry;
+    assign third_q[c]         = third_entry;
   end
 
   logic die_clk;
@@ -492,6 +478,7 @@ module chb_power_seq
   chb_lns_t           first_read;
   chb_lns_t           second_read;
   chb_lns_t           cluster_read;
+  chb_lns_t           third_read;
   chb_lns_t           volt_read;
   chb_lns_req_t       request;
 
@@ -519,6 +506,7 @@ module chb_power_seq
   assign first_read   = word_at(first_q, first_index);
   assign second_read  = word_at(second_q, second_index);
   assign cluster_read = word_at(cluster_q, cluster_index);
+  assign third_read   = word_at(third_q, cluster);
   assign volt_read    = word_at(cluster_log_v_o, cluster);
 
   // The conversions end before the schedule reads the codes, so both share one read port
@@ -574,22 +562,34 @@ module chb_power_seq
           request.tag   = bank_tag(WRITE_CLUSTER, cluster);
         end
       end
-      RND_PRODUCT: begin
+      RND_LEAD: begin
         request.op = LNS_OP_MUL;
         if (slot == 3'd0) begin
           request.a   = first_read;
           request.b   = cluster_read;
           request.tag = bank_tag(WRITE_CLUSTER, cluster);
         end else begin
-          request.a   = positive(act_log[0]);
+          request.a   = positive(act_head[0]);
           request.b   = second_read;
-          request.tag = {2'b00, cluster, slot[1:0] - 2'd1};
+          request.tag = bank_tag(slot[0] ? WRITE_FIRST : WRITE_THIRD, cluster);
+        end
+      end
+      RND_TRAIL: begin
+        if (slot == 3'd0) begin
+          request.a   = first_read;
+          request.b   = third_read;
+          request.tag = bank_tag(WRITE_FIRST, cluster);
+        end else begin
+          request.op  = LNS_OP_MUL;
+          request.a   = positive(act_head[1]);
+          request.b   = second_read;
+          request.tag = bank_tag(slot[0] ? WRITE_THIRD : WRITE_SECOND, cluster);
         end
       end
       RND_PAIR: begin
-        request.a   = even_power[0];
-        request.b   = odd_power[0];
-        request.tag = bank_tag(slot[0] ? WRITE_SECOND : WRITE_FIRST, cluster);
+        request.a   = third_read;
+        request.b   = second_read;
+        request.tag = bank_tag(WRITE_SECOND, cluster);
       end
       RND_QUAD: begin
         request.a   = first_read;
@@ -706,8 +706,7 @@ module chb_power_seq
     log_rsp_valid_i |-> log_rsp_i.tag < TAG_VOLT + CONV_TAG_W'(NCL));
 
   a_push_not_during_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(act_push && act_rotate) && !(core_push && pair_rotate));
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_push && (|act_rotate)));
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -722,7 +721,7 @@ module chb_power_seq
   assert property (@(posedge clk) disable iff (!rst_n) !(act_valid_i && volt_issue));
 
   a_volt_done_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) round == RND_PRODUCT |-> !volt_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) round == RND_LEAD |-> !volt_pending);
 `endif
 
 endmodule

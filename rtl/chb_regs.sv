@@ -37,14 +37,12 @@ module chb_regs
   input  chb_droop_status_t                       droop_status_i,
   input  chb_thermal_status_t                     thermal_status_i,
   input  chb_power_status_t                       power_status_i,
-  input  logic [CFG.num_cores-1:0][LNS_W-1:0]     core_power_i,
   input  chb_limit_status_t                       limit_status_i,
   input  chb_dvfs_status_t                        dvfs_status_i,
   input  chb_lns_status_t                         lns_status_i,
   output logic                                    irq_o
 );
 
-  localparam int unsigned NC  = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS  = CFG.num_sensors;
 
@@ -69,8 +67,7 @@ module chb_regs
   localparam int unsigned S_CLUSTER_POWER = S_THERMAL_STATE + 1;
   localparam int unsigned S_DIE_POWER     = S_CLUSTER_POWER + NUM_CLUSTERS;
   localparam int unsigned S_POWER_STATE   = S_DIE_POWER + 1;
-  localparam int unsigned S_CORE_POWER    = S_POWER_STATE + 1;
-  localparam int unsigned S_AVERAGE       = S_CORE_POWER + NC;
+  localparam int unsigned S_AVERAGE       = S_POWER_STATE + 1;
   localparam int unsigned S_HEADROOM      = S_AVERAGE + 2;
   localparam int unsigned S_LIMIT_STATE   = S_HEADROOM + 2;
   localparam int unsigned S_LIMIT_FINISH  = S_LIMIT_STATE + 1;
@@ -100,9 +97,6 @@ module chb_regs
     end
     for (int s = 0; s < NUM_SENSORS; s++) begin
       address[S_TEMPERATURE+s]   = 12'h680 + addr_t'(4 * s);
-    end
-    for (int n = 0; n < NC; n++) begin
-      address[S_CORE_POWER+n]    = 12'h780 + addr_t'(4 * n);
     end
     for (int w = 0; w < 2; w++) begin
       address[S_AVERAGE+w]       = 12'h800 + addr_t'(4 * w);
@@ -251,9 +245,6 @@ module chb_regs
     status_value[S_DIE_POWER][LNS_W-1:0]           = power_status_i.die_power;
     status_value[S_POWER_STATE][EPOCH_CYCLE_W-1:0] = power_status_i.finish_cycle;
     status_value[S_POWER_STATE][16]                = power_status_i.overrun;
-    for (int n = 0; n < NC; n++) begin
-      status_value[S_CORE_POWER+n][LNS_W-1:0] = core_power_i[n];
-    end
 
     // Limit controller
     for (int w = 0; w < 2; w++) begin

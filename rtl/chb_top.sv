@@ -47,7 +47,6 @@ module chb_top
   output logic                                                  irq
 );
 
-  localparam int unsigned NC  = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS  = CFG.num_sensors;
 
@@ -167,7 +166,6 @@ module chb_top
   chb_limit_status_t        limit_status;
   chb_dvfs_status_t         dvfs_status;
   chb_lns_status_t          lns_status;
-  logic [NC-1:0][LNS_W-1:0] core_power;
 
   chb_apb_slave u_apb_slave (
     .clk        (clk),
@@ -218,7 +216,6 @@ module chb_top
     .droop_status_i  (droop_status),
     .thermal_status_i(thermal_status),
     .power_status_i  (power_status),
-    .core_power_i    (core_power),
     .limit_status_i  (limit_status),
     .dvfs_status_i   (dvfs_status),
     .lns_status_i    (lns_status),
@@ -374,7 +371,6 @@ module chb_top
     .cluster_power_o(cluster_power),
     .die_power_o    (die_power),
     .cluster_log_v_o(cluster_log_v),
-    .core_power_o   (core_power),
     .status_o       (power_status)
   );
 
@@ -508,7 +504,7 @@ module chb_top
   // ==========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (NC == NCL * CORES_PER_CLUSTER)
+    assert (CFG.num_cores == NCL * CORES_PER_CLUSTER)
     else $error("chb_top: cores must be four per cluster");
     assert (NS == NCL)
     else $error("chb_top: one thermal sensor per cluster");
@@ -520,6 +516,11 @@ module chb_top
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     !(power_lns_valid && power_lns_ready && limit_lns_valid && limit_lns_ready));
+
+  // The limit stage reads one set of powers for a whole epoch
+  a_powers_change_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    !$stable({cluster_power, die_power}) |-> $past(epoch_last));
 `endif
 
 endmodule

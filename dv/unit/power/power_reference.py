@@ -4,9 +4,10 @@
 
 from unit.power.lns_float import OP_ADD, OP_MUL, OP_SCALE, ZERO_WORD, lns_op, word
 
-RUN_START = 24
-CLUSTERS  = 8
-CORES     = 32
+RUN_START   = 24
+DIE_REQUEST = 150
+CLUSTERS    = 8
+CORES       = 32
 
 
 def raw(code):
@@ -33,26 +34,29 @@ def model_run(cfg, act_logs, volt_logs, vcodes, temperatures):
         issue(s + 18 + 3 * c, OP_SCALE, raw(vcodes[c]), ZERO_WORD, ("w", c),
               cfg["leak_c_coef"], cfg["leak_c_shift"])
     for c in range(CLUSTERS):
-        issue(s + 40 + 5 * c, OP_MUL, values[("u", c)], values[("w", c)], ("G", c))
-        for i in range(4):
+        issue(s + 40 + 3 * c, OP_MUL, values[("u", c)], values[("w", c)], ("G", c))
+        for i in range(2):
             k = 4 * c + i
-            issue(s + 41 + 5 * c + i, OP_MUL, act_logs[k], values[("K", c)], ("p", k))
+            issue(s + 41 + 3 * c + i, OP_MUL, act_logs[k], values[("K", c)], ("p", k))
     for c in range(CLUSTERS):
-        issue(s + 89 + 2 * c, OP_ADD, values[("p", 4 * c)], values[("p", 4 * c + 1)], ("x", c))
-        issue(s + 90 + 2 * c, OP_ADD, values[("p", 4 * c + 2)], values[("p", 4 * c + 3)],
-              ("y", c))
+        issue(s + 64 + 3 * c, OP_ADD, values[("p", 4 * c)], values[("p", 4 * c + 1)], ("x", c))
+        for i in range(2, 4):
+            k = 4 * c + i
+            issue(s + 63 + 3 * c + i, OP_MUL, act_logs[k], values[("K", c)], ("p", k))
     for c in range(CLUSTERS):
-        issue(s + 107 + c, OP_ADD, values[("x", c)], values[("y", c)], ("D", c))
+        issue(s + 90 + c, OP_ADD, values[("p", 4 * c + 2)], values[("p", 4 * c + 3)], ("y", c))
     for c in range(CLUSTERS):
-        issue(s + 117 + c, OP_ADD, values[("D", c)], values[("G", c)], ("P", c))
+        issue(s + 100 + c, OP_ADD, values[("x", c)], values[("y", c)], ("D", c))
+    for c in range(CLUSTERS):
+        issue(s + 110 + c, OP_ADD, values[("D", c)], values[("G", c)], ("P", c))
     for j in range(4):
-        issue(s + 131 + j, OP_ADD, values[("P", 2 * j)], values[("P", 2 * j + 1)], ("d", j))
+        issue(s + 127 + j, OP_ADD, values[("P", 2 * j)], values[("P", 2 * j + 1)], ("d", j))
     for j in range(2):
-        issue(s + 143 + j, OP_ADD, values[("d", 2 * j)], values[("d", 2 * j + 1)], ("e", j))
-    issue(s + 154, OP_ADD, values[("e", 0)], values[("e", 1)], "die")
+        issue(s + 139 + j, OP_ADD, values[("d", 2 * j)], values[("d", 2 * j + 1)], ("e", j))
+    issue(s + DIE_REQUEST, OP_ADD, values[("e", 0)], values[("e", 1)], "die")
+    requests.sort()
 
     results = {
-        "core": [values[("p", k)] for k in range(CORES)],
         "cluster": [values[("P", c)] for c in range(CLUSTERS)],
         "die": values["die"],
         "log_v": list(volt_logs),

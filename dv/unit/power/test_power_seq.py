@@ -11,21 +11,21 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from unit.power.lns_float import (LOG_REQ_FIELDS, LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
                                   LnsResponder, from_float, log_convert, pack, pack_array, signed,
                                   unpack, unpack_array)
-from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
+from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
 
-EPOCH       = 320
-FINISH      = RUN_START + 154 + 8
+EPOCH           = 320
+LNS_LATENCY_MAX = 8
+FINISH          = RUN_START + DIE_REQUEST + LNS_LATENCY_MAX
 
-# Epoch cycles of a run epoch through which the working stores that drive core_power_o and
-# cluster_log_v_o still hold the previous run, and from which they hold the new one
-CORE_OLD_LAST  = RUN_START + 42
-CORE_NEW_FIRST = RUN_START + 104
+# Epoch cycles of a run epoch through which the voltage logs still hold the previous run, and
+# from which they hold the new one
 VOLT_OLD_LAST  = 18
 VOLT_NEW_FIRST = 29
 
 SEED_RANDOM_RUNS = 0x5EED_0701
 SEED_OVERRUN     = 0x5EED_0702
 SEED_ZERO        = 0x5EED_0703
+SEED_LATENCY     = 0x5EED_0704
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
                     ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
@@ -38,7 +38,7 @@ STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9),
 # ============================================================================
 class PowerBench:
 
-    def __init__(self, dut, rng, delay=None):
+    def __init__(self, dut, rng, latency=LNS_LATENCY_MAX):
         self.dut = dut
         self.rng = rng
         self.cycle = 0
@@ -46,8 +46,7 @@ class PowerBench:
         self.vcodes = {}
         self.temperatures = {}
         self.cfg = self.random_cfg()
-        self.lns = LnsResponder(dut, src=0)
-        self.delay = delay
+        self.lns = LnsResponder(dut, src=0, latency=latency)
         self.log = ConverterResponder(dut.log_req_valid_o, dut.log_req_o, dut.log_rsp_valid_i,
                                       dut.log_rsp_i, self.log_function)
         self.result_valid_cycles = []
@@ -173,7 +172,6 @@ class PowerBench:
         dut = self.dut
         status = unpack(STATUS_FIELDS, int(dut.status_o.value))
         return {
-            "core": unpack_array(int(dut.core_power_o.value), CORES, 17),
             "cluster": unpack_array(int(dut.cluster_power_o.value), CLUSTERS, 17),
             "die": int(dut.die_power_o.value),
             "log_v": unpack_array(int(dut.cluster_log_v_o.value), CLUSTERS, 17),
@@ -212,7 +210,6 @@ def random_codes(rng):
 def check_publication(bench, window, results):
     """Results of a window run appear in cycle 0 of epoch window + 2."""
     seen = bench.published[window + 2]
-    assert seen["core"] == results["core"], f"window {window}: core powers differ"
     assert seen["cluster"] == results["cluster"], f"window {window}: cluster powers differ"
     assert seen["die"] == results["die"], f"window {window}: die power differs"
     assert seen["log_v"] == results["log_v"], f"window {window}: voltage logs differ"
@@ -236,7 +233,7 @@ async def test_operation_order_and_results(dut):
 
     # Nothing is published before the first run
     assert bench.published[1]["die"] == ZERO_WORD
-    assert bench.published[1]["core"] == [ZERO_WORD] * CORES
+    assert bench.published[1]["cluster"] == [ZERO_WORD] * CLUSTERS
 
     for window in range(2):
         requests, results = bench.expected_run(window)
@@ -254,9 +251,30 @@ async def test_operation_order_and_results(dut):
 
 
 @cocotb.test()
+async def test_every_lns_latency(dut):
+    """The same operation list and results for every LNS latency from 1 to 8 cycles."""
+    rng = random.Random(SEED_LATENCY)
+    for latency in range(1, LNS_LATENCY_MAX + 1):
+        bench = PowerBench(dut, rng, latency=latency)
+        for epoch in range(3):
+            bench.window(epoch, random_sums(rng))
+            bench.codes(epoch, *random_codes(rng))
+        if latency == 1:
+            await bench.reset()
+        else:
+            bench.drive_cfg()
+            await bench.restart()
+        await bench.run(3 * EPOCH + 4)
+        requests, results = bench.expected_run(0)
+        assert bench.accepted_between(EPOCH, 2 * EPOCH - 1) == requests, f"latency {latency}"
+        check_publication(bench, 0, results)
+        assert bench.published[2]["finish_cycle"] == RUN_START + DIE_REQUEST + latency
+
+
+@cocotb.test()
 async def test_results_hold_between_boundaries(dut):
-    """Cluster and die powers change only on a boundary edge, core powers and voltage logs only
-    inside their windows of the run epoch."""
+    """Cluster and die powers change only on a boundary edge, voltage logs only inside their
+    window of the run epoch."""
     rng = random.Random(SEED_RANDOM_RUNS + 1)
     bench = PowerBench(dut, rng)
     for epoch in range(3):
@@ -271,14 +289,10 @@ async def test_results_hold_between_boundaries(dut):
         snapshots.append((bench.cycle % EPOCH, bench.outputs()))
         await bench.run(1)
     first = snapshots[0][1]
-    assert first["core"] == old["core"] and first["log_v"] == old["log_v"]
+    assert first["log_v"] == old["log_v"]
     for offset, outputs in snapshots:
         assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {offset}"
         assert outputs["die"] == first["die"], f"die power changed in cycle {offset}"
-        if offset <= CORE_OLD_LAST:
-            assert outputs["core"] == old["core"], f"core power changed in cycle {offset}"
-        if offset >= CORE_NEW_FIRST:
-            assert outputs["core"] == new["core"], f"core power not final in cycle {offset}"
         if offset <= VOLT_OLD_LAST:
             assert outputs["log_v"] == old["log_v"], f"voltage log changed in cycle {offset}"
         if offset >= VOLT_NEW_FIRST:
@@ -297,7 +311,6 @@ async def test_zero_power(dut):
     await bench.reset()
     await bench.run(3 * EPOCH + 4)
     seen = bench.published[2]
-    assert seen["core"] == [ZERO_WORD] * CORES
     assert seen["cluster"] == [ZERO_WORD] * CLUSTERS
     assert seen["die"] == ZERO_WORD
     _, results = bench.expected_run(0)
@@ -318,7 +331,7 @@ async def test_overrun(dut):
     original = bench.lns.step
 
     def step(cycle):
-        late = 2 * EPOCH + RUN_START + 154 + 8
+        late = 2 * EPOCH + RUN_START + DIE_REQUEST + 8
         if late in bench.lns.pending:
             held[3 * EPOCH + 10] = bench.lns.pending.pop(late)
         original(cycle)
@@ -333,14 +346,12 @@ async def test_overrun(dut):
     assert bench.overrun_cycles == [3 * EPOCH], f"overrun pulses {bench.overrun_cycles}"
     assert bench.result_valid_cycles == [2 * EPOCH - 1, 4 * EPOCH - 1, 5 * EPOCH - 1]
 
-    # The late run publishes at the boundary after it completes. Its core powers and voltage
-    # logs are in place before its die result.
+    # The late run publishes at the boundary after it completes. Its voltage logs are in place
+    # before its die result.
     _, results = bench.expected_run(1)
     for name in ("cluster", "die", "status_cluster", "status_die", "finish_cycle"):
         assert bench.published[3][name] == bench.published[2][name]
-    assert bench.published[3]["core"] == results["core"]
     assert bench.published[3]["log_v"] == results["log_v"]
-    assert bench.published[4]["core"] == results["core"]
     assert bench.published[4]["cluster"] == results["cluster"]
     assert bench.published[4]["die"] == results["die"]
     assert bench.published[4]["finish_cycle"] == 10
@@ -364,7 +375,6 @@ async def test_reset_in_mid_run(dut):
     await bench.run(2 * EPOCH + RUN_START + 100)
     await bench.restart()
     outputs = bench.outputs()
-    assert outputs["core"] == [ZERO_WORD] * CORES
     assert outputs["cluster"] == [ZERO_WORD] * CLUSTERS
     assert outputs["die"] == ZERO_WORD
     assert outputs["finish_cycle"] == 0

@@ -457,12 +457,6 @@
 #define CHB_POWER_STATE_OVERRUN_SHIFT         16u
 #define CHB_POWER_STATE_OVERRUN_MASK          0x00010000u
 
-#define CHB_CORE_POWER_COUNT                  32u
-#define CHB_CORE_POWER(n)                     (0x780u + 4u * (n))
-#define CHB_CORE_POWER_RESET                  0x00010000u
-#define CHB_CORE_POWER_LNS_SHIFT              0u
-#define CHB_CORE_POWER_LNS_MASK               0x0001FFFFu
-
 #define CHB_AVERAGE_SHORT                     0x800u
 #define CHB_AVERAGE_SHORT_RESET               0x00400000u
 #define CHB_AVERAGE_SHORT_AVERAGE_SHIFT       0u

@@ -173,7 +173,6 @@ REGISTERS = [
     Register("CLUSTER_POWER", 0x700, "RO", lns(), count=8),
     Register("DIE_POWER", 0x720, "RO", lns()),
     Register("POWER_STATE", 0x724, "RO", [Field("FINISH_CYCLE", 0, 9), Field("OVERRUN", 16, 1)]),
-    Register("CORE_POWER", 0x780, "RO", lns(), count=32),
 
     # Limit controller status
     Register("AVERAGE_SHORT", 0x800, "RO", [Field("AVERAGE", 0, 23, LNS_ZERO << 6)]),

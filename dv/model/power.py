@@ -85,7 +85,6 @@ class PowerResult:
     cluster: np.ndarray
     die: float
     log_v: np.ndarray
-    core_bound: np.ndarray
     cluster_bound: np.ndarray
     die_bound: float
 
@@ -114,7 +113,6 @@ def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSetti
     cluster_of = np.arange(NUM_CORES) // CORES_PER_CLUSTER
     log_core = log_act + log_c[cluster_of] + 2.0 * log_v[cluster_of]
     core = np.exp2(log_core)
-    core_bound = np.full(NUM_CORES, 3.0)
 
     # Leakage, with bT and cV taken on raw codes in the log field
     leak = np.zeros(NUM_CLUSTERS)
@@ -134,7 +132,7 @@ def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSetti
     cluster = core.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1) + leak
     cluster_bound = np.full(NUM_CLUSTERS, 3.0 + 3.0)
     die = float(cluster.sum())
-    return PowerResult(core, cluster, die, log_v, core_bound, cluster_bound, 3.0 + 3.0 + 3.0)
+    return PowerResult(core, cluster, die, log_v, cluster_bound, 3.0 + 3.0 + 3.0)
 
 
 def ulp_error(word: int, expected: float) -> float:

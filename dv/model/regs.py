@@ -183,8 +183,6 @@ def _build():
         add(f"CLUSTER_POWER{n}", 0x700 + 4 * n, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("DIE_POWER", 0x720, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("POWER_STATE", 0x724, RO, Field("FINISH_CYCLE", 0, 9), Field("OVERRUN", 16, 1))
-    for n in range(32):
-        add(f"CORE_POWER{n}", 0x780 + 4 * n, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("AVERAGE_SHORT", 0x800, RO, Field("AVERAGE", 0, 23, AVERAGE_ZERO))
     add("AVERAGE_LONG", 0x804, RO, Field("AVERAGE", 0, 23, AVERAGE_ZERO))
     add("HEADROOM_SHORT", 0x808, RO, Field("LNS", 0, 17, LNS_ZERO))

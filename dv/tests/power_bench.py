@@ -10,19 +10,15 @@ from model import lns
 from model.limit import LimitModel, LimitResult, LimitSettings, LimitState
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
-from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, PowerSettings
+from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, PowerSettings
 
 TARGET_POWER_FINISH  = 200
 TARGET_LIMIT_FINISH  = 319
 TARGET_SETTLE_EPOCHS = 200
 LNS_LATENCY          = 5
 ALOG_LATENCY         = 2
-POWER_FINISH_CYCLE   = 24 + 154 + LNS_LATENCY
-LIMIT_POST_CYCLE     = 264 + LNS_LATENCY + ALOG_LATENCY
-
-# Core powers hold the previous run up to cycle 66 and show the current run
-# from cycle 128, so they are read after 128 and belong to the window before
-CORE_POWER_READ_CYCLE = 130
+POWER_FINISH_CYCLE   = 24 + 150 + LNS_LATENCY
+LIMIT_POST_CYCLE     = 259 + LNS_LATENCY + ALOG_LATENCY
 
 # One extended ADD is within 16 units of 2^-16 of the exact sum
 EXTENDED_ADD_ERROR = 16 * EXT_ULP
@@ -124,7 +120,6 @@ class History:
 @dataclass
 class PowerReadout:
     epoch: int
-    core: list
     cluster: list
     die: int
     finish_cycle: int
@@ -138,17 +133,7 @@ async def read_power(tb) -> PowerReadout:
     die = await tb.read("DIE_POWER")
     state = await tb.read("POWER_STATE")
     assert tb.epoch() == epoch, "power readout crossed a boundary"
-    return PowerReadout(epoch, [], cluster, die, state & 0x1FF, bool(state >> 16 & 1))
-
-
-async def read_core_power(tb) -> list:
-    """Core powers of the run in this epoch, which belong to the window one epoch back."""
-    epoch = tb.epoch()
-    if tb.epoch_cycle() < CORE_POWER_READ_CYCLE:
-        await tb.until(tb.clock.cycle_of(epoch, CORE_POWER_READ_CYCLE))
-    core = [await tb.read(f"CORE_POWER{n}") for n in range(NUM_CORES)]
-    assert tb.epoch() == epoch, "core power readout crossed a boundary"
-    return core
+    return PowerReadout(epoch, cluster, die, state & 0x1FF, bool(state >> 16 & 1))
 
 
 @dataclass

@@ -11,8 +11,7 @@ from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (OP_POINTS, POWER_FINISH_CYCLE, TARGET_POWER_FINISH, EventDriver,
                          History, PlantDriver, commit, loop_settings, manual_words,
-                         op_table_words, plant_settings, program, read_core_power, read_power,
-                         settled_vcodes)
+                         op_table_words, plant_settings, program, read_power, settled_vcodes)
 from tb import ChbTest, test
 
 SEED_RANDOM_POWER   = 0x5EED_7001
@@ -87,8 +86,8 @@ class PowerChecker:
                                f"{error:.2f} ulp > {bound}")
         return error if np.isfinite(error) else 1e9
 
-    async def check_epoch(self, cores=True):
-        """Call before epoch cycle 66. Checks the published and the core powers."""
+    async def check_epoch(self):
+        """Checks the published powers, which belong to the window two epochs back."""
         readout = await read_power(self.tb)
         window = readout.epoch - 2
         self.finish.append(readout.finish_cycle)
@@ -97,13 +96,6 @@ class PowerChecker:
                                   model.cluster[c], model.cluster_bound[c])
                      for c in range(NUM_CLUSTERS)]
                     + [self.compare(window, "DIE_POWER", readout.die, model.die, model.die_bound)])
-
-        if cores:
-            readout.core = await read_core_power(self.tb)
-            latest = self.expected(window + 1)
-            worst = max([worst] + [self.compare(window + 1, f"CORE_POWER{n}", readout.core[n],
-                                                latest.core[n], latest.core_bound[n])
-                                   for n in range(NUM_CORES)])
         self.checked += 1
         self.log.info(f"window {window}: die {Lns.unpack(readout.die).value():.4f} W "
                       f"(model {model.die:.4f}), worst {worst:.2f} ulp, "
@@ -198,7 +190,7 @@ class PowerCommitTest(ChbTest):
         first = tb.epoch() + 2
         while tb.epoch() < first:
             await tb.until_epoch_cycle(4)
-        await checker.check_epoch(cores=False)
+        await checker.check_epoch()
 
         # New settings written and committed in the middle of an epoch
         await tb.until_epoch_cycle(150)
@@ -249,8 +241,7 @@ class PowerSaturationTest(ChbTest):
             await tb.until_epoch_cycle(4)
         for _ in range(3):
             readout, _ = await checker.check_epoch()
-            values = {word for word in readout.core[0:4]}
-            assert len(values) == 1, "saturated cores of one cluster differ"
+            assert len(set(readout.cluster)) == 1, "clusters of saturated cores differ"
             await tb.until_epoch_cycle(4)
         await checker.report()
 
@@ -301,8 +292,7 @@ class PowerResetTest(ChbTest):
     WATCHDOG_CYCLES = 30 * 320
     ZERO_WORD = lns.ZERO.pack()
     RESET_READS = {"CLUSTER_POWER0": ZERO_WORD, "CLUSTER_POWER7": ZERO_WORD,
-                   "DIE_POWER": ZERO_WORD, "CORE_POWER0": ZERO_WORD, "CORE_POWER31": ZERO_WORD,
-                   "POWER_STATE": 0, "AVERAGE_SHORT": lns.ZERO.pack_ext(),
+                   "DIE_POWER": ZERO_WORD, "POWER_STATE": 0, "AVERAGE_SHORT": lns.ZERO.pack_ext(),
                    "AVERAGE_LONG": lns.ZERO.pack_ext(), "LOG_F0": 4096, "LOG_F7": 4096}
 
     async def body(self, tb):

@@ -25,7 +25,6 @@ module epoch_harness
     output logic              [ NUM_CLUSTERS-1:0][    LNS_W-1:0] cluster_power_o,
     output logic              [        LNS_W-1:0]                die_power_o,
     output logic              [ NUM_CLUSTERS-1:0][    LNS_W-1:0] cluster_log_v_o,
-    output logic              [    NUM_CORES-1:0][    LNS_W-1:0] core_power_o,
     output chb_power_status_t                                    power_status_o,
     output logic                                                 target_valid_o,
     output logic              [ NUM_CLUSTERS-1:0][  RATIO_W-1:0] target_ratio_o,
@@ -94,7 +93,6 @@ module epoch_harness
       .cluster_power_o(cluster_power_o),
       .die_power_o    (die_power_o),
       .cluster_log_v_o(cluster_log_v_o),
-      .core_power_o   (core_power_o),
       .status_o       (power_status_o)
   );
 

@@ -13,7 +13,7 @@ from test_limit_ctrl import LIMIT_CFG_FIELDS, POWER_BUSY, STATUS_FIELDS as LIMIT
 from test_limit_ctrl import base_config
 from unit.power.lns_float import (ZERO_WORD, antilog, from_float, log_convert, pack, pack_array,
                                   split, unpack, unpack_array, word)
-from unit.power.power_reference import CLUSTERS, CORES, RUN_START, model_run
+from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
 
 EPOCH = 320
 LNS_LATENCY_MAX = 8
@@ -30,7 +30,6 @@ POWER_STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle
 # Log error allowed against the ideal model, in ulp. The converter and every ADD may each be
 # 1 ulp off, a product adds the errors of its factors, and a sum of positive terms carries the
 # largest error of its inputs plus its own rounding.
-TOLERANCE_CORE    = 3
 TOLERANCE_CLUSTER = 8
 TOLERANCE_DIE     = 12
 
@@ -119,7 +118,6 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         dut.temperature_i.value = pack_array(temperatures[epoch], 10)
         if offset == 0:
             published[epoch] = {
-                "core": unpack_array(int(dut.core_power_o.value), CORES, 17),
                 "cluster": unpack_array(int(dut.cluster_power_o.value), CLUSTERS, 17),
                 "die": int(dut.die_power_o.value),
                 "log_v": unpack_array(int(dut.cluster_log_v_o.value), CLUSTERS, 17),
@@ -153,10 +151,7 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         _, expected = model_run(power_cfg, act_logs, volt_logs, vcodes[window],
                                 temperatures[window])
         seen = published[window + 2]
-        assert seen["finish"] == RUN_START + 154 + lns_latency
-        for k in range(CORES):
-            assert close(seen["core"][k], expected["core"][k], TOLERANCE_CORE), \
-                f"window {window} core {k}: {seen['core'][k]:#x} {expected['core'][k]:#x}"
+        assert seen["finish"] == RUN_START + DIE_REQUEST + lns_latency
         for c in range(CLUSTERS):
             assert close(seen["log_v"][c], expected["log_v"][c], 1)
             assert close(seen["cluster"][c], expected["cluster"][c], TOLERANCE_CLUSTER), \

@@ -11,7 +11,6 @@ import gen_chb_regs as regmap  # noqa: E402
 
 NUM_CLUSTERS = 8
 NUM_SENSORS = 8
-NUM_CORES = 32
 NUM_EVENTS = 8
 NUM_OP_POINTS = 16
 
@@ -200,7 +199,7 @@ FAST_STRUCTS = ("margin_cfg", "droop_cfg", "thermal_cfg")
 COMPUTATION_STRUCTS = ("act_cfg", "power_cfg", "limit_cfg", "dvfs_cfg")
 
 
-def expected_status_registers(margin, droop, thermal, power, core_power, limit, dvfs):
+def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
     """Offset to expected value of every read-only status register."""
     words = {}
 
@@ -222,8 +221,6 @@ def expected_status_registers(margin, droop, thermal, power, core_power, limit, 
         put("CLUSTER_POWER", c, power["cluster_power"][c])
     put("DIE_POWER", 0, power["die_power"])
     put("POWER_STATE", 0, power["finish_cycle"] | power["overrun"] << 16)
-    for n in range(NUM_CORES):
-        put("CORE_POWER", n, core_power[n])
     put("AVERAGE_SHORT", 0, limit["average"][0])
     put("AVERAGE_LONG", 0, limit["average"][1])
     put("HEADROOM_SHORT", 0, limit["headroom"][0])

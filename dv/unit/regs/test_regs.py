@@ -19,8 +19,8 @@ SEED_COMMIT = 0x5EED_0A03
 EPOCH_CYCLES = 320
 CLOCK_NS = 10
 
-STATUS_PORTS = ("margin_status", "droop_status", "thermal_status", "power_status", "core_power",
-                "limit_status", "dvfs_status", "lns_status")
+STATUS_PORTS = ("margin_status", "droop_status", "thermal_status", "power_status", "limit_status",
+                "dvfs_status", "lns_status")
 
 
 # ============================================================================
@@ -342,8 +342,8 @@ async def test_access_errors(dut):
     bench = Bench(dut)
     await bench.start()
 
-    undefined = [0x00C, 0x01C, 0x06C, 0x0FC, 0x101, 0x102, 0x103, 0x14C, 0x1FC, 0x5FC, 0x9FC,
-                 0xC00, 0xC04, 0xCFC, 0xFFC]
+    undefined = [0x00C, 0x01C, 0x06C, 0x0FC, 0x101, 0x102, 0x103, 0x14C, 0x1FC, 0x5FC, 0x728,
+                 0x780, 0x7BC, 0x7FC, 0x9FC, 0xC00, 0xC04, 0xCFC, 0xFFC]
     defined = {offset for register in regmap.REGISTERS for offset in register.offsets()}
     for offset in undefined:
         assert offset not in defined
@@ -352,7 +352,7 @@ async def test_access_errors(dut):
         await bench.apb.write(offset, 0xFFFF_FFFF, error_expected=True)
 
     # Writes to read-only registers
-    for name in ("ID", "TIMESTAMP", "MARGIN_STATE", "CLUSTER_POWER", "CORE_POWER", "LIMIT_STATE",
+    for name in ("ID", "TIMESTAMP", "MARGIN_STATE", "CLUSTER_POWER", "DIE_POWER", "LIMIT_STATE",
                  "DVFS_STATE", "THERMAL_TEMP"):
         await bench.apb.write(BY_NAME[name].offset, 0xFFFF_FFFF, error_expected=True)
     value = await bench.apb.read(BY_NAME["ID"].offset)
@@ -404,12 +404,10 @@ async def test_status_registers(dut):
             word = rng.getrandbits(layout.width)
             values[name] = layout.unpack(word)
             bench.set_status(name, word)
-        core_power = [rng.getrandbits(17) for _ in range(model.NUM_CORES)]
-        bench.set_status("core_power", sum(p << (17 * n) for n, p in enumerate(core_power)))
 
         expected = model.expected_status_registers(
             values["margin_status"], values["droop_status"], values["thermal_status"],
-            values["power_status"], core_power, values["limit_status"], values["dvfs_status"])
+            values["power_status"], values["limit_status"], values["dvfs_status"])
         for offset, word in sorted(expected.items()):
             value, error = await bench.read(offset)
             assert error == 0

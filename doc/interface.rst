@@ -16,10 +16,10 @@ The block has two paths. The fast path compares the margin code of every core ag
 thresholds each cycle. An emergency forces clock stretch and issue-throttle code 7 without waiting
 for a release slot, and the droop response sequencer then owns every release, one step at a time and
 one cluster per release slot. The epoch path runs once per epoch of 320 cycles (1 us). Event counts
-are weighted into per-core activities, the power model turns them into per-core, per-cluster and die
-power, and the limit controller compares the power against two running-average limits and a current
-limit and moves each cluster's frequency target. The DVFS sequencer carries the targets to the
-cluster voltage regulators and PLLs in a safe order.
+are weighted into per-core activities, the power model turns them into cluster and die power, and
+the limit controller compares the power against two running-average limits and a current limit
+and moves each cluster's frequency target. The DVFS sequencer carries the targets to the cluster
+voltage regulators and PLLs in a safe order.
 
 All power arithmetic uses one 17-bit logarithmic number format and one shared pipelined LNS
 arithmetic unit. The power model and the limit controller are two stages of a software pipeline

@@ -1,14 +1,16 @@
 Power sequencer
 ---------------
 
-The power sequencer (``chb_power_seq``) turns the activity sums of one window into per-core,
-per-cluster and die power. It is the only client of the log converter, converts every activity
-sum as it arrives, and keeps the log activities in an operand store. At the boundary that starts
-a run it samples the applied voltage codes and the filtered temperatures. The run then issues a
-fixed list of 119 LNS operations from a fixed epoch cycle, software-pipelined across the clusters.
-The cluster and die powers are published at the boundary that ends the epoch of the run. The core
-powers and voltage logs are driven straight from the working stores, so they take the new values
-during the run.
+The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and
+die power. It is the only client of the log converter, converts every activity sum as it arrives,
+and keeps the log activities in two operand rings. At the boundary that starts a run it samples
+the applied voltage codes and the filtered temperatures. The run then issues a fixed list of 119
+LNS operations from a fixed epoch cycle, software-pipelined across the clusters. Apart from the log
+activities, every value the run holds belongs to a cluster. A core power is written into its
+cluster's store when it returns and is replaced by the pair sum that consumes it, so core powers
+are neither kept nor readable. The cluster and die powers are published at the boundary that ends
+the epoch of the run. The voltage logs are driven straight from their working store, so they take
+the new values during the run.
 
 Per cluster c the model is
 
@@ -87,10 +89,6 @@ The ports of the unit are listed in the following table.
      - 8 x 17
      - out
      - ``log2 V'`` per cluster of the latest run (LNS word of ``V'``)
-   * - ``core_power_o``
-     - 32 x 17
-     - out
-     - Core power of the latest run (LNS, watts)
    * - ``status_o``
      - ``chb_power_status_t``
      - out
@@ -118,9 +116,10 @@ previous run has completed. The boundary then samples the codes above, and the f
 is presented in epoch cycle 24 (``S`` below). The run reads the log activities from cycle
 ``S + 40``, so the sums of cores 29 to 31, which arrive in cycles 0 to 2, are part of it.
 
-The log activities are held in a shift register filled in arrival order, and the run reads them
-in core order. The sums must therefore arrive in core order, exactly 32 between two runs, as the
-activity accumulator sends them. ``act_core_i`` is checked by an assertion only.
+The log activities are held in two rings of 16, filled in arrival order. Ring 0 takes cores 4c
+and 4c + 1 and ring 1 takes cores 4c + 2 and 4c + 3, and each ring is read at its head in the same
+order. The sums must therefore arrive in core order, exactly 32 between two runs, as the activity
+accumulator sends them. ``act_core_i`` is checked by an assertion only.
 
 Operations
 ~~~~~~~~~~
@@ -167,55 +166,62 @@ requests and their cycles are listed in the following table.
      - raw ``v_c``, ``coef = LEAK_C_COEF``, ``shift = LEAK_C_SHIFT``
      - zero
      - ``w_c``
-   * - ``S + 40 + 5c``
+   * - ``S + 40 + 3c``
      - MUL
      - ``u_c``
      - ``w_c``
      - leakage ``G_c``
-   * - ``S + 41 + 5c + i``
+   * - ``S + 41 + 3c + i``, i = 0 to 1
      - MUL
      - ``A_k``
      - ``K_c``
      - core power ``p_k``
-   * - ``S + 89 + 2c``
+   * - ``S + 64 + 3c``
      - ADD
      - ``p_4c``
      - ``p_4c+1``
      - ``x_c``
-   * - ``S + 90 + 2c``
+   * - ``S + 63 + 3c + i``, i = 2 to 3
+     - MUL
+     - ``A_k``
+     - ``K_c``
+     - core power ``p_k``
+   * - ``S + 90 + c``
      - ADD
      - ``p_4c+2``
      - ``p_4c+3``
      - ``y_c``
-   * - ``S + 107 + c``
+   * - ``S + 100 + c``
      - ADD
      - ``x_c``
      - ``y_c``
      - dynamic power ``D_c``
-   * - ``S + 117 + c``
+   * - ``S + 110 + c``
      - ADD
      - ``D_c``
      - ``G_c``
      - cluster power ``P_c``
-   * - ``S + 131 + j``, j = 0 to 3
+   * - ``S + 127 + j``, j = 0 to 3
      - ADD
      - ``P_2j``
      - ``P_2j+1``
      - ``d_j``
-   * - ``S + 143 + j``, j = 0 to 1
+   * - ``S + 139 + j``, j = 0 to 1
      - ADD
      - ``d_2j``
      - ``d_2j+1``
      - ``e_j``
-   * - ``S + 154``
+   * - ``S + 150``
      - ADD
      - ``e_0``
      - ``e_1``
      - die power
 
 Every dependent request is presented at least 10 cycles after the request it depends on, so the
-list holds for any LNS latency L up to 8 cycles. The result of the last request arrives in cycle
-``S + 154 + L``, which is cycle 183 with the product LNS unit (L = 5).
+list holds for any LNS latency L up to 8 cycles. A result overwrites a store entry only after the
+last request that reads the old value has been presented, so the list also holds for L = 1. The
+result of the last request arrives in cycle ``S + 150 + L``, which is cycle 179 with the product
+LNS unit (L = 5).
 
 Publication
 ~~~~~~~~~~~
@@ -225,31 +231,17 @@ the epoch cycle in which that result arrived and holds it until the next run com
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
 that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
-results of that run. They hold until the next publication. ``result_valid_o`` is low in every
-other cycle.
+results of that run. ``result_valid_o`` is low in every other cycle.
 
-The core powers and voltage logs are not held for publication. Outside its window an output holds,
-and inside it the output can show a mix of the two runs. The windows in the run epoch are given in
-the following table.
+The published cluster and die powers change only on a boundary edge, all on the same edge, and
+hold for the whole epoch that follows. The limit stage therefore reads one consistent set of
+powers while the next run works in the stores. The top level checks this rule with the assertion
+``a_powers_change_at_boundary``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - Output
-     - Previous run up to cycle
-     - New run from cycle
-   * - ``core_power_o``
-     - ``S + 42`` (66)
-     - ``S + 104`` (128)
-   * - ``cluster_log_v_o``
-     - 18
-     - 29
-
-The new values therefore appear before the cluster and die powers of the same run are published.
-The limit controller reads the voltage logs before they change, so it still sees the run whose
-powers it uses. A register read of a core power must fall outside the window to return the value
-of one run.
+The voltage logs are not held for publication. ``cluster_log_v_o`` holds the previous run up to
+cycle 18 of the run epoch and the new run from cycle 29, and between the two it can show a mix of
+both. The limit controller reads the voltage logs before they change, so it still sees the run
+whose powers it uses.
 
 Overrun
 ~~~~~~~
@@ -270,7 +262,7 @@ The reset values of the outputs and the run state are listed in the following ta
 
    * - Item
      - Reset value
-   * - ``core_power_o``, ``cluster_power_o``, ``die_power_o``
+   * - ``cluster_power_o``, ``die_power_o``
      - Zero word (bit 16 set)
    * - ``cluster_log_v_o``
      - Not reset, written by the first run before any publication
@@ -282,8 +274,50 @@ The reset values of the outputs and the run state are listed in the following ta
 Zero and saturation
 ~~~~~~~~~~~~~~~~~~~
 
-A zero activity sum gives a zero log activity, so that core power is zero. A zero ``V'`` (code and
+A zero activity sum gives a zero log activity and a zero core power. A zero ``V'`` (code and
 offset both 0) gives zero dynamic power for the cluster, and a zero ``LEAK_A`` gives zero
 leakage. Zero words pass through every operation as the LNS unit defines, so an idle cluster with
 no leakage publishes a zero cluster power. Overflow and underflow are those of the LNS unit, and
 the sequencer does not act on the flags.
+
+Flop inventory
+~~~~~~~~~~~~~~
+
+Apart from the 32 log activities, the sequencer holds only values of a cluster or of the die. The
+state is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - State
+     - Bits
+     - Why it is held
+   * - Log activity rings
+     - 512
+     - 32 log activities, which arrive one per cycle before the run and are read by the products
+   * - First, second, cluster and third stores
+     - 544
+     - Four words per cluster for factors, core powers waiting for their pair sum, tree sums and
+       the cluster power until publication, and the die tree sums
+   * - Voltage logs
+     - 128
+     - ``L_V`` per cluster, an operand of the run and read by the limit controller
+   * - Boundary samples
+     - 144
+     - Voltage code and temperature per cluster, as sampled at the boundary
+   * - Die power
+     - 17
+     - Result of the run until publication
+   * - Published powers
+     - 153
+     - Cluster and die powers held for the whole epoch after publication
+   * - LNS request
+     - 64
+     - Registered request to the arbiter, constant fields included
+   * - Log converter request
+     - 37
+     - Registered request and its valid
+   * - Run control
+     - 29
+     - Run, round, cluster, slot and gap counters, request valid, finish cycle and overrun

@@ -63,7 +63,6 @@ Port                       Dir    Description
 ``sensor_clear_o``         out    One-cycle clear of the invalid state per sensor
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
-``core_power_i``           in     Core powers, read through ``CORE_POWER0-31``
 ``irq_o``                  out    Interrupt, drives ``irq``
 ========================== ====== ===================================================================
 
@@ -153,7 +152,6 @@ Offset      Name                         Access Reset       Description
 0x700-0x71C ``CLUSTER_POWER0-7``         RO     0x00010000  Cluster power (LNS)
 0x720       ``DIE_POWER``                RO     0x00010000  Die power (LNS)
 0x724       ``POWER_STATE``              RO     0x00000000  Power stage finish cycle and overrun
-0x780-0x7FC ``CORE_POWER0-31``           RO     0x00010000  Core power (LNS)
 0x800       ``AVERAGE_SHORT``            RO     0x00400000  Short-window average
 0x804       ``AVERAGE_LONG``             RO     0x00400000  Long-window average
 0x808       ``HEADROOM_SHORT``           RO     0x00010000  Short-window headroom (LNS)
@@ -396,7 +394,6 @@ Register                   Bits           Field                Access Status
 ``DIE_POWER``              16:0           ``LNS``              RO     ``power_status.die_power``
 ``POWER_STATE``            8:0            ``FINISH_CYCLE``     RO     ``power_status.finish_cycle``
 ``POWER_STATE``            16             ``OVERRUN``          RO     ``power_status.overrun``
-``CORE_POWERn``            16:0           ``LNS``              RO     core power of core ``n``
 ``AVERAGE_SHORT``          22:0           ``AVERAGE``          RO     ``limit_status.average[0]``
 ``AVERAGE_LONG``           22:0           ``AVERAGE``          RO     ``limit_status.average[1]``
 ``HEADROOM_SHORT``         16:0           ``LNS``              RO     ``limit_status.headroom[0]``
@@ -425,3 +422,27 @@ of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the 
 access phase, and the thermal unit then clears the invalid state of sensor ``n``. ``DVFS_FAULT``
 drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit reads 1 until the unit
 has cleared its state.
+Flop inventory
+~~~~~~~~~~~~~~
+
+Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
+Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
+listed in the following table.
+
+=============================== ====== ==============================================================
+State                           Bits   Why it is held
+=============================== ====== ==============================================================
+Fast-path words                 209    Single-copy settings, read back and driven to the units
+Programming copies              873    Shadowed settings as written, returned by reads
+Active copies                   873    Shadowed settings in force, loaded only by a commit
+``CTRL.COMMIT``                 1      Commit request until the next boundary
+``IRQ_STATUS``, ``IRQ_ENABLE``  24     Sticky interrupt status and its enables
+``irq``                         1      Registered interrupt output
+``LNS_STATUS``                  2      Sticky overflow and underflow
+Emergency of the last cycle     8      Rising-edge detection of the emergency source per cluster
+Clear pulses                    16     ``sensor_clear`` and ``fault_clear`` in the cycle after the write
+Event counters                  176    Eleven saturating 16-bit counters
+``pready``                      1      Low in reset and in the first cycle out of reset
+Read data                       32     Word addressed in the setup phase, driven in the access phase
+Total                           2,216
+=============================== ====== ==============================================================

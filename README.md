@@ -2,9 +2,9 @@
 
 Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
 eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
-per-core, per-cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log,
-with a zero flag), holds the die under two running-average power limits and a current limit, and
-moves each cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
+cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log, with a zero
+flag), holds the die under two running-average power limits and a current limit, and moves each
+cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
 ## Block diagram

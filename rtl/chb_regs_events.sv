@@ -105,15 +105,9 @@ module chb_regs_events
 
   logic [NUM_CLUSTERS-1:0]              emergency_prev;
   logic [NUM_IRQ-1:0]                   irq_source;
-  logic [NUM_IRQ-1:0]                   irq_status_n;
-  logic [NUM_IRQ-1:0]                   irq_enable_n;
   logic [NUM_IRQ-1:0]                   irq_status;
   logic [NUM_IRQ-1:0]                   irq_enable;
-  logic [1:0]                           lns_status_n;
   logic [1:0]                           lns_status;
-  logic                                 irq_n;
-  logic [NS-1:0]                        sensor_clear_n;
-  logic [NCL-1:0]                       fault_clear_n;
   logic [NUM_COUNTERS-1:0]              count_event;
   logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count;
 
@@ -163,39 +157,28 @@ module chb_regs_events
   // ==========================================================================
   // Sticky status, interrupt and clear pulses
   // ==========================================================================
-  // The library flops with a reset only have an inverted output. Registers
-  // that are read back or drive a port hold the complement, so that output
-  // is the true value with no inverter.
-
   // A set and a write-one-to-clear in the same cycle leave the bit set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status_n   <= '1;
-      irq_enable_n   <= '1;
-      lns_status_n   <= '1;
-      irq_n          <= 1'b1;
-      sensor_clear_n <= '1;
-      fault_clear_n  <= '1;
+      irq_status     <= '0;
+      irq_enable     <= '0;
+      lns_status     <= '0;
+      irq_o          <= 1'b0;
+      sensor_clear_o <= '0;
+      fault_clear_o  <= '0;
     end else begin
-      irq_status_n   <= ~((irq_status & ~({NUM_IRQ{write_select[D_IRQ_STATUS]}}
-                                          & wdata_i[NUM_IRQ-1:0])) | irq_source);
+      irq_status     <= (irq_status & ~({NUM_IRQ{write_select[D_IRQ_STATUS]}}
+                                        & wdata_i[NUM_IRQ-1:0])) | irq_source;
       if (write_select[D_IRQ_ENABLE]) begin
-        irq_enable_n <= ~wdata_i[NUM_IRQ-1:0];
+        irq_enable <= wdata_i[NUM_IRQ-1:0];
       end
-      lns_status_n   <= ~((lns_status & ~({2{write_select[D_LNS_STATUS]}} & wdata_i[1:0]))
-                          | {lns_underflow_i, lns_overflow_i});
-      irq_n          <= ~|(irq_status & irq_enable);
-      sensor_clear_n <= ~({NS{write_select[D_SENSOR_INVALID]}} & wdata_i[NS-1:0]);
-      fault_clear_n  <= ~({NCL{write_select[D_DVFS_FAULT]}} & wdata_i[NCL-1:0]);
+      lns_status     <= (lns_status & ~({2{write_select[D_LNS_STATUS]}} & wdata_i[1:0]))
+                        | {lns_underflow_i, lns_overflow_i};
+      irq_o          <= |(irq_status & irq_enable);
+      sensor_clear_o <= {NS{write_select[D_SENSOR_INVALID]}} & wdata_i[NS-1:0];
+      fault_clear_o  <= {NCL{write_select[D_DVFS_FAULT]}} & wdata_i[NCL-1:0];
     end
   end
-
-  assign irq_status     = ~irq_status_n;
-  assign irq_enable     = ~irq_enable_n;
-  assign lns_status     = ~lns_status_n;
-  assign irq_o          = ~irq_n;
-  assign sensor_clear_o = ~sensor_clear_n;
-  assign fault_clear_o  = ~fault_clear_n;
 
   // ==========================================================================
   // Event counters
@@ -209,22 +192,13 @@ module chb_regs_events
     logic               clear;
     logic               load;
     logic               count_clk;
-    logic [COUNT_W:0]   carry;
-    logic [COUNT_W-1:0] next;
-    logic [COUNT_W-1:0] value_n;
+    logic [COUNT_W:0]   next;
+    logic [COUNT_W-1:0] value;
 
-    // Written as a ripple chain, because the synthesis flow maps an adder
-    // operator to a much larger parallel-prefix adder and the counter has the
-    // whole cycle. The carry out marks a saturated counter.
-    assign carry[0] = 1'b1;
-
-    for (genvar i = 0; i < COUNT_W; i++) begin : g_bit
-      assign next[i]    = count[k][i] ^ carry[i];
-      assign carry[i+1] = carry[i] && count[k][i];
-    end
-
+    // The carry out marks a saturated counter
+    assign next  = {1'b0, value} + 1'b1;
     assign clear = write_select[D_COUNT+k];
-    assign load  = clear || (count_event[k] && !carry[COUNT_W]) || !rst_n;
+    assign load  = clear || (count_event[k] && !next[COUNT_W]) || !rst_n;
 
     chb_clock_gate u_gate (
       .clk      (clk),
@@ -235,15 +209,15 @@ module chb_regs_events
 
     always_ff @(posedge count_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value_n <= '1;
+        value <= '0;
       end else if (clear) begin
-        value_n <= '1;
+        value <= '0;
       end else begin
-        value_n <= ~next;
+        value <= next[COUNT_W-1:0];
       end
     end
 
-    assign count[k] = ~value_n;
+    assign count[k] = value;
   end
 
   // ==========================================================================

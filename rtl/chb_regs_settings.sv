@@ -202,16 +202,12 @@ module chb_regs_settings
   // ==========================================================================
   // Fast-path words
   // ==========================================================================
-  // The library flops with a reset only have an inverted output. The fast and
-  // programming words hold the complement, so the read mux and the units see
-  // a true output with no inverter per bit.
-
   // Every word gate is also open while rst_n is low. A simulation that powers
   // up with rst_n already low sees no falling edge, and the words then take
   // their reset values on the clock edges in reset.
   for (genvar k = 0; k < NUM_FAST; k++) begin : g_fast
     logic  word_clk;
-    data_t value_n;
+    data_t value;
 
     chb_clock_gate u_gate (
       .clk      (clk),
@@ -222,13 +218,13 @@ module chb_regs_settings
 
     always_ff @(posedge word_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value_n <= ~FAST[k].reset;
+        value <= FAST[k].reset;
       end else begin
-        value_n <= ~(wdata_i & FAST[k].mask);
+        value <= wdata_i & FAST[k].mask;
       end
     end
 
-    assign fast_value[k] = ~value_n;
+    assign fast_value[k] = value;
   end
 
   // ==========================================================================
@@ -236,7 +232,7 @@ module chb_regs_settings
   // ==========================================================================
   for (genvar k = 0; k < NUM_COMP; k++) begin : g_program
     logic  word_clk;
-    data_t value_n;
+    data_t value;
 
     chb_clock_gate u_gate (
       .clk      (clk),
@@ -247,13 +243,13 @@ module chb_regs_settings
 
     always_ff @(posedge word_clk or negedge rst_n) begin
       if (!rst_n) begin
-        value_n <= ~COMP[k].reset;
+        value <= COMP[k].reset;
       end else begin
-        value_n <= ~(wdata_i & COMP[k].mask);
+        value <= wdata_i & COMP[k].mask;
       end
     end
 
-    assign program_value[k] = ~value_n;
+    assign program_value[k] = value;
   end
 
   // ==========================================================================

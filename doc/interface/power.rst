@@ -284,7 +284,7 @@ Flop inventory
 ~~~~~~~~~~~~~~
 
 Apart from the 32 log activities, the sequencer holds only values of a cluster or of the die. The
-state is listed in the following table.
+state is listed in the following table, with the flops that ``make synth-units`` keeps for it.
 
 .. list-table::
    :header-rows: 1
@@ -313,11 +313,16 @@ state is listed in the following table.
      - 153
      - Cluster and die powers held for the whole epoch after publication
    * - LNS request
-     - 64
-     - Registered request to the arbiter, constant fields included
+     - 56
+     - Registered request and its valid. The source and extension fields are constant and take
+       no flop.
    * - Log converter request
      - 37
      - Registered request and its valid
    * - Run control
-     - 29
-     - Run, round, cluster, slot and gap counters, request valid, finish cycle and overrun
+     - 37
+     - Round (one flop per round after synthesis), cluster, slot and gap counters, finish cycle,
+       run state and the voltage conversion flag
+   * - Total
+     - 1,628
+     -

@@ -427,7 +427,9 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table.
+listed in the following table. ``make synth-units`` counts the 2,183 flops of ``chb_regs`` in the
+register block and those of ``chb_apb_slave`` with the top level, into which the slave is
+flattened.
 
 =============================== ====== ==============================================================
 State                           Bits   Why it is held

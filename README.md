@@ -81,37 +81,38 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | DVFS ordering and request-bound properties, two clusters | unbounded | pass to a bound of 10 cycles | `make formal` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
-| Whole block, cells | 40,000 | 44,874 | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |
+| Whole block, cells | 40,000 | 40,039 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 594.2 ps, 943.5 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 
 The slack figures come from the synthesized netlist before placement, with ideal clocks, no wire
 load and the reset tree not yet built, so only data pins are timed. The layout flow (`make pnr`)
 and the gate-level simulation have not been run.
 
-The cells per unit from `make synth` are listed below against the unit budgets.
+The cells per unit from the hierarchical run of `make synth-units` are listed below against the
+unit budgets.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| Register block, APB4 slave | 5,346 | 4,000 |
+| Register block, APB4 slave | 5,109 | 4,000 |
 | Margin aggregator | 2,580 | 2,000 |
 | Droop response sequencer | 927 | 1,000 |
-| Activity accumulator | 12,340 | 10,500 |
+| Activity accumulator | 12,348 | 10,500 |
 | Log and antilog converters | 2,312 | 2,500 |
-| LNS arithmetic unit | 4,742 | 5,000 |
-| Power model sequencer | 4,472 | 3,000 |
-| Limit controller | 5,833 | 2,000 |
-| DVFS sequencer | 4,044 | 1,500 |
+| LNS arithmetic unit | 4,732 | 5,000 |
+| Power model sequencer | 3,754 | 3,000 |
+| Limit controller | 5,774 | 2,000 |
+| DVFS sequencer | 4,113 | 1,500 |
 | Thermal and external throttle | 1,728 | 1,000 |
 | Telemetry | not built | 3,500 |
 | Top and glue | 550 | 500 |
-| Total | 44,874 | 40,000 |
+| Total | 43,927 | 40,000 |
 
 ## Known issues
 
 Each line below is a missed target, a feature not yet built or a known weakness.
 
-- The block is 44,874 cells in `make synth` against the limit of 40,000, before telemetry is added,
+- The block is 40,039 cells in `make synth` against the limit of 40,000, before telemetry is added,
   so `make synth` ends with an error.
   Seven units are over their budgets (table above). Two rounds of area work were made on every unit
   over budget; the rest needs architectural changes.

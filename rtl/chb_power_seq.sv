@@ -370,8 +370,8 @@ module chb_power_seq
   // Cluster stores
   // ==========================================================================
   // One clock gate per entry, so a write needs no hold mux. Every store is written before a
-  // run reads it, so the stores carry no reset. A core power lands in the first or third store
-  // of its cluster and is replaced by the pair sum that consumes it.
+  // run reads it, so the stores carry no reset. A core power lands in a store of its cluster
+  // and is replaced by the pair sum that consumes it.
   chb_lns_t [NCL-1:0] first_q;
   chb_lns_t [NCL-1:0] second_q;
   chb_lns_t [NCL-1:0] cluster_q;

@@ -217,11 +217,11 @@ requests and their cycles are listed in the following table.
      - ``e_1``
      - die power
 
-Every dependent request is presented at least 10 cycles after the request it depends on, so the
-list holds for any LNS latency L up to 8 cycles. A result overwrites a store entry only after the
-last request that reads the old value has been presented, so the list also holds for L = 1. The
-result of the last request arrives in cycle ``S + 150 + L``, which is cycle 179 with the product
-LNS unit (L = 5).
+Every dependent request is presented at least 10 cycles after the request it depends on, and a
+result overwrites a store entry only after the last request that reads the old value has been
+presented. The list therefore holds for any LNS latency L from 1 to 8 cycles. The result of the
+last request arrives in cycle ``S + 150 + L``, which is cycle 179 with the product LNS unit
+(L = 5).
 
 Publication
 ~~~~~~~~~~~

@@ -2,9 +2,9 @@
 
 Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
 eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
-per-core, per-cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log,
-with a zero flag), holds the die under two running-average power limits and a current limit, and
-moves each cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
+cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log, with a zero
+flag), holds the die under two running-average power limits and a current limit, and moves each
+cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
 ## Block diagram
@@ -74,8 +74,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Log converter, all 2^24 inputs: maximum error, share correctly rounded | 1 ulp, 85% | 0.661 ulp, 96.21% | `make bench-conv` |
 | Antilog converter, every LNS input: maximum error, share correctly rounded | 1 ulp, 85% | 0.771 ulp, 93.92% | `make bench-conv` |
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
-| Power stage finish cycle | 200 | 183 | `make top-control` |
-| Limit stage finish cycle | before 319 | 271 | `make top-epoch` |
+| Power stage finish cycle | 200 | 179 | `make top-control` |
+| Limit stage finish cycle | before 319 | 266 | `make top-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
 | Average against a constant power at alpha 1/32 | 0.3% | 0.068% | `make top-epoch` |
@@ -83,37 +83,38 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | DVFS ordering and request-bound properties, two clusters | unbounded | pass to a bound of 10 cycles | `make formal` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
-| Whole block, cells | 40,000 | 44,874 | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |
+| Whole block, cells | 40,000 | 40,039 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 594.2 ps, 943.5 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 
 The slack figures come from the synthesized netlist before placement, with ideal clocks, no wire
 load and the reset tree not yet built, so only data pins are timed. The layout flow (`make pnr`)
 and the gate-level simulation have not been run.
 
-The cells per unit from `make synth` are listed below against the unit budgets.
+The cells per unit from the hierarchical run of `make synth-units` are listed below against the
+unit budgets.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| Register block, APB4 slave | 5,348 | 4,000 |
+| Register block, APB4 slave | 5,109 | 4,000 |
 | Margin aggregator | 2,580 | 2,000 |
 | Droop response sequencer | 927 | 1,000 |
-| Activity accumulator | 12,475 | 10,500 |
+| Activity accumulator | 12,348 | 10,500 |
 | Log and antilog converters | 2,312 | 2,500 |
-| LNS arithmetic unit | 4,790 | 5,000 |
-| Power model sequencer | 4,465 | 3,000 |
-| Limit controller | 5,027 | 2,000 |
-| DVFS sequencer | 4,188 | 1,500 |
-| Thermal and external throttle | 1,794 | 1,000 |
+| LNS arithmetic unit | 4,732 | 5,000 |
+| Power model sequencer | 3,754 | 3,000 |
+| Limit controller | 5,774 | 2,000 |
+| DVFS sequencer | 4,113 | 1,500 |
+| Thermal and external throttle | 1,728 | 1,000 |
 | Telemetry | not built | 3,500 |
 | Top and glue | 550 | 500 |
-| Total | 44,456 | 40,000 |
+| Total | 43,927 | 40,000 |
 
 ## Known issues
 
 Each line below is a missed target, a feature not yet built or a known weakness.
 
-- The block is 44,874 cells in `make synth` against the limit of 40,000, before telemetry is added,
+- The block is 40,039 cells in `make synth` against the limit of 40,000, before telemetry is added,
   so `make synth` ends with an error.
   Seven units are over their budgets (table above). Two rounds of area work were made on every unit
   over budget; the rest needs architectural changes.

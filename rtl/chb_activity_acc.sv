@@ -22,6 +22,7 @@ module chb_activity_acc
   localparam int unsigned CORE_W      = 5;
   localparam int unsigned ROUND       = 1 << CORE_W;
   localparam int unsigned CLOSE_CYCLE = CFG.epoch_cycles - ROUND;
+  localparam int unsigned LATENCY     = 3;
 
   localparam int unsigned COUNT_W     = 8;
   localparam int unsigned LOW_W       = 3;
@@ -120,10 +121,8 @@ module chb_activity_acc
   core_counts_t                                 visit_counts;
   logic         [NUM_EVENTS-1:0][PRODUCT_W-1:0] product;
 
-  logic                                         s1_valid;
   logic                                         s1_first;
   logic                                         s1_close;
-  logic         [    CORE_W-1:0]                s1_core;
   logic         [NUM_EVENTS-1:0][PRODUCT_W-1:0] s1_product;
   logic         [NUM_EVENTS-1:0][          2:0] s1_shift;
 
@@ -187,10 +186,8 @@ module chb_activity_acc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
       s1_close <= 1'b0;
     end else begin
-      s1_valid <= visit_valid;
       s1_close <= visit_valid && (32'(epoch_cycle_i) >= CLOSE_CYCLE);
     end
   end
@@ -199,7 +196,6 @@ module chb_activity_acc
   // falls in cycle 319 and must not see the next epoch's weights
   always_ff @(posedge clk) begin
     s1_first   <= (32'(epoch_cycle_i) < ROUND);
-    s1_core    <= visit_core;
     s1_product <= product;
     s1_shift   <= cfg_i.shift;
   end
@@ -212,10 +208,8 @@ module chb_activity_acc
   logic [           1:0][  PAIR_W:0] quad;
   logic [WEIGHTED_W-1:0]             weighted;
 
-  logic                              s2_valid;
   logic                              s2_first;
   logic                              s2_close;
-  logic [    CORE_W-1:0]             s2_core;
   logic [WEIGHTED_W-1:0]             s2_weighted;
 
   for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : g_term
@@ -255,18 +249,12 @@ module chb_activity_acc
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_close <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-      s2_close <= s1_close;
-    end
+    if (!rst_n) s2_close <= 1'b0;
+    else s2_close <= s1_close;
   end
 
   always_ff @(posedge clk) begin
     s2_first    <= s1_first;
-    s2_core     <= s1_core;
     s2_weighted <= weighted;
   end
 
@@ -303,21 +291,23 @@ module chb_activity_acc
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sum_valid_o <= 1'b0;
-    else sum_valid_o <= s2_valid && s2_close;
+    else sum_valid_o <= s2_close;
   end
 
-  // Loaded every cycle, so they hold only in the valid cycle
+  // The stages carry no core number. The core in stage 2 is the epoch cycle
+  // less 2 modulo 32, because an epoch is a whole number of rounds.
   always_ff @(posedge clk) begin
-    sum_core_o <= s2_core;
-    sum_o      <= saturated;
+    sum_core_o <= visit_core - CORE_W'(LATENCY - 1);
   end
+
+  // The tail of the ring holds the sum that stage 2 wrote in the cycle before
+  assign sum_o = partial_q[ROUND-1];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
   // verilog_format: off
-  localparam int unsigned LATENCY      = 3;
   localparam int unsigned FIRST_OUTPUT = CLOSE_CYCLE + LATENCY;
   localparam int unsigned COUNT_MAX    = ROUND * ((1 << EVENT_INC_W) - 1);
   // verilog_format: on
@@ -367,10 +357,10 @@ module chb_activity_acc
 
   a_close_in_its_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && s2_close |=> sum_valid_o && output_slot == (EPOCH_CYCLE_W + 1)'(sum_core_o));
+    s2_close |=> sum_valid_o && output_slot == (EPOCH_CYCLE_W + 1)'(sum_core_o));
 
   a_close_only_at_close :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s2_valid && s2_close) |=> !sum_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) !s2_close |=> !sum_valid_o);
 
   a_close_every_core :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -378,7 +368,7 @@ module chb_activity_acc
 
   a_saturate :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && total > TOTAL_W'(SUM_MAX) |-> saturated == SUM_MAX);
+    total > TOTAL_W'(SUM_MAX) |-> saturated == SUM_MAX);
 `endif
 
 endmodule

@@ -104,30 +104,58 @@ counters never wrap. The largest weighted term of one visit is 8 x 224 x 15 x 2^
 a window can reach 34,406,400 before saturation. All 32 cores saturating in one epoch is legal and
 gives 32 sums of 16,777,215.
 
-Flops
-~~~~~
+Flop inventory
+~~~~~~~~~~~~~~
 
-The partial sums circulate in a ring of 32 entries that moves one place every cycle, so the entry
-of the core in the update stage is always at its head and no clock gate, select or write decode is
-needed. Counters and data flops carry no reset. The flops of the unit are listed in the following
-table.
+The partial sums circulate in a ring of 32 entries that moves one place every cycle. The entry of
+the core in the update stage is always at its head, and no clock gate, select or write decode is
+needed. The sum written by a closing visit is at the tail of the ring in the next cycle, and the
+tail drives ``sum_o``. The core of each stage follows from the epoch cycle because an epoch is a
+whole number of 32-cycle rounds, and only the output register holds it. The closing flag is set
+only for the visit of a present core, and the stages carry no separate valid. Counters and data
+flops carry no reset. A single flop clears every counter in the first cycle after reset instead.
+
+Bit 1 of every counter is stored inverted, which lets both of its full adders take their operands
+without an inverter. The full adders of the counters and of the weighting sums are ASAP7 cells
+placed by hand, because the flow's mapper builds each of them from three or four gates. Written as
+plain adders, the unit costs 2,185 more cells in ``make synth``.
+
+The state held by the unit is listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 34 10 56
 
-   * - Group
-     - Flops
-     - Clock
+   * - State held
+     - Bits
+     - Why
    * - Event counters, 256 x 8
      - 2,048
-     - ``clk``
+     - Increments of each core and event since its last visit
    * - Partial sums, 32 x 24
      - 768
-     - ``clk``
-   * - Weighting pipeline
-     - 159
-     - ``clk``
-   * - Output registers
-     - 30
-     - ``clk``
+     - Saturated sum of each core's open window, carried from one visit to the next
+   * - Counter clear after reset
+     - 1
+     - The counters hold no reset value
+   * - Products, 8 x 12
+     - 96
+     - Count x mantissa of every event, from the visit to the shift stage
+   * - Shifts, 8 x 3
+     - 24
+     - The shift stage of the visit in epoch cycle 319 falls in the next epoch
+   * - Weighted sum of the visit
+     - 22
+     - Sum over the events of count x weight, from the shift stage to the update
+   * - First-visit flags, 2 stages
+     - 2
+     - The first visit of a window ignores the partial sum at the head of the ring
+   * - Closing-visit flags, 2 stages
+     - 2
+     - Mark the visit that closes a window, for ``sum_valid_o``
+   * - ``sum_valid_o`` and ``sum_core_o``
+     - 6
+     - Output register, loaded every cycle
+   * - Total
+     - 2,969
+     -

@@ -156,6 +156,5 @@ The state held by the unit is listed in the following table.
    * - ``sum_valid_o`` and ``sum_core_o``
      - 6
      - Output register, loaded every cycle
-   * - Total
-     - 2,969
-     -
+
+The unit holds 2,969 flops (``make synth-units``).

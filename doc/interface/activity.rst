@@ -115,10 +115,11 @@ whole number of 32-cycle rounds, and only the output register holds it. The clos
 only for the visit of a present core, and the stages carry no separate valid. Counters and data
 flops carry no reset. A single flop clears every counter in the first cycle after reset instead.
 
-Bit 1 of every counter is stored inverted, which lets both of its full adders take their operands
-without an inverter. The full adders of the counters and of the weighting sums are ASAP7 cells
-placed by hand, because the flow's mapper builds each of them from three or four gates. Written as
-plain adders, the unit costs 2,185 more cells in ``make synth``.
+The full adders of the counters and of the weighting sums are ASAP7 cells placed by hand, because
+the flow's mapper builds each of them from three or four gates and the unit written with plain
+adders costs 2,185 more cells in ``make synth``. Bit 1 of every counter is stored inverted, which
+lets both of its full adders take their operands without an inverter and saves 440 cells in
+``make synth``.
 
 The state held by the unit is listed in the following table.
 

@@ -37,6 +37,8 @@ module chb_apb_slave
 
   logic                  ready;
   logic                  access;
+  logic                  setup_seen;
+  logic                  granted;
   logic [APB_DATA_W-1:0] read_data;
 
   // ==========================================================================
@@ -53,18 +55,30 @@ module chb_apb_slave
   assign pready_o = ready;
   assign access   = psel_i && penable_i && ready;
 
+  // A transfer that spans a reset lost the state its setup phase saw, so its
+  // access is refused. Wait states occur only in such a transfer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen <= 1'b0;
+    end else begin
+      setup_seen <= psel_i && !penable_i;
+    end
+  end
+
+  assign granted = access && setup_seen;
+
   // ==========================================================================
   // Register bus
   // ==========================================================================
-  // High in each cycle of a read before the one that completes it, so a unit
-  // can latch state along with the read data that the transfer returns
-  assign bus_setup_o = psel_i && !pwrite_i && !access;
-  assign bus_write_o = access && pwrite_i;
-  assign bus_read_o  = access && !pwrite_i;
+  // High in the setup phase of a read, so a unit can latch state along with
+  // the read data that the transfer returns
+  assign bus_setup_o = psel_i && !penable_i && !pwrite_i;
+  assign bus_write_o = granted && pwrite_i;
+  assign bus_read_o  = granted && !pwrite_i;
   assign bus_addr_o  = paddr_i;
   assign bus_wdata_o = pwdata_i;
   assign bus_wstrb_o = pstrb_i;
-  assign pslverr_o   = access && bus_error_i;
+  assign pslverr_o   = access && (bus_error_i || !setup_seen);
 
   // ==========================================================================
   // Read data

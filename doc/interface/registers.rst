@@ -13,13 +13,12 @@ where the register holds one field (``KEEP_SHORT``).
 APB transfers
 ~~~~~~~~~~~~~
 
-Every transfer completes without wait states. ``pready`` is driven by a flop that is cleared by
-reset, so it is low while the block is in reset and in the first cycle out of reset, and high from
-the second cycle out of reset onward. A transfer whose access phase falls in the first cycle out
-of reset therefore sees one wait state, and nothing is written or read before ``pready`` is high.
+``pready`` is driven by a flop that is cleared by reset, so it is low while the block is in reset
+and in the first cycle out of reset, and high from the second cycle out of reset onward. A transfer
+whose setup phase falls in a cycle out of reset completes without wait states.
 
-A transfer whose setup phase is not in a cycle out of reset, because reset was asserted during the
-transfer or released during its setup phase, is completed with PSLVERR and has no effect, and its
+A transfer whose setup phase falls in reset, or that is in progress when reset is asserted, is held
+by ``pready`` until the second cycle out of reset and then completes with PSLVERR and no effect. Its
 read data is not defined. Such a transfer writes nothing, removes no droop log entry and loads no
 holding register, because the state those effects depend on was lost in reset.
 
@@ -48,8 +47,8 @@ Unit ports
 ~~~~~~~~~~
 
 The APB4 pins end in ``chb_apb_slave``, which passes each access phase to ``chb_regs`` as a
-one-cycle read or write strobe on an internal register bus. It also raises a setup strobe in each
-cycle of a read before the access edge, which the register block passes on to telemetry. The ports
+one-cycle read or write strobe on an internal register bus. It also raises a setup strobe in the
+setup phase of a read, which the register block passes on to telemetry. The ports
 of ``chb_regs`` towards the other units are listed in the following table.
 
 ========================== ====== ===================================================================

@@ -43,8 +43,7 @@ counter is updated between the two reads. A read of the low word of another coun
 two reads replaces the holding register. The holding register resets to 0.
 
 The holding register is loaded on the edge that ends the setup phase of the low-word read, which
-is the edge on which the APB slave samples the low word. A transfer with a wait state loads it on
-every edge before the access edge, and the last load belongs to the value returned. A read of
+is the edge on which the APB slave samples the low word. A read of
 ``ENERGY_HIn`` in the setup phase of the next transfer therefore already sees the new high word.
 
 Droop log
@@ -176,7 +175,7 @@ in the following table.
    * - ``bus_setup_i``
      - 1
      - in
-     - High in each cycle of a read of the page before the cycle that completes it
+     - High in the setup phase of a read
    * - ``bus_read_i``, ``bus_write_i``
      - 1 each
      - in
@@ -202,9 +201,8 @@ in the following table.
      - out
      - Interrupt sources ``LOG_LEVEL`` and ``LOG_DROP``
 
-``bus_setup_i`` comes from ``chb_apb_slave`` (``bus_setup_o``), which raises it in every cycle of a
-read transfer with ``psel`` high before the access edge. It lets the holding register and the pop
-decision use the same cycle as the read data.
+``bus_setup_i`` comes from ``chb_apb_slave`` (``bus_setup_o``), which raises it in the setup phase
+of a read. It lets the holding register and the pop decision use the same cycle as the read data.
 
 Registers
 ~~~~~~~~~
@@ -260,8 +258,8 @@ Reset
 Reset clears every energy counter, the holding register, the log pointers and count and the drop
 counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
 are never visible, because an empty log returns 0. A transfer whose access phase falls in the
-first cycle out of reset sees the wait state of the APB slave, a transfer that spans reset has no
-effect, and no record is taken before the first cycle out of reset.
+first cycle out of reset spans reset and has no effect, and no record is taken before the first
+cycle out of reset.
 
 Flops
 ~~~~~

@@ -29,14 +29,10 @@ state listed in the following table.
      - 1
      - 0
      - The rail may be anywhere between VL and the code of the request that timed out
-   * - S
-     - 8
-     - ``CFG.boot_ratio``
-     - Source target, ``target_ratio_i[c]`` latched in a cycle with ``target_valid_i`` high
    * - E
-     - 17
+     - W
      - 0
-     - Elapsed visits since the request or the drain wait started
+     - Elapsed ticks since the request or the drain wait started
    * - retry
      - 1
      - 0
@@ -45,12 +41,18 @@ state listed in the following table.
      - 1
      - 0
      - A frequency lower has locked and the voltage may follow it down
+   * - L
+     - 1
+     - 0
+     - A voltage lower is in flight (see table commit during a lower)
    * - fault, stuck
      - 1, 1
      - 0, 0
      - Cluster fault and stuck acknowledge, cleared by firmware
 
-The settings are the active copies of the DVFS registers.
+The settings are the active copies of the DVFS registers. The source target S of a cluster is
+``target_ratio_i[c]``, which the limit controller holds between its posts, so the sequencer keeps
+no copy of it.
 
 Visit schedule
 ~~~~~~~~~~~~~~
@@ -64,7 +66,12 @@ of its visits.
 
 Acknowledges reach the sequencer through two synchronizer flops in ``chb_top``. An acknowledge that
 rises on the ``freq_lock`` or ``volt_done`` pin in cycle k is seen by visits in cycle k + 2 and
-later. Timers and timeouts count visits, and one visit unit is N cycles (8 in the product).
+later.
+
+Timeouts are set in visits and counted in ticks of one shared timebase. A tick is 2^K visits, with
+K = ``CFG.dvfs_tick_shift``, and every cluster sees exactly one tick visit per tick. The visit in
+cycle t is a tick visit when floor(t / N) mod 2^K = 0. In the product K is 5, so a tick is 32
+visits or 256 cycles (0.8 us). E holds W = ``CFG.dvfs_timer_w`` bits (12 in the product).
 
 Effective target
 ~~~~~~~~~~~~~~~~
@@ -93,8 +100,8 @@ following table that apply in the visit cycle.
      - always
 
 Caps are applied afresh at each visit and never replace S, so a cap that clears restores the
-source target at the next visit. A target posted in the cycle of a visit is used from the next
-visit of the cluster.
+source target at the next visit. A change of ``target_ratio_i[c]`` in the cycle of a visit is
+used at that visit.
 
 Operating-point table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -129,8 +136,8 @@ otherwise, and V = need(X). A ready cluster takes the first rule of the followin
      - T differs from R and V <= VL
      - Frequency request to T
    * - 3
-     - F is clear, lowered is set, T equals R, and VL > V or U is set
-     - Voltage request to V
+     - F is clear, lowered is set, T equals R, VL > V or U is set, and ``commit_pending_i`` is low
+     - Voltage request to V, a lower
    * - 4
      - none of the above
      - No request
@@ -178,10 +185,10 @@ first when both are high. No request is raised until it falls.
 Timeouts, retry and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At each visit in which the awaited event has not happened, the wait expires when E >= B, and
-otherwise E increases by one. A wait that starts on edge t therefore expires at the (B + 1)-th visit
-after cycle t, and a request that times out is high for N x (B + 1) cycles. The bounds B are listed
-in the following table, evaluated at every visit with the active settings.
+A wait is checked against its bound B, given in visits in the following table and evaluated at
+every tick visit with the active settings. At a tick visit in which the awaited event has not
+happened, the wait expires when E x 2^K >= B or E = 2^W - 1, and otherwise E increases by one.
+Other visits leave E unchanged. The acknowledge is checked at every visit.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +203,12 @@ in the following table, evaluated at every visit with the active settings.
      - ``PLL_TIMEOUT``
    * - Drain wait
      - ``DRAIN_TIME``
+
+Let Bt = min(ceil(B / 2^K), 2^W - 1), the bound in ticks. A wait that starts on edge t expires at
+the (Bt + 1)-th tick visit after cycle t. A request that times out is therefore high for more than
+N x 2^K x Bt cycles and for at most N x 2^K x (Bt + 1) cycles, so a timeout is exact to within one
+tick and never early. In the product B is at most 98,175 visits and Bt at most 3,068 ticks, so the
+limit of 2^W - 1 ticks is never reached.
 
 A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
 rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
@@ -221,6 +234,32 @@ same visit can set them again, so a stuck acknowledge that is still high sets st
 next drain wait expires. VL, U and R keep the uncertainty of a timeout until a later acknowledge
 completes a request on that rail.
 
+Table commit during a lower
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A voltage request cannot be withdrawn once it is raised. If a commit raised the need of the present
+ratio while a lower to the old need was in flight, the cluster would run below its table voltage
+until the lower completed. The register block and the sequencer therefore keep the table unchanged
+under a lowering rail.
+
+A voltage request raised by rule 3 is a lower. Cluster c has a lower in flight (L set) from the
+edge that raises it until the edge on which it completes by acknowledge, or on which its second
+timeout faults the cluster, or on which a pending retry is dropped or its drain wait expires. The
+first timeout does not clear L, because the retry belongs to the same lower. While
+``commit_pending_i`` is high no cluster starts a lower, and a retry of a lower already in flight is
+still raised. ``commit_hold_o`` is high in every cycle in which any cluster has L set.
+
+The register block makes a pending commit on the edge that ends cycle 319 only when
+``commit_hold_o`` is low in that cycle, and otherwise keeps it pending to a later boundary (see the
+settings commit of the register block). Because no new lower starts while the commit is pending,
+the wait is bounded by the lifetime of the longest lower in flight (request, timeout, drain, retry,
+second timeout) and one epoch. Rule 1 then raises the voltage at the first visit after the commit
+if the new table needs it.
+
+For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
+table in which ratio 30 needs 110 while the request is high. The commit waits until the lower has
+completed at 100, and the next visit after the commit raises the rail to 110.
+
 Ordering invariants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -231,8 +270,10 @@ assertions and by the formal proof.
   VL.
 - A voltage request that rises on edge t has a code at least need(R) in the table of cycle t.
 - At most one request of a cluster is high.
-- A request never stays high for more than N x (B + 1) cycles, and a drain wait ends or faults the
-  cluster within N x (``DRAIN_TIME`` + 1) cycles.
+- A request never stays high for more than N x 2^K x (Bt + 1) cycles.
+- A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the drain
+  bound in ticks.
+- While a cluster has a lower in flight, its code is at least need(R) in the active table.
 
 Ports and status
 ~~~~~~~~~~~~~~~~
@@ -251,14 +292,18 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
      - ``chb_dvfs_cfg_t``
      - in
      - Active DVFS settings
-   * - ``target_valid_i``
-     - 1
-     - in
-     - Loads S of every cluster from ``target_ratio_i``
    * - ``target_ratio_i``
      - N x 8
      - in
-     - Frequency targets from the limit controller
+     - Frequency targets, held by the limit controller between posts
+   * - ``commit_pending_i``
+     - 1
+     - in
+     - ``CTRL.COMMIT`` of the register block, a settings commit is pending
+   * - ``commit_hold_o``
+     - 1
+     - out
+     - A voltage lower is in flight, the register block defers its commit
    * - ``hot_i``, ``critical_i``
      - N, N
      - in
@@ -328,4 +373,46 @@ Every register of the sequencer is reset with the block. After reset each cluste
 reset values above, both requests are low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
 ``volt_target_o`` is ``CFG.boot_vcode`` and ``volt_slew_o`` is 0. An acknowledge still high after
 reset is treated as described under handshakes, so it starts a drain wait at the first visit and
-faults the cluster as stuck if it stays high for ``DRAIN_TIME`` + 1 visits.
+faults the cluster as stuck if it stays high until the drain wait expires. ``commit_hold_o`` is
+low in reset, and the tick phase starts from 0.
+
+Flop inventory
+~~~~~~~~~~~~~~
+
+The sequencer holds the state listed in the following table, for the product configuration
+(N = 8, K = 5, W = 12). The control state of every cluster rotates past the engine, and each
+rotation stage stores the complement of the stage behind it, so that the library flops with an
+inverted output need no inverter between stages. The pin and status registers store the complement
+of their value for the same reason, because their outputs drive ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - State held
+     - Bits
+     - Why
+   * - Control state per cluster (state 3, E 12, retry, lowered, U)
+     - 8 x 18
+     - The engine reads and rewrites one cluster per cycle
+   * - Requests, payloads and slew per cluster
+     - 8 x 21
+     - Ports, stable while a request is high, kept for the retry
+   * - R and VL per cluster
+     - 8 x 16
+     - The other end of a transaction in flight, status and power model
+   * - busy, fault, stuck and L per cluster
+     - 8 x 4
+     - Status, caps and the commit hold
+   * - Pending fault clear per cluster
+     - 8
+     - A clear pulse waits for the next visit of its cluster
+   * - Visit counter, tick phase, warm-up
+     - 3 + 5 + 2
+     - One shared schedule and timebase for all clusters
+   * - Timeout and fault-rise pulses
+     - 2
+     - Event pulses towards the register block
+   * - Total
+     - 492
+     - ``make synth-units`` reports the flops of the hierarchical run

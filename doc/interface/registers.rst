@@ -52,6 +52,8 @@ other units are listed in the following table.
 Port                       Dir    Description
 ========================== ====== ===================================================================
 ``epoch_last_i``           in     High in cycle 319, selects the boundary edge for a commit
+``commit_hold_i``          in     A DVFS voltage lower is in flight, a commit waits
+``commit_pending_o``       out    ``CTRL.COMMIT``, towards the DVFS sequencer
 ``timestamp_i``            in     Cycle timestamp, read through ``TIMESTAMP``
 ``margin_cfg_o``           out    Margin settings, single copy
 ``droop_cfg_o``            out    Droop settings, single copy
@@ -184,14 +186,21 @@ a write is seen by the units from the cycle after its access phase. Computation 
 power, limit and DVFS registers at 0x200 to 0x5FF, access RWS) have a programming copy and an
 active copy. Firmware writes the programming copies and then writes 1 to ``CTRL.COMMIT``.
 
-``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. At the first
-boundary with ``COMMIT`` set, every active copy loads its programming copy on the boundary edge and
-``COMMIT`` clears on that same edge, so the units see all new values from cycle 0 of the next
-epoch. The following rules apply to writes in the boundary cycle (cycle 319):
+``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. A commit
+takes place at the first boundary at which ``COMMIT`` is set and ``commit_hold_i`` is low in cycle
+319. Every active copy then loads its programming copy on the boundary edge and ``COMMIT`` clears
+on that same edge, so the units see all new values from cycle 0 of the next epoch. While
+``commit_hold_i`` is high in cycle 319, nothing is copied and ``COMMIT`` stays set.
+
+``commit_pending_o`` is ``COMMIT`` and ``commit_hold_i`` comes from the DVFS sequencer, which starts
+no voltage lower while a commit is pending and holds the commit while a lower is in flight (see the
+table commit during a lower in the DVFS sequencer). A commit is therefore made at most one DVFS
+request lifetime and one epoch after ``COMMIT`` is set. The following rules apply to writes in the
+boundary cycle (cycle 319):
 
 * A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320
   cycles later. If a commit was already pending, that commit still happens on the boundary edge
-  and ``COMMIT`` reads 1 again from cycle 0.
+  (unless held) and ``COMMIT`` reads 1 again from cycle 0.
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
   edge. It joins the next commit.
 

@@ -10,8 +10,9 @@ module chb_dvfs_seq
   input  logic                                                 clk,
   input  logic                                                 rst_n,
   input  chb_dvfs_cfg_t                                        cfg_i,
-  input  logic                                                 target_valid_i,
   input  logic             [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
+  input  logic                                                 commit_pending_i,
+  output logic                                                 commit_hold_o,
   input  logic             [CFG.num_clusters-1:0]              hot_i,
   input  logic             [CFG.num_clusters-1:0]              critical_i,
   input  logic                                                 ext_active_i,
@@ -23,16 +24,18 @@ module chb_dvfs_seq
   output logic             [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
   output logic             [CFG.num_clusters-1:0]              volt_req_o,
   input  logic             [CFG.num_clusters-1:0]              volt_done_i,
-  output logic             [CFG.num_clusters-1:0][VCODE_W-1:0] vcode_o,
-  output logic             [CFG.num_clusters-1:0]              fault_o,
-  output logic             [CFG.num_clusters-1:0]              stuck_o,
   output chb_dvfs_status_t                                     status_o
 );
 
-  localparam int unsigned NCL     = CFG.num_clusters;
-  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
-  localparam int unsigned TIMER_W = 17;
-  localparam int unsigned TOP_OP  = NUM_OP_POINTS - 1;
+  localparam int unsigned NCL        = CFG.num_clusters;
+  localparam int unsigned INDEX_W    = (NCL > 1) ? $clog2(NCL) : 1;
+  localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
+  localparam int unsigned PHASE_W    = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
+  localparam int unsigned TIMER_W    = CFG.dvfs_timer_w;
+  localparam int unsigned BOUND_W    = 17;
+  localparam int unsigned SCALED_W   = TIMER_W + TICK_SHIFT;
+  localparam int unsigned COMPARE_W  = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
+  localparam int unsigned TOP_OP     = NUM_OP_POINTS - 1;
 
   localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(NCL - 1);
   localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
@@ -63,6 +66,7 @@ module chb_dvfs_seq
     logic               lowered;
     logic               fault;
     logic               stuck;
+    logic               lowering;
     logic               uncertain;
     logic [RATIO_W-1:0] ratio;
     logic [VCODE_W-1:0] vcode;
@@ -83,7 +87,10 @@ module chb_dvfs_seq
     logic               busy;
     logic               fault;
     logic               stuck;
+    logic               lowering;
   } pins_t;
+
+  localparam int unsigned CONTROL_W = $bits(control_t);
 
   localparam control_t CONTROL_RESET = '{
     state:     ST_IDLE,
@@ -103,8 +110,14 @@ module chb_dvfs_seq
     vcode:       BOOT_VCODE,
     busy:        1'b0,
     fault:       1'b0,
-    stuck:       1'b0
+    stuck:       1'b0,
+    lowering:    1'b0
   };
+
+  // Ring stage i holds its control state inverted when NCL - 1 - i is odd
+  function automatic logic [CONTROL_W-1:0] stage_polarity(input int unsigned stage);
+    stage_polarity = ((NCL - 1 - stage) % 2 == 1) ? '1 : '0;
+  endfunction
 
   // First entry whose ratio reaches the argument, else the top entry, which
   // therefore needs no comparator of its own
@@ -133,23 +146,30 @@ module chb_dvfs_seq
   endfunction
 
   // ==========================================================================
-  // Visit counter
+  // Visit counter and timebase
   // ==========================================================================
   // Acknowledges come through two synchronizer flops that leave reset low, so
   // the visits of the first two cycles change nothing.
   logic [1:0]         warmup_q;
   logic               engine_on;
   logic [INDEX_W-1:0] visit;
+  logic [PHASE_W-1:0] phase;
+  logic               tick;
 
   assign engine_on = warmup_q[1];
+  assign tick      = (TICK_SHIFT == 0) || (phase == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warmup_q <= '0;
       visit    <= '0;
+      phase    <= '0;
     end else begin
       warmup_q <= {warmup_q[0], 1'b1};
       visit    <= (visit == INDEX_LAST) ? '0 : visit + 1'b1;
+      if (visit == INDEX_LAST) begin
+        phase <= phase + 1'b1;
+      end
     end
   end
 
@@ -158,24 +178,28 @@ module chb_dvfs_seq
   // ==========================================================================
   // Control state rotates one place per cycle, so the visited cluster is always
   // at the head. Fields the pins hold anyway are read back from them.
-  control_t                       ring          [NCL];
+  logic    [CONTROL_W-1:0]        ring          [NCL];
+  control_t                       head;
+  control_t                       tail;
   engine_t                        current;
   engine_t                        next;
   pins_t                          pins          [NCL];
   pins_t                          pins_next;
-  logic    [NCL-1:0][RATIO_W-1:0] source_q;
   logic    [NCL-1:0]              clear_pending;
   logic    [NCL-1:0]              visiting;
-  logic                           target_clk;
+  logic    [NCL-1:0]              lowering;
+
+  assign head = control_t'(ring[0] ^ stage_polarity(0));
 
   always_comb begin
-    current.state       = ring[0].state;
-    current.elapsed     = ring[0].elapsed;
-    current.retry       = ring[0].retry;
-    current.lowered     = ring[0].lowered;
-    current.uncertain   = ring[0].uncertain;
+    current.state       = head.state;
+    current.elapsed     = head.elapsed;
+    current.retry       = head.retry;
+    current.lowered     = head.lowered;
+    current.uncertain   = head.uncertain;
     current.fault       = pins[visit].fault;
     current.stuck       = pins[visit].stuck;
+    current.lowering    = pins[visit].lowering;
     current.ratio       = pins[visit].ratio;
     current.vcode       = pins[visit].vcode;
     current.freq_ratio  = pins[visit].freq_ratio;
@@ -183,20 +207,26 @@ module chb_dvfs_seq
     current.volt_slew   = pins[visit].volt_slew;
   end
 
+  always_comb begin
+    tail.state     = next.state;
+    tail.elapsed   = next.elapsed;
+    tail.retry     = next.retry;
+    tail.lowered   = next.lowered;
+    tail.uncertain = next.uncertain;
+  end
+
+  // Each stage stores the complement of the one behind it, so the inverted
+  // flop output feeds the next stage directly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NCL; i++) begin
-        ring[i] <= CONTROL_RESET;
+        ring[i] <= CONTROL_RESET ^ stage_polarity(i);
       end
     end else begin
       for (int i = 0; i < NCL - 1; i++) begin
-        ring[i] <= ring[i+1];
+        ring[i] <= ~ring[i+1];
       end
-      ring[NCL-1].state     <= next.state;
-      ring[NCL-1].elapsed   <= next.elapsed;
-      ring[NCL-1].retry     <= next.retry;
-      ring[NCL-1].lowered   <= next.lowered;
-      ring[NCL-1].uncertain <= next.uncertain;
+      ring[NCL-1] <= tail;
     end
   end
 
@@ -204,7 +234,7 @@ module chb_dvfs_seq
   // reset is already low at power-up and no reset edge ever reaches them.
   for (genvar c = 0; c < NCL; c++) begin : g_cluster
     logic  pins_clk;
-    pins_t pins_q;
+    pins_t pins_inverted;
 
     assign visiting[c] = (visit == INDEX_W'(c));
 
@@ -215,15 +245,18 @@ module chb_dvfs_seq
       .clk_o    (pins_clk)
     );
 
+    // Stored inverted because the outputs drive ports and the reset flops
+    // only have an inverted output; the inversion at the input is shared
     always_ff @(posedge pins_clk or negedge rst_n) begin
       if (!rst_n) begin
-        pins_q <= PINS_RESET;
+        pins_inverted <= ~PINS_RESET;
       end else begin
-        pins_q <= pins_next;
+        pins_inverted <= ~pins_next;
       end
     end
 
-    assign pins[c] = pins_q;
+    assign pins[c]     = ~pins_inverted;
+    assign lowering[c] = pins[c].lowering;
 
     // Clears are one-cycle pulses and visits come every NCL cycles
     always_ff @(posedge clk or negedge rst_n) begin
@@ -235,20 +268,7 @@ module chb_dvfs_seq
     end
   end
 
-  chb_clock_gate u_target_gate (
-    .clk      (clk),
-    .en_i     (target_valid_i || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (target_clk)
-  );
-
-  always_ff @(posedge target_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_q <= {NCL{BOOT_RATIO}};
-    end else begin
-      source_q <= target_ratio_i;
-    end
-  end
+  assign commit_hold_o = |lowering;
 
   // ==========================================================================
   // Engine
@@ -268,7 +288,7 @@ module chb_dvfs_seq
 
   // Effective target
   always_comb begin
-    source = cfg_i.manual_enable ? cfg_i.manual_ratio[visit] : source_q[visit];
+    source = cfg_i.manual_enable ? cfg_i.manual_ratio[visit] : target_ratio_i[visit];
     cap    = cfg_i.op_ratio[TOP_OP];
     if (fault_now || critical_i[visit]) begin
       cap = min_ratio(cap, cfg_i.safe_ratio);
@@ -306,10 +326,12 @@ module chb_dvfs_seq
 
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
-  // Wait bounds in visits
-  logic [VCODE_W-1:0] distance;
-  logic [TIMER_W-1:0] bound;
-  logic               expired;
+  // Wait bounds in visits, elapsed time in ticks
+  logic [VCODE_W-1:0]   distance;
+  logic [BOUND_W-1:0]   bound;
+  logic [COMPARE_W-1:0] scaled;
+  logic                 expired;
+  logic [TIMER_W-1:0]   counted;
 
   always_comb begin
     if (current.uncertain) begin
@@ -322,18 +344,21 @@ module chb_dvfs_seq
 
     unique case (current.state)
       ST_VOLT_REQ: begin
-        bound = TIMER_W'(cfg_i.volt_timeout) + (TIMER_W'(distance) << current.volt_slew);
+        bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(distance) << current.volt_slew);
       end
       ST_FREQ_REQ: begin
-        bound = TIMER_W'(cfg_i.pll_timeout);
+        bound = BOUND_W'(cfg_i.pll_timeout);
       end
       default: begin
-        bound = TIMER_W'(cfg_i.drain_time);
+        bound = BOUND_W'(cfg_i.drain_time);
       end
     endcase
   end
 
-  assign expired = (current.elapsed >= bound);
+  // A full timer also expires, which only a reduced proof configuration reaches
+  assign scaled  = COMPARE_W'(current.elapsed) << TICK_SHIFT;
+  assign expired = tick && ((scaled >= COMPARE_W'(bound)) || (current.elapsed == '1));
+  assign counted = current.elapsed + TIMER_W'(tick);
 
   // Decision rules
   logic rule_raise;
@@ -342,7 +367,7 @@ module chb_dvfs_seq
 
   assign rule_raise = !fault_now && (current.vcode < need);
   assign rule_freq  = (target != current.ratio) && (need <= current.vcode);
-  assign rule_lower = !fault_now && current.lowered && (target == current.ratio)
+  assign rule_lower = !fault_now && !commit_pending_i && current.lowered && (target == current.ratio)
                     && (current.vcode > need || current.uncertain);
 
   // Next state of the visited cluster
@@ -378,7 +403,7 @@ module chb_dvfs_seq
           next.state     = ST_VOLT_DRAIN;
           next.elapsed   = '0;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -397,7 +422,7 @@ module chb_dvfs_seq
           next.state    = ST_FREQ_DRAIN;
           next.elapsed  = '0;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -422,7 +447,7 @@ module chb_dvfs_seq
           next.retry = 1'b0;
           next.state = ST_IDLE;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -444,6 +469,7 @@ module chb_dvfs_seq
         next.volt_target = need;
         next.volt_slew   = cfg_i.volt_slew;
         next.lowered     = 1'b0;
+        next.lowering    = !rule_raise;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
       end else if (rule_freq) begin
@@ -453,6 +479,10 @@ module chb_dvfs_seq
         next.elapsed    = '0;
       end
     end
+
+    // A lower stays in flight through its retry and ends with it
+    next.lowering = next.lowering && ((next.state == ST_VOLT_REQ)
+                                      || ((next.state == ST_VOLT_DRAIN) && next.retry));
 
     if (!engine_on) begin
       next = current;
@@ -471,6 +501,7 @@ module chb_dvfs_seq
     pins_next.busy        = (next.state != ST_IDLE);
     pins_next.fault       = next.fault;
     pins_next.stuck       = next.stuck;
+    pins_next.lowering    = next.lowering;
   end
 
   // ==========================================================================
@@ -502,9 +533,6 @@ module chb_dvfs_seq
       volt_target_o[c]  = pins[c].volt_target;
       volt_slew_o[c]    = pins[c].volt_slew;
       volt_req_o[c]     = pins[c].volt_req;
-      vcode_o[c]        = pins[c].vcode;
-      fault_o[c]        = pins[c].fault;
-      stuck_o[c]        = pins[c].stuck;
       status_o.ratio[c] = pins[c].ratio;
       status_o.vcode[c] = pins[c].vcode;
       status_o.busy[c]  = pins[c].busy;
@@ -520,6 +548,8 @@ module chb_dvfs_seq
   initial begin
     assert (NCL >= 2 && NCL <= NUM_CLUSTERS)
     else $error("chb_dvfs_seq: two to eight clusters");
+    assert (NCL < NUM_CLUSTERS || ((2 ** TIMER_W) - 1) * (2 ** TICK_SHIFT) >= (2 ** 16) - 1 + (255 << 7))
+    else $error("chb_dvfs_seq: the product timer must hold the largest bound");
   end
 
   // Written apart from need_code so the checks do not share its structure
@@ -555,6 +585,10 @@ module chb_dvfs_seq
     end
   endfunction
 
+  function automatic control_t held_control(input logic [INDEX_W-1:0] stage);
+    held_control = control_t'(ring[stage] ^ stage_polarity(int'(stage)));
+  endfunction
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN});
@@ -567,7 +601,7 @@ module chb_dvfs_seq
     a_freq_supported :
     assert property (@(posedge clk) disable iff (!rst_n)
       $rose(freq_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
-      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= vcode_o[c]);
+      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= status_o.vcode[c]);
 
     a_volt_sufficient :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -608,23 +642,40 @@ module chb_dvfs_seq
     a_volt_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_on && visiting[c] && (current.state == ST_VOLT_DRAIN) && volt_done_i[c] && expired
-      |=> stuck_o[c]);
+      |=> status_o.stuck[c]);
 
     a_freq_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_on && visiting[c] && (current.state == ST_FREQ_DRAIN) && freq_lock_i[c] && expired
-      |=> stuck_o[c]);
+      |=> status_o.stuck[c]);
 
     // Pins match the control state wherever it is on the ring
     assign offset   = (INDEX_W + 1)'(c + NCL) - {1'b0, visit};
     assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
                                                                 : offset);
 
+    state_e held_state;
+    logic   held_retry;
+
+    assign held_state = held_control(position).state;
+    assign held_retry = held_control(position).retry;
+
     a_pins_follow_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (volt_req_o[c] == (ring[position].state == ST_VOLT_REQ))
-      && (freq_req_o[c] == (ring[position].state == ST_FREQ_REQ))
-      && (status_o.busy[c] == (ring[position].state != ST_IDLE)));
+      (volt_req_o[c] == (held_state == ST_VOLT_REQ))
+      && (freq_req_o[c] == (held_state == ST_FREQ_REQ))
+      && (status_o.busy[c] == (held_state != ST_IDLE)));
+
+    // A lower is a voltage request at or below VL, in flight or awaiting its retry
+    a_lower_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lowering[c] |-> (held_state == ST_VOLT_REQ || (held_state == ST_VOLT_DRAIN && held_retry))
+                      && (volt_target_o[c] <= status_o.vcode[c]));
+
+    a_no_lower_while_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(lowering[c]) |-> !$past(commit_pending_i));
+
   end
 `endif
 

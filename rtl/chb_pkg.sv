@@ -34,7 +34,8 @@ package chb_pkg;
   // ==========================================================================
   // Configuration
   // ==========================================================================
-  // Counts may be reduced for proofs; the product is 32 cores in 8 clusters
+  // Counts and DVFS timer sizes may be reduced for proofs; the product is 32
+  // cores in 8 clusters with a 12-bit DVFS timer counting ticks of 32 visits
   typedef struct packed {
     int unsigned num_cores;
     int unsigned num_clusters;
@@ -42,15 +43,19 @@ package chb_pkg;
     int unsigned epoch_cycles;
     int unsigned boot_ratio;
     int unsigned boot_vcode;
+    int unsigned dvfs_tick_shift;
+    int unsigned dvfs_timer_w;
   } chb_cfg_t;
 
   localparam chb_cfg_t CHB_CFG_DEFAULT = '{
-    num_cores:    NUM_CORES,
-    num_clusters: NUM_CLUSTERS,
-    num_sensors:  NUM_SENSORS,
-    epoch_cycles: EPOCH_CYCLES,
-    boot_ratio:   16,
-    boot_vcode:   64
+    num_cores:       NUM_CORES,
+    num_clusters:    NUM_CLUSTERS,
+    num_sensors:     NUM_SENSORS,
+    epoch_cycles:    EPOCH_CYCLES,
+    boot_ratio:      16,
+    boot_vcode:      64,
+    dvfs_tick_shift: 5,
+    dvfs_timer_w:    12
   };
 
   // ==========================================================================

@@ -13,6 +13,8 @@ module chb_regs
   input  logic                                    rst_n,
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                    epoch_last_i,
+  input  logic                                    commit_hold_i,
+  output logic                                    commit_pending_o,
   input  logic [TIMESTAMP_W-1:0]                  timestamp_i,
 
   input  logic                                    bus_write_i,
@@ -159,23 +161,25 @@ module chb_regs
   chb_regs_settings #(
     .CFG(CFG)
   ) u_settings (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .epoch_last_i (epoch_last_i),
-    .write_i      (write_accept),
-    .page_i       (page_select),
-    .block_i      (block_select),
-    .word_i       (word_select),
-    .wdata_i      (bus_wdata_i),
-    .rdata_o      (settings_rdata),
-    .hit_o        (settings_hit),
-    .margin_cfg_o (margin_cfg_o),
-    .droop_cfg_o  (droop_cfg_o),
-    .thermal_cfg_o(thermal_cfg_o),
-    .act_cfg_o    (act_cfg_o),
-    .power_cfg_o  (power_cfg_o),
-    .limit_cfg_o  (limit_cfg_o),
-    .dvfs_cfg_o   (dvfs_cfg_o)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .epoch_last_i    (epoch_last_i),
+    .commit_hold_i   (commit_hold_i),
+    .commit_pending_o(commit_pending_o),
+    .write_i         (write_accept),
+    .page_i          (page_select),
+    .block_i         (block_select),
+    .word_i          (word_select),
+    .wdata_i         (bus_wdata_i),
+    .rdata_o         (settings_rdata),
+    .hit_o           (settings_hit),
+    .margin_cfg_o    (margin_cfg_o),
+    .droop_cfg_o     (droop_cfg_o),
+    .thermal_cfg_o   (thermal_cfg_o),
+    .act_cfg_o       (act_cfg_o),
+    .power_cfg_o     (power_cfg_o),
+    .limit_cfg_o     (limit_cfg_o),
+    .dvfs_cfg_o      (dvfs_cfg_o)
   );
 
   // ==========================================================================

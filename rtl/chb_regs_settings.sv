@@ -13,6 +13,8 @@ module chb_regs_settings
   input  logic                  rst_n,
   /* verilator lint_on SYNCASYNCNET */
   input  logic                  epoch_last_i,
+  input  logic                  commit_hold_i,
+  output logic                  commit_pending_o,
 
   input  logic                  write_i,
   input  logic [15:0]           page_i,
@@ -264,12 +266,14 @@ module chb_regs_settings
       commit_pending <= 1'b0;
     end else if (write_i && ctrl_select && wdata_i[0]) begin
       commit_pending <= 1'b1;
-    end else if (epoch_last_i) begin
+    end else if (commit) begin
       commit_pending <= 1'b0;
     end
   end
 
-  assign commit = commit_pending && epoch_last_i;
+  // Held while the DVFS sequencer lowers a rail, so the table never changes under it
+  assign commit           = commit_pending && epoch_last_i && !commit_hold_i;
+  assign commit_pending_o = commit_pending;
 
   // Both banks run on gated copies of clk, so a programming write accepted in
   // cycle 319 lands on the same edge as the copy and is not part of it.
@@ -408,6 +412,10 @@ module chb_regs_settings
   a_commit_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit |=> active_value == $past(program_value));
+
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_pending && epoch_last_i && commit_hold_i |=> commit_pending);
 
   a_active_holds :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -159,6 +159,8 @@ module chb_top
   chb_dvfs_cfg_t            dvfs_cfg;
   logic [NS-1:0]            sensor_clear;
   logic [NCL-1:0]           fault_clear;
+  logic                     commit_pending;
+  logic                     commit_hold;
 
   chb_margin_status_t       margin_status;
   chb_droop_status_t        droop_status;
@@ -197,6 +199,8 @@ module chb_top
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .epoch_last_i    (epoch_last),
+    .commit_hold_i   (commit_hold),
+    .commit_pending_o(commit_pending),
     .timestamp_i     (timestamp),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),
@@ -322,6 +326,11 @@ module chb_top
   logic [LNS_W-1:0]         die_power;
   logic [NCL-1:0][LNS_W-1:0] cluster_log_v;
   logic [NCL-1:0][VCODE_W-1:0] applied_vcode;
+
+  // Status fields, sized for the product, carry the applied codes and flags
+  assign applied_vcode = dvfs_status.vcode[NCL-1:0];
+  assign dvfs_fault    = dvfs_status.fault[NCL-1:0];
+  assign dvfs_stuck    = dvfs_status.stuck[NCL-1:0];
 
   chb_activity_acc #(
     .CFG(CFG)
@@ -481,26 +490,24 @@ module chb_top
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dvfs_seq (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .cfg_i         (dvfs_cfg),
-    .target_valid_i(target_valid),
-    .target_ratio_i(target_ratio),
-    .hot_i         (hot),
-    .critical_i    (critical),
-    .ext_active_i  (ext_active),
-    .fault_clear_i (fault_clear),
-    .freq_ratio_o  (freq_ratio),
-    .freq_req_o    (freq_req),
-    .freq_lock_i   (freq_lock_sync),
-    .volt_target_o (volt_target),
-    .volt_slew_o   (volt_slew),
-    .volt_req_o    (volt_req),
-    .volt_done_i   (volt_done_sync),
-    .vcode_o       (applied_vcode),
-    .fault_o       (dvfs_fault),
-    .stuck_o       (dvfs_stuck),
-    .status_o      (dvfs_status)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .cfg_i           (dvfs_cfg),
+    .target_ratio_i  (target_ratio),
+    .commit_pending_i(commit_pending),
+    .commit_hold_o   (commit_hold),
+    .hot_i           (hot),
+    .critical_i      (critical),
+    .ext_active_i    (ext_active),
+    .fault_clear_i   (fault_clear),
+    .freq_ratio_o    (freq_ratio),
+    .freq_req_o      (freq_req),
+    .freq_lock_i     (freq_lock_sync),
+    .volt_target_o   (volt_target),
+    .volt_slew_o     (volt_slew),
+    .volt_req_o      (volt_req),
+    .volt_done_i     (volt_done_sync),
+    .status_o        (dvfs_status)
   );
 
   // ==========================================================================
@@ -516,6 +523,29 @@ module chb_top
 
   a_epoch_range :
   assert property (@(posedge clk) disable iff (!rst_sync_n) epoch_cycle <= EPOCH_LAST);
+
+  // A lower in flight is a voltage request at or below the applied code
+  for (genvar c = 0; c < NCL; c++) begin : g_assert_lower
+    logic [VCODE_W-1:0] table_need;
+
+    always_comb begin
+      table_need = dvfs_cfg.op_vcode[NUM_OP_POINTS-1];
+      for (int i = NUM_OP_POINTS - 1; i >= 0; i--) begin
+        if (dvfs_cfg.op_ratio[i] >= dvfs_status.ratio[c]) begin
+          table_need = dvfs_cfg.op_vcode[i];
+        end
+      end
+    end
+
+    a_lower_meets_table :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+      volt_req[c] && (volt_target[c] <= dvfs_status.vcode[c]) && $past(volt_req[c])
+      |-> volt_target[c] >= table_need);
+  end
+
+  a_table_held_under_lower :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    $past(commit_hold) |-> $stable(dvfs_cfg.op_ratio) && $stable(dvfs_cfg.op_vcode));
 
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*/chb_top.sv" -match "*rst_n*"
 // Droop records and the low antilog port wait for the telemetry unit
 lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*droop_rec*"
 lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*telemetry_alog_ready*"
+
+// The DVFS sequencer reads the held target ratios, so the post pulse has no consumer
+lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*target_valid*"

@@ -60,9 +60,8 @@ Visit schedule
 Let N be ``CFG.num_clusters`` (8 in the product). Cluster c is visited in every cycle t with
 t >= 2 and t mod N = c, counting cycles from 0 in the first cycle after reset. Nothing is visited in
 cycles 0 and 1, so the synchronized acknowledges are valid before the engine first looks at them. A
-visit samples the inputs of cycle t and loads its results on edge t, so a request, payload,
-``vcode_o``, ``fault_o``, ``stuck_o`` or status field of cluster c changes only in cycle t + 1 of one
-of its visits.
+visit samples the inputs of cycle t and loads its results on edge t, so a request, payload or
+status field of cluster c changes only in cycle t + 1 of one of its visits.
 
 Acknowledges reach the sequencer through two synchronizer flops in ``chb_top``. An acknowledge that
 rises on the ``freq_lock`` or ``volt_done`` pin in cycle k is seen by visits in cycle k + 2 and
@@ -217,13 +216,13 @@ sets retry. A timeout with retry already set clears it and faults the cluster. T
 wait follows in both cases.
 
 A drain wait that expires with the acknowledge still high faults the cluster and sets stuck, clears
-retry and ends the wait, so the next visit starts a new drain wait. ``stuck_o[c]`` makes the droop
+retry and ends the wait, so the next visit starts a new drain wait. ``status_o.stuck[c]`` makes the droop
 sequencer request level 7 for the cluster.
 
 Faults
 ~~~~~~
 
-A faulted cluster has ``fault_o[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage request.
+A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage request.
 It still issues frequency requests by rule 2, so it falls to the safe ratio when the voltage allows
 and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in cycle t + 1 when
 the fault flag of any cluster rises on edge t.
@@ -332,18 +331,11 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
      - N
      - in
      - Regulator done acknowledge, synchronized
-   * - ``vcode_o``
-     - N x 8
-     - out
-     - VL per cluster, for the power model
-   * - ``fault_o``, ``stuck_o``
-     - N, N
-     - out
-     - Fault and stuck flags per cluster
    * - ``status_o``
      - ``chb_dvfs_status_t``
      - out
-     - Status fields below
+     - Status fields below, also read by the power model, the droop sequencer and the limit
+       controller
 
 Entries for clusters at or above N read 0. The status fields are listed in the following table.
 
@@ -356,11 +348,13 @@ Entries for clusters at or above N read 0. The status fields are listed in the f
    * - ``ratio[c]``
      - R
    * - ``vcode[c]``
-     - VL
+     - VL, the voltage code of the power model
    * - ``busy[c]``
      - A request or a drain wait of the cluster is pending
-   * - ``fault[c]``, ``stuck[c]``
-     - ``fault_o[c]``, ``stuck_o[c]``
+   * - ``fault[c]``
+     - Cluster fault, the safe ratio cap and a frequency clamp of the limit controller
+   * - ``stuck[c]``
+     - Stuck acknowledge, throttle level 7 in the droop sequencer
    * - ``timeout_pulse``
      - One cycle after any request times out
    * - ``fault_rise``

@@ -24,12 +24,14 @@ module chb_fastpath_formal
 );
 
   localparam chb_cfg_t CFG = '{
-    num_cores:    8,
-    num_clusters: 2,
-    num_sensors:  2,
-    epoch_cycles: 320,
-    boot_ratio:   16,
-    boot_vcode:   64
+    num_cores:       8,
+    num_clusters:    2,
+    num_sensors:     2,
+    epoch_cycles:    320,
+    boot_ratio:      16,
+    boot_vcode:      64,
+    dvfs_tick_shift: 0,
+    dvfs_timer_w:    4
   };
 
   localparam int unsigned NC  = CFG.num_cores;

@@ -5,6 +5,8 @@
 from dataclasses import dataclass, field, replace
 
 NUM_OP_POINTS = 16
+TICK_SHIFT = 5
+TIMER_W = 12
 IDLE, VOLT_REQ, FREQ_REQ, VOLT_DRAIN, FREQ_DRAIN = range(5)
 
 
@@ -31,8 +33,8 @@ class DvfsConfig:
 
 @dataclass
 class DvfsInputs:
-    target_valid: int = 0
-    target_ratio: list = field(default_factory=lambda: [0] * 8)
+    target_ratio: list = field(default_factory=lambda: [16] * 8)
+    commit_pending: int = 0
     hot: int = 0
     critical: int = 0
     ext_active: int = 0
@@ -57,6 +59,7 @@ class Cluster:
     volt_req: int
     volt_target: int
     volt_slew: int
+    lowering: int = 0
 
 
 def bit(word, index):
@@ -74,7 +77,6 @@ class DvfsModel:
         self.bank = [Cluster(IDLE, 0, 0, 0, 0, 0, self.boot_ratio, self.boot_vcode,
                              0, 0, self.boot_ratio, 0, self.boot_vcode, 0)
                      for _ in range(self.clusters)]
-        self.source = [self.boot_ratio] * self.clusters
         self.clear_pending = [0] * self.clusters
         self.sync_first = (0, 0)
         self.sync_second = (0, 0)
@@ -96,21 +98,20 @@ class DvfsModel:
         visiting = None
         if self.cycle_after_reset >= 2:
             visiting = self.cycle_after_reset % self.clusters
+            tick = (self.cycle_after_reset // self.clusters) % (1 << TICK_SHIFT) == 0
             timeout_event, fault_rise = self._visit(cfg, inputs, visiting,
                                                     bit(lock_sync, visiting),
-                                                    bit(done_sync, visiting), cycle)
+                                                    bit(done_sync, visiting), cycle, tick)
         self.cycle_after_reset += 1
 
         for cluster in range(self.clusters):
             pending = self.clear_pending[cluster] or bit(inputs.fault_clear, cluster)
             self.clear_pending[cluster] = int(pending and cluster != visiting)
-        if inputs.target_valid:
-            self.source = list(inputs.target_ratio[:self.clusters])
         self.timeout_pulse = timeout_event
         self.fault_rise = fault_rise
 
     def target(self, cfg, inputs, cluster, fault):
-        source = cfg.manual_ratio[cluster] if cfg.manual_enable else self.source[cluster]
+        source = cfg.manual_ratio[cluster] if cfg.manual_enable else inputs.target_ratio[cluster]
         caps = [source, cfg.op_ratio[NUM_OP_POINTS - 1]]
         if fault or bit(inputs.critical, cluster):
             caps.append(cfg.safe_ratio)
@@ -120,7 +121,7 @@ class DvfsModel:
             caps.append(cfg.hot_ratio)
         return min(caps)
 
-    def _visit(self, cfg, inputs, c, ack_freq, ack_volt, cycle):
+    def _visit(self, cfg, inputs, c, ack_freq, ack_volt, cycle, tick):
         now = self.bank[c]
         nxt = replace(now)
         clear = self.clear_pending[c] or bit(inputs.fault_clear, c)
@@ -139,7 +140,9 @@ class DvfsModel:
                 return cfg.pll_timeout
             return cfg.drain_time
 
-        expired = now.elapsed >= wait_bound()
+        full = now.elapsed == (1 << TIMER_W) - 1
+        expired = tick and ((now.elapsed << TICK_SHIFT) >= wait_bound() or full)
+        counted = now.elapsed + int(tick)
 
         if now.state == IDLE:
             ready = True
@@ -177,7 +180,7 @@ class DvfsModel:
                 nxt.elapsed = 0
                 self.events.append((cycle, c, "volt_timeout" if volt else "freq_timeout"))
             else:
-                nxt.elapsed = now.elapsed + 1
+                nxt.elapsed = counted
         else:
             volt = now.state == VOLT_DRAIN
             ack = ack_volt if volt else ack_freq
@@ -206,7 +209,7 @@ class DvfsModel:
                 nxt.state = IDLE
                 self.events.append((cycle, c, "stuck"))
             else:
-                nxt.elapsed = now.elapsed + 1
+                nxt.elapsed = counted
 
         if ready:
             nxt.state = IDLE
@@ -220,9 +223,10 @@ class DvfsModel:
             elif not fault and now.vcode_low < need:
                 self._volt_request(cfg, nxt, need)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and now.lowered and target == now.ratio
+            elif (not fault and not inputs.commit_pending and now.lowered and target == now.ratio
                   and (now.vcode_low > need or now.uncertain)):
                 self._volt_request(cfg, nxt, need)
+                nxt.lowering = 1
                 self.events.append((cycle, c, "volt_lower"))
             elif target != now.ratio and need <= now.vcode_low:
                 nxt.freq_req = 1
@@ -232,6 +236,8 @@ class DvfsModel:
                 nxt.elapsed = 0
                 self.events.append((cycle, c, "freq"))
 
+        in_flight = nxt.state == VOLT_REQ or (nxt.state == VOLT_DRAIN and nxt.retry)
+        nxt.lowering = int(nxt.lowering and in_flight)
         self.bank[c] = nxt
         return timeout_event, int(nxt.fault and not now.fault)
 
@@ -257,6 +263,7 @@ class DvfsModel:
             "vcode": [b.vcode_low for b in self.bank],
             "fault": [b.fault for b in self.bank],
             "stuck": [b.stuck for b in self.bank],
+            "commit_hold": int(any(b.lowering for b in self.bank)),
             "status_ratio": [b.ratio for b in self.bank],
             "status_vcode": [b.vcode_low for b in self.bank],
             "status_busy": [int(b.state != IDLE) for b in self.bank],

@@ -21,13 +21,14 @@ module chb_dvfs_harness
   input logic                                  manual_enable,
   input logic [ NUM_CLUSTERS-1:0][RATIO_W-1:0] manual_ratio,
 
-  // Targets and caps
-  input logic                                 target_valid,
-  input logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] target_ratio,
-  input logic [NUM_CLUSTERS-1:0]              hot,
-  input logic [NUM_CLUSTERS-1:0]              critical,
-  input logic                                 ext_active,
-  input logic [NUM_CLUSTERS-1:0]              fault_clear,
+  // Targets, caps and commit
+  input  logic                                 commit_pending,
+  output logic                                 commit_hold,
+  input  logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] target_ratio,
+  input  logic [NUM_CLUSTERS-1:0]              hot,
+  input  logic [NUM_CLUSTERS-1:0]              critical,
+  input  logic                                 ext_active,
+  input  logic [NUM_CLUSTERS-1:0]              fault_clear,
 
   // Platform pins
   output logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] freq_ratio,
@@ -91,28 +92,29 @@ module chb_dvfs_harness
   );
 
   chb_dvfs_seq u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cfg_i         (cfg),
-    .target_valid_i(target_valid),
-    .target_ratio_i(target_ratio),
-    .hot_i         (hot),
-    .critical_i    (critical),
-    .ext_active_i  (ext_active),
-    .fault_clear_i (fault_clear),
-    .freq_ratio_o  (freq_ratio),
-    .freq_req_o    (freq_req),
-    .freq_lock_i   (freq_lock_sync),
-    .volt_target_o (volt_target),
-    .volt_slew_o   (volt_slew_out),
-    .volt_req_o    (volt_req),
-    .volt_done_i   (volt_done_sync),
-    .vcode_o       (vcode),
-    .fault_o       (fault),
-    .stuck_o       (stuck),
-    .status_o      (status)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_i           (cfg),
+    .target_ratio_i  (target_ratio),
+    .commit_pending_i(commit_pending),
+    .commit_hold_o   (commit_hold),
+    .hot_i           (hot),
+    .critical_i      (critical),
+    .ext_active_i    (ext_active),
+    .fault_clear_i   (fault_clear),
+    .freq_ratio_o    (freq_ratio),
+    .freq_req_o      (freq_req),
+    .freq_lock_i     (freq_lock_sync),
+    .volt_target_o   (volt_target),
+    .volt_slew_o     (volt_slew_out),
+    .volt_req_o      (volt_req),
+    .volt_done_i     (volt_done_sync),
+    .status_o        (status)
   );
 
+  assign vcode             = status.vcode;
+  assign fault             = status.fault;
+  assign stuck             = status.stuck;
   assign status_ratio      = status.ratio;
   assign status_vcode      = status.vcode;
   assign status_busy       = status.busy;

@@ -19,6 +19,9 @@ SEED_RANDOM_TRAFFIC = 0x5EED_0901
 SEED_RANDOM_MISBEHAVE = 0x5EED_0902
 SEED_RANDOM_RESET = 0x5EED_0903
 
+# Timeouts count ticks of 32 visits
+TICK_CYCLES = 32 * CLUSTERS
+
 OUTPUT_BYTES = ("freq_ratio", "volt_target", "vcode", "status_ratio", "status_vcode")
 OUTPUT_BITS = ("freq_req", "volt_req", "fault", "stuck", "status_busy", "status_fault",
                "status_stuck")
@@ -149,7 +152,7 @@ class Bench:
         dut.ext_ratio.value = cfg.ext_ratio
         dut.manual_enable.value = cfg.manual_enable
         dut.manual_ratio.value = pack(cfg.manual_ratio, 8)
-        dut.target_valid.value = inputs.target_valid
+        dut.commit_pending.value = inputs.commit_pending
         dut.target_ratio.value = pack(inputs.target_ratio, 8)
         dut.hot.value = inputs.hot
         dut.critical.value = inputs.critical
@@ -167,6 +170,7 @@ class Bench:
         for name in OUTPUT_BITS:
             seen[name] = unpack(int(getattr(dut, name).value), 1, CLUSTERS)
         seen["status_timeout"] = int(dut.status_timeout.value)
+        seen["commit_hold"] = int(dut.commit_hold.value)
         seen["status_fault_rise"] = int(dut.status_fault_rise.value)
         return seen
 
@@ -194,7 +198,6 @@ class Bench:
             self.drive()
             self.model.step(self.cfg, self.inputs, self.cycle)
             self.cycle += 1
-            self.inputs.target_valid = 0
             self.inputs.fault_clear = 0
 
     def observe(self, seen):
@@ -215,7 +218,6 @@ class Bench:
         self.previous = seen
 
     def set_targets(self, targets):
-        self.inputs.target_valid = 1
         self.inputs.target_ratio = list(targets)
 
     def settled(self, targets, exact=False):
@@ -322,11 +324,11 @@ async def test_late_ack_retry(dut):
     bench = Bench(dut)
     bench.cfg.volt_slew = 0
     await bench.start()
-    bench.volt[3] = Responder(mode="late", late_delay=200, fall_delay=4)
+    bench.volt[3] = Responder(mode="late", late_delay=4 * TICK_CYCLES, fall_delay=4)
     targets = [BOOT_RATIO] * CLUSTERS
     targets[3] = 40
     bench.set_targets(targets)
-    await bench.run(300)
+    await bench.run(4 * TICK_CYCLES)
     assert event_count(bench, "volt_timeout", 3) >= 1
     assert event_count(bench, "volt_retry", 3) >= 1
     bench.volt[3] = Responder()
@@ -353,7 +355,7 @@ async def test_never_ack_fault(dut):
     def watch(b, cycle):
         if int(b.dut.status_fault_rise.value):
             fault_rises.append(cycle)
-    await bench.run(3000, watch)
+    await bench.run(30 * TICK_CYCLES, watch)
     outputs = bench.read()
     assert outputs["fault"] == [0, 0, 0, 0, 0, 0, 1, 0]
     assert len(fault_rises) == 1
@@ -457,6 +459,77 @@ async def test_table_change_in_flight(dut):
         assert kinds[:4] == ["volt_raise", "done", "volt_raise", "done"], kinds
     bench.check_rails = True
     await bench.run(200)
+
+
+@cocotb.test()
+async def test_commit_during_lower(dut):
+    """A commit that raises the need of a ratio waits until the lower to it is done."""
+    bench = Bench(dut)
+    bench.cfg.op_ratio = [10 * (i + 1) for i in range(NUM_OP_POINTS)]
+    bench.cfg.op_vcode = [60 + 10 * i for i in range(NUM_OP_POINTS)]
+    bench.cfg.op_vcode[2] = 100
+    bench.cfg.op_vcode[3] = 120
+    raised = list(bench.cfg.op_vcode)
+    raised[2] = 110
+    await bench.start()
+    bench.set_targets([40] * CLUSTERS)
+    await bench.run(1000)
+    assert bench.settled([40] * CLUSTERS)
+    assert bench.read()["vcode"][2] == 120
+
+    bench.cfg.volt_timeout = 200
+    for c in range(CLUSTERS):
+        bench.volt[c] = Responder(rise_delay=900)
+    log = {"held": 0, "commits": [], "lower_checks": 0}
+
+    def firmware(b, cycle):
+        seen = b.read()
+        for c in range(CLUSTERS):
+            if seen["volt_req"][c] and seen["volt_target"][c] <= seen["vcode"][c]:
+                need = b.cfg.need(seen["status_ratio"][c])
+                assert seen["volt_target"][c] >= need, (
+                    f"cycle {cycle}: cluster {c} lowers to {seen['volt_target'][c]}, "
+                    f"ratio {seen['status_ratio'][c]} needs {need}")
+                log["lower_checks"] += 1
+        if cycle == b.commit_request:
+            b.inputs.commit_pending = 1
+        if cycle % 320 == 319 and b.inputs.commit_pending:
+            if seen["commit_hold"]:
+                log["held"] += 1
+            else:
+                b.cfg.op_vcode = list(b.pending_table)
+                b.inputs.commit_pending = 0
+                log["commits"].append(cycle)
+
+    # Cluster 2 lowers from 120 to 100 for ratio 30, the commit comes while it is in flight
+    targets = [40] * CLUSTERS
+    targets[2] = 30
+    bench.set_targets(targets)
+    bench.pending_table = raised
+    bench.commit_request = -1
+    await bench.run(300, firmware)
+    lowers = [cycle for cycle, c, name in bench.model.events if name == "volt_lower" and c == 2]
+    assert len(lowers) == 1 and bench.read()["volt_req"][2], bench.model.events[-6:]
+    bench.commit_request = bench.cycle + 10
+    await bench.run(3000, firmware)
+    assert log["held"] >= 1 and len(log["commits"]) == 1, log
+    kinds = [name for _, c, name in bench.model.events if c == 2][-4:]
+    assert kinds == ["volt_lower", "done", "volt_raise", "done"], kinds
+    assert bench.read()["vcode"][2] == 110 and bench.read()["status_ratio"][2] == 30
+
+    # A pending commit holds back a lower that has not started
+    bench.pending_table = list(bench.cfg.op_vcode)
+    bench.commit_request = bench.cycle + 2
+    targets[5] = 30
+    bench.set_targets(targets)
+    held = log["held"]
+    await bench.run(3000, firmware)
+    commit = log["commits"][-1]
+    assert len(log["commits"]) == 2 and log["held"] == held, log
+    lowers = [cycle for cycle, c, name in bench.model.events if name == "volt_lower" and c == 5]
+    locks = [cycle for cycle, c, name in bench.model.events if name == "lock" and c == 5]
+    assert locks and locks[-1] < commit < lowers[0], (locks, commit, lowers)
+    assert bench.settled(targets) and log["lower_checks"] > 100
 
 
 @cocotb.test()

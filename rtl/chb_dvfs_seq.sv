@@ -28,7 +28,6 @@ module chb_dvfs_seq
 );
 
   localparam int unsigned NCL        = CFG.num_clusters;
-  localparam int unsigned INDEX_W    = (NCL > 1) ? $clog2(NCL) : 1;
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
   localparam int unsigned PHASE_W    = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
   localparam int unsigned TIMER_W    = CFG.dvfs_timer_w;
@@ -37,7 +36,6 @@ module chb_dvfs_seq
   localparam int unsigned COMPARE_W  = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
   localparam int unsigned TOP_OP     = NUM_OP_POINTS - 1;
 
-  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(NCL - 1);
   localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
   localparam logic [VCODE_W-1:0] BOOT_VCODE = VCODE_W'(CFG.boot_vcode);
 
@@ -146,13 +144,13 @@ module chb_dvfs_seq
   endfunction
 
   // ==========================================================================
-  // Visit counter and timebase
+  // Visit schedule and timebase
   // ==========================================================================
   // Acknowledges come through two synchronizer flops that leave reset low, so
   // the visits of the first two cycles change nothing.
   logic [1:0]         warmup_q;
   logic               engine_on;
-  logic [INDEX_W-1:0] visit;
+  logic [NCL-1:0]     visiting;
   logic [PHASE_W-1:0] phase;
   logic               tick;
 
@@ -162,12 +160,12 @@ module chb_dvfs_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warmup_q <= '0;
-      visit    <= '0;
+      visiting <= NCL'(1);
       phase    <= '0;
     end else begin
       warmup_q <= {warmup_q[0], 1'b1};
-      visit    <= (visit == INDEX_LAST) ? '0 : visit + 1'b1;
-      if (visit == INDEX_LAST) begin
+      visiting <= {visiting[NCL-2:0], visiting[NCL-1]};
+      if (visiting[NCL-1]) begin
         phase <= phase + 1'b1;
       end
     end
@@ -185,11 +183,25 @@ module chb_dvfs_seq
   engine_t                        next;
   pins_t                          pins          [NCL];
   pins_t                          pins_next;
+  pins_t                          visited;
+  logic    [RATIO_W-1:0]          manual_visited;
+  logic    [RATIO_W-1:0]          target_visited;
   logic    [NCL-1:0]              clear_pending;
-  logic    [NCL-1:0]              visiting;
   logic    [NCL-1:0]              lowering;
 
   assign head = control_t'(ring[0] ^ stage_polarity(0));
+
+  // One-hot selects map to AND-OR trees, far smaller than a binary index here
+  always_comb begin
+    visited        = '0;
+    manual_visited = '0;
+    target_visited = '0;
+    for (int c = 0; c < NCL; c++) begin
+      visited        |= visiting[c] ? pins[c] : '0;
+      manual_visited |= visiting[c] ? cfg_i.manual_ratio[c] : '0;
+      target_visited |= visiting[c] ? target_ratio_i[c] : '0;
+    end
+  end
 
   always_comb begin
     current.state       = head.state;
@@ -197,14 +209,14 @@ module chb_dvfs_seq
     current.retry       = head.retry;
     current.lowered     = head.lowered;
     current.uncertain   = head.uncertain;
-    current.fault       = pins[visit].fault;
-    current.stuck       = pins[visit].stuck;
-    current.lowering    = pins[visit].lowering;
-    current.ratio       = pins[visit].ratio;
-    current.vcode       = pins[visit].vcode;
-    current.freq_ratio  = pins[visit].freq_ratio;
-    current.volt_target = pins[visit].volt_target;
-    current.volt_slew   = pins[visit].volt_slew;
+    current.fault       = visited.fault;
+    current.stuck       = visited.stuck;
+    current.lowering    = visited.lowering;
+    current.ratio       = visited.ratio;
+    current.vcode       = visited.vcode;
+    current.freq_ratio  = visited.freq_ratio;
+    current.volt_target = visited.volt_target;
+    current.volt_slew   = visited.volt_slew;
   end
 
   always_comb begin
@@ -236,7 +248,6 @@ module chb_dvfs_seq
     logic  pins_clk;
     pins_t pins_inverted;
 
-    assign visiting[c] = (visit == INDEX_W'(c));
 
     chb_clock_gate u_pins_gate (
       .clk      (clk),
@@ -281,22 +292,22 @@ module chb_dvfs_seq
   logic [RATIO_W-1:0] cap;
   logic [RATIO_W-1:0] target;
 
-  assign ack_volt  = volt_done_i[visit];
-  assign ack_freq  = freq_lock_i[visit];
-  assign clear     = clear_pending[visit] || fault_clear_i[visit];
+  assign ack_volt  = |(volt_done_i & visiting);
+  assign ack_freq  = |(freq_lock_i & visiting);
+  assign clear     = |((clear_pending | fault_clear_i) & visiting);
   assign fault_now = current.fault && !clear;
 
   // Effective target
   always_comb begin
-    source = cfg_i.manual_enable ? cfg_i.manual_ratio[visit] : target_ratio_i[visit];
+    source = cfg_i.manual_enable ? manual_visited : target_visited;
     cap    = cfg_i.op_ratio[TOP_OP];
-    if (fault_now || critical_i[visit]) begin
+    if (fault_now || |(critical_i & visiting)) begin
       cap = min_ratio(cap, cfg_i.safe_ratio);
     end
     if (ext_active_i) begin
       cap = min_ratio(cap, cfg_i.ext_ratio);
     end
-    if (hot_i[visit]) begin
+    if (|(hot_i & visiting)) begin
       cap = min_ratio(cap, cfg_i.hot_ratio);
     end
     target = min_ratio(source, cap);
@@ -545,6 +556,8 @@ module chb_dvfs_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
+
   initial begin
     assert (NCL >= 2 && NCL <= NUM_CLUSTERS)
     else $error("chb_dvfs_seq: two to eight clusters");
@@ -588,6 +601,18 @@ module chb_dvfs_seq
   function automatic control_t held_control(input logic [INDEX_W-1:0] stage);
     held_control = control_t'(ring[stage] ^ stage_polarity(int'(stage)));
   endfunction
+
+  logic [INDEX_W-1:0] visit;
+
+  always_comb begin
+    visit = '0;
+    for (int c = 0; c < NCL; c++) begin
+      visit |= visiting[c] ? INDEX_W'(c) : '0;
+    end
+  end
+
+  a_visit_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

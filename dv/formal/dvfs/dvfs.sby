@@ -4,17 +4,21 @@
 
 [tasks]
 prove
+induction
 bmc
 
 [options]
 prove: mode prove
+induction: mode prove
+induction: depth 40
 bmc: mode bmc
-# With multiclock every clock cycle takes two steps, so 20 steps are 10 cycles
-bmc: depth 20
+# With multiclock every clock cycle takes two steps
+bmc: depth 30
 multiclock on
 
 [engines]
 prove: abc pdr
+induction: smtbmc yices
 bmc: smtbmc yices
 
 [script]

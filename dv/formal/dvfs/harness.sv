@@ -7,49 +7,110 @@ module chb_dvfs_formal
 (
   input logic                                  clk,
   input logic                                  rst_n,
-  input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
-  input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
-  input logic [       SLEW_W-1:0]              volt_slew,
-  input logic [              1:0]              volt_timeout,
-  input logic [              1:0]              pll_timeout,
-  input logic [              1:0]              drain_time,
-  input logic [      RATIO_W-1:0]              safe_ratio,
-  input logic [      RATIO_W-1:0]              hot_ratio,
-  input logic [      RATIO_W-1:0]              ext_ratio,
   input logic                                  manual_enable,
   input logic [ NUM_CLUSTERS-1:0][RATIO_W-1:0] manual_ratio,
-  input logic                                  target_valid,
   input logic [              1:0][RATIO_W-1:0] target_ratio,
   input logic [              1:0]              hot,
   input logic [              1:0]              critical,
   input logic                                  ext_active,
   input logic [              1:0]              fault_clear,
   input logic [              1:0]              freq_lock,
-  input logic [              1:0]              volt_done
+  input logic [              1:0]              volt_done,
+  input logic                                  commit_write,
+  input logic                                  boundary,
+  input logic [1:0][RATIO_W-1:0]               low_ratio,
+  input logic [1:0][VCODE_W-1:0]               low_vcode,
+  input logic [1:0][RATIO_W-1:0]               high_ratio,
+  input logic [1:0][VCODE_W-1:0]               high_vcode,
+  input logic [1:0][3:0]                       split,
+  input logic [SLEW_W-1:0]                     volt_slew,
+  input logic [1:0]                            volt_timeout,
+  input logic [1:0]                            pll_timeout,
+  input logic [1:0]                            drain_time,
+  input logic [RATIO_W-1:0]                    safe_ratio,
+  input logic [RATIO_W-1:0]                    hot_ratio,
+  input logic [RATIO_W-1:0]                    ext_ratio
 );
 
+  // Two clusters, a tick of two visits and a two-bit timer
   localparam chb_cfg_t CFG = '{
-    num_cores:    8,
-    num_clusters: 2,
-    num_sensors:  2,
-    epoch_cycles: 320,
-    boot_ratio:   16,
-    boot_vcode:   64
+    num_cores:       8,
+    num_clusters:    2,
+    num_sensors:     2,
+    epoch_cycles:    320,
+    boot_ratio:      16,
+    boot_vcode:      64,
+    dvfs_tick_shift: 1,
+    dvfs_timer_w:    2
   };
 
-  localparam int unsigned NCL     = CFG.num_clusters;
-  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned NCL        = CFG.num_clusters;
+  localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
+  localparam int unsigned TICK_LIMIT = (2 ** CFG.dvfs_timer_w) - 1;
+  localparam int unsigned TICK       = NCL * (2 ** TICK_SHIFT);
+  localparam int unsigned COUNT_W    = 8;
+  localparam int unsigned TOP_OP     = NUM_OP_POINTS - 1;
 
-  chb_dvfs_cfg_t                           cfg;
-  logic             [NCL-1:0][RATIO_W-1:0] freq_ratio;
-  logic             [NCL-1:0]              freq_req;
-  logic             [NCL-1:0][VCODE_W-1:0] volt_target;
-  logic             [NCL-1:0][ SLEW_W-1:0] volt_slew_out;
-  logic             [NCL-1:0]              volt_req;
-  logic             [NCL-1:0][VCODE_W-1:0] vcode;
-  logic             [NCL-1:0]              fault;
-  logic             [NCL-1:0]              stuck;
-  chb_dvfs_status_t                        status;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  // Each table is two steps: entries below the split need the low code, the
+  // rest the high code. A commit switches between the two tables, and every
+  // setting keeps the value of the first cycle.
+  localparam int unsigned SETTINGS_W = 4 * RATIO_W + 4 * VCODE_W + 8 + SLEW_W + 6 + 3 * RATIO_W;
+
+  logic [SETTINGS_W-1:0] settings;
+  logic [SETTINGS_W-1:0] settings_first;
+
+  assign settings = {low_ratio, low_vcode, high_ratio, high_vcode, split, volt_slew, volt_timeout,
+                     pll_timeout, drain_time, safe_ratio, hot_ratio, ext_ratio};
+
+  always_ff @(posedge clk) begin
+    settings_first <= settings;
+  end
+
+  logic                                  table_select;
+  logic                                  table_select_past;
+  logic                                  commit_pending;
+  logic                                  commit_hold;
+  logic                                  commit;
+  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio;
+  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode;
+  chb_dvfs_cfg_t                         cfg;
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      assume (low_ratio[t] <= high_ratio[t]);
+      assume (low_vcode[t] <= high_vcode[t]);
+    end
+    assume (volt_slew <= 3'd1);
+  end
+
+  function automatic logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] table_ratios(input logic select);
+    for (int i = 0; i < NUM_OP_POINTS; i++) begin
+      table_ratios[i] = (4'(i) < split[select]) ? low_ratio[select] : high_ratio[select];
+    end
+  endfunction
+
+  function automatic logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] table_codes(input logic select);
+    for (int i = 0; i < NUM_OP_POINTS; i++) begin
+      table_codes[i] = (4'(i) < split[select]) ? low_vcode[select] : high_vcode[select];
+    end
+  endfunction
+
+  // Need of a ratio in one table, from its two steps
+  function automatic logic [VCODE_W-1:0] step_need(input logic select, input logic [RATIO_W-1:0] ratio);
+    if (split[select] != 4'd0 && low_ratio[select] >= ratio) begin
+      step_need = low_vcode[select];
+    end else begin
+      step_need = high_vcode[select];
+    end
+  endfunction
+
+  assign op_ratio = table_ratios(table_select);
+  assign op_vcode = table_codes(table_select);
 
   always_comb begin
     cfg               = '0;
@@ -66,97 +127,109 @@ module chb_dvfs_formal
     cfg.manual_ratio  = manual_ratio;
   end
 
+  // Commit as the register block makes it, at any boundary
+  assign commit = commit_pending && boundary && !commit_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending    <= 1'b0;
+      table_select      <= 1'b0;
+      table_select_past <= 1'b0;
+    end else begin
+      commit_pending    <= commit_write || (commit_pending && !commit);
+      table_select      <= table_select ^ commit;
+      table_select_past <= table_select;
+    end
+  end
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  logic             [NCL-1:0][RATIO_W-1:0] freq_ratio;
+  logic             [NCL-1:0]              freq_req;
+  logic             [NCL-1:0][VCODE_W-1:0] volt_target;
+  logic             [NCL-1:0][ SLEW_W-1:0] volt_slew_out;
+  logic             [NCL-1:0]              volt_req;
+  chb_dvfs_status_t                        status;
+
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cfg_i         (cfg),
-    .target_valid_i(target_valid),
-    .target_ratio_i(target_ratio),
-    .hot_i         (hot),
-    .critical_i    (critical),
-    .ext_active_i  (ext_active),
-    .fault_clear_i (fault_clear),
-    .freq_ratio_o  (freq_ratio),
-    .freq_req_o    (freq_req),
-    .freq_lock_i   (freq_lock),
-    .volt_target_o (volt_target),
-    .volt_slew_o   (volt_slew_out),
-    .volt_req_o    (volt_req),
-    .volt_done_i   (volt_done),
-    .vcode_o       (vcode),
-    .fault_o       (fault),
-    .stuck_o       (stuck),
-    .status_o      (status)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_i           (cfg),
+    .target_ratio_i  (target_ratio),
+    .commit_pending_i(commit_pending),
+    .commit_hold_o   (commit_hold),
+    .hot_i           (hot),
+    .critical_i      (critical),
+    .ext_active_i    (ext_active),
+    .fault_clear_i   (fault_clear),
+    .freq_ratio_o    (freq_ratio),
+    .freq_req_o      (freq_req),
+    .freq_lock_i     (freq_lock),
+    .volt_target_o   (volt_target),
+    .volt_slew_o     (volt_slew_out),
+    .volt_req_o      (volt_req),
+    .volt_done_i     (volt_done),
+    .status_o        (status)
   );
 
-  // Scanned from the top entry down, unlike the design
-  function automatic logic [VCODE_W-1:0] table_need(
-    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] ratios,
-    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] codes, input logic [RATIO_W-1:0] ratio);
-    table_need = codes[NUM_OP_POINTS-1];
-    for (int i = NUM_OP_POINTS - 1; i >= 0; i--) begin
-      if (ratios[i] >= ratio) begin
-        table_need = codes[i];
-      end
-    end
-  endfunction
-
   // Start in reset, later resets are free
-  logic       started = 1'b0;
-  logic [5:0] waits_first;
+  logic started = 1'b0;
 
   always_ff @(posedge clk) begin
-    started     <= 1'b1;
-    waits_first <= {volt_timeout, pll_timeout, drain_time};
+    started <= 1'b1;
   end
 
-  // Wait settings stay small and fixed so the bounds are reachable, and the
-  // table is in the order firmware must keep
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end else begin
-      assume ({volt_timeout, pll_timeout, drain_time} == waits_first);
-    end
-    assume (volt_slew <= 3'd1);
-    for (int i = 0; i < NUM_OP_POINTS - 1; i++) begin
-      assume (op_ratio[i] <= op_ratio[i+1]);
-      assume (op_vcode[i] <= op_vcode[i+1]);
+      assume (settings == settings_first);
     end
   end
 
   // ==========================================================================
   // Previous cycle
   // ==========================================================================
-  logic                                  past_valid;
-  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio_past;
-  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode_past;
-  logic [          NCL-1:0]              freq_req_past;
-  logic [          NCL-1:0]              volt_req_past;
-  logic [          NCL-1:0]              freq_lock_past;
-  logic [          NCL-1:0]              volt_done_past;
+  logic           past_valid;
+  logic [NCL-1:0] freq_req_past;
+  logic [NCL-1:0] volt_req_past;
+  logic [NCL-1:0] freq_lock_past;
+  logic [NCL-1:0] volt_done_past;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past_valid     <= 1'b0;
-      op_ratio_past  <= '0;
-      op_vcode_past  <= '0;
       freq_req_past  <= '0;
       volt_req_past  <= '0;
       freq_lock_past <= '0;
       volt_done_past <= '0;
     end else begin
       past_valid     <= 1'b1;
-      op_ratio_past  <= op_ratio;
-      op_vcode_past  <= op_vcode;
       freq_req_past  <= freq_req;
       volt_req_past  <= volt_req;
       freq_lock_past <= freq_lock;
       volt_done_past <= volt_done;
     end
   end
+
+  // Bound of a wait in cycles, one tick included
+  function automatic count_t wait_cycles(input logic [16:0] bound);
+    logic [16:0] ticks;
+    ticks = (bound + 17'((2 ** TICK_SHIFT) - 1)) >> TICK_SHIFT;
+    if (ticks > 17'(TICK_LIMIT)) begin
+      ticks = 17'(TICK_LIMIT);
+    end
+    wait_cycles = count_t'(TICK) * (count_t'(ticks) + 1'b1);
+  endfunction
+
+  count_t pll_cycles;
+  count_t drain_cycles;
+
+  assign pll_cycles   = wait_cycles(17'(pll_timeout));
+  assign drain_cycles = wait_cycles(17'(drain_time));
 
   // ==========================================================================
   // Rail monitors
@@ -168,22 +241,24 @@ module chb_dvfs_formal
     logic [VCODE_W-1:0] low_now;
     logic               uncertain_now;
     logic [RATIO_W-1:0] ratio_now;
-    logic [COUNT_W-1:0] volt_bound;
-    logic [COUNT_W-1:0] volt_high_count;
-    logic [COUNT_W-1:0] freq_high_count;
-    logic [COUNT_W-1:0] volt_drain_count;
-    logic [COUNT_W-1:0] freq_drain_count;
+    count_t             volt_bound;
+    count_t             volt_high_count;
+    count_t             freq_high_count;
+    count_t             volt_drain_count;
+    count_t             freq_drain_count;
     logic [VCODE_W-1:0] distance;
     logic               volt_rose;
     logic               freq_rose;
     logic               volt_fell;
     logic               freq_fell;
     logic               idle;
+    logic               lower;
 
     assign volt_rose = volt_req[c] && !volt_req_past[c];
     assign freq_rose = freq_req[c] && !freq_req_past[c];
     assign volt_fell = !volt_req[c] && volt_req_past[c];
     assign freq_fell = !freq_req[c] && freq_req_past[c];
+    assign lower     = volt_req[c] && (volt_target[c] <= low_now);
 
     // Rail point from the handshake seen at the pins, known in the cycle after the fall
     always_comb begin
@@ -212,7 +287,7 @@ module chb_dvfs_formal
       end
     end
 
-    assign idle = !volt_req[c] && !freq_req[c] && !stuck[c];
+    assign idle = !volt_req[c] && !freq_req[c] && !status.stuck[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -230,8 +305,7 @@ module chb_dvfs_formal
         rail_ratio     <= ratio_now;
 
         if (volt_rose) begin
-          volt_bound <= COUNT_W'(NCL) * (COUNT_W'(volt_timeout)
-                      + (COUNT_W'(distance) << volt_slew_out[c]) + 1'b1);
+          volt_bound <= wait_cycles(17'(volt_timeout) + (17'(distance) << volt_slew_out[c]));
         end
         volt_high_count  <= volt_req[c] ? volt_high_count + 1'b1 : '0;
         freq_high_count  <= freq_req[c] ? freq_high_count + 1'b1 : '0;
@@ -244,21 +318,24 @@ module chb_dvfs_formal
       if (rst_n && past_valid) begin
         assert (!(volt_req[c] && freq_req[c]));
         if (freq_rose) begin
-          assert (table_need(op_ratio_past, op_vcode_past, freq_ratio[c]) <= low_now);
+          assert (step_need(table_select_past, freq_ratio[c]) <= low_now);
           assert (!freq_lock_past[c]);
         end
         if (volt_rose) begin
-          assert (volt_target[c] >= table_need(op_ratio_past, op_vcode_past, ratio_now));
+          assert (volt_target[c] >= step_need(table_select_past, ratio_now));
           assert (!volt_done_past[c]);
+        end
+        if (lower) begin
+          assert (volt_target[c] >= step_need(table_select, ratio_now));
         end
         if (volt_req[c] && !volt_rose) begin
           assert (volt_high_count <= volt_bound);
         end
-        assert (freq_high_count <= COUNT_W'(NCL) * (COUNT_W'(pll_timeout) + 1));
+        assert (freq_high_count <= pll_cycles);
         // The other rail can drain first, drop its retry and drain once more
-        assert (volt_drain_count <= COUNT_W'(NCL) * (3 * COUNT_W'(drain_time) + 4) + 2);
-        assert (freq_drain_count <= COUNT_W'(NCL) * (3 * COUNT_W'(drain_time) + 4) + 2);
-        assert (vcode[c] == low_now);
+        assert (volt_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
+        assert (freq_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
+        assert (status.vcode[c] == low_now);
       end
     end
   end

@@ -611,8 +611,53 @@ module chb_dvfs_seq
     end
   end
 
+  // Helper invariants, also stated in the proof harness for k-induction
+  // Wait bound in visits of a cluster that is not at the engine
+  function automatic logic [BOUND_W-1:0] held_bound(input state_e             state,
+                                                    input logic               uncertain,
+                                                    input logic [VCODE_W-1:0] request_code,
+                                                    input logic [VCODE_W-1:0] vcode,
+                                                    input logic [SLEW_W-1:0]  request_slew);
+    logic [VCODE_W-1:0] step;
+    if (uncertain) begin
+      step = '1;
+    end else if (request_code >= vcode) begin
+      step = request_code - vcode;
+    end else begin
+      step = vcode - request_code;
+    end
+    unique case (state)
+      ST_VOLT_REQ: held_bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(step) << request_slew);
+      ST_FREQ_REQ: held_bound = BOUND_W'(cfg_i.pll_timeout);
+      default:     held_bound = BOUND_W'(cfg_i.drain_time);
+    endcase
+  endfunction
+
+  // A commit may shorten a wait below its elapsed time, so the bound check
+  // below holds only while the timeouts keep their values from reset
+  logic timeouts_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeouts_moved <= 1'b0;
+    end else if (!$stable({cfg_i.volt_timeout, cfg_i.pll_timeout, cfg_i.drain_time})) begin
+      timeouts_moved <= 1'b1;
+    end
+  end
+
   a_visit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
+
+  a_warmup_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) warmup_q != 2'b10);
+
+  // Bound in ticks of a wait, as the engine evaluates it at a tick visit
+  function automatic logic [BOUND_W-1:0] ticks_of(input logic [BOUND_W-1:0] visits);
+    logic [BOUND_W:0] rounded;
+    rounded  = ({1'b0, visits} + (BOUND_W + 1)'((2 ** TICK_SHIFT) - 1)) >> TICK_SHIFT;
+    ticks_of = (rounded > (BOUND_W + 1)'((2 ** TIMER_W) - 1)) ? BOUND_W'((2 ** TIMER_W) - 1)
+                                                              : BOUND_W'(rounded);
+  endfunction
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -679,11 +724,15 @@ module chb_dvfs_seq
     assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
                                                                 : offset);
 
-    state_e held_state;
-    logic   held_retry;
+    state_e             held_state;
+    logic               held_retry;
+    logic               held_uncertain;
+    logic [TIMER_W-1:0] held_elapsed;
 
-    assign held_state = held_control(position).state;
-    assign held_retry = held_control(position).retry;
+    assign held_state     = held_control(position).state;
+    assign held_retry     = held_control(position).retry;
+    assign held_uncertain = held_control(position).uncertain;
+    assign held_elapsed   = held_control(position).elapsed;
 
     a_pins_follow_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -696,6 +745,15 @@ module chb_dvfs_seq
     assert property (@(posedge clk) disable iff (!rst_n)
       lowering[c] |-> (held_state == ST_VOLT_REQ || (held_state == ST_VOLT_DRAIN && held_retry))
                       && (volt_target_o[c] <= status_o.vcode[c]));
+
+    a_idle_no_retry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state == ST_IDLE) |-> !held_retry);
+
+    a_elapsed_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      timeouts_moved || BOUND_W'(held_elapsed) <= ticks_of(held_bound(held_state, held_uncertain, pins[c].volt_target,
+                                                     pins[c].vcode, pins[c].volt_slew)));
 
     a_no_lower_while_pending :
     assert property (@(posedge clk) disable iff (!rst_n)

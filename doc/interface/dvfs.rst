@@ -401,12 +401,12 @@ of their value for the same reason, because their outputs drive ports.
    * - Pending fault clear per cluster
      - 8
      - A clear pulse waits for the next visit of its cluster
-   * - Visit counter, tick phase, warm-up
-     - 3 + 5 + 2
+   * - One-hot visit ring, tick phase, warm-up
+     - 8 + 5 + 2
      - One shared schedule and timebase for all clusters
    * - Timeout and fault-rise pulses
      - 2
      - Event pulses towards the register block
    * - Total
-     - 492
+     - 497
      - ``make synth-units`` reports the flops of the hierarchical run

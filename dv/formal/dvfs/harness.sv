@@ -175,6 +175,10 @@ module chb_dvfs_formal
     .status_o        (status)
   );
 
+  chb_formal_clock u_clock (
+    .clk(clk)
+  );
+
   // Start in reset, later resets are free
   logic started = 1'b0;
 
@@ -232,6 +236,32 @@ module chb_dvfs_formal
   assign drain_cycles = wait_cycles(17'(drain_time));
 
   // ==========================================================================
+  // Schedule seen from the design
+  // ==========================================================================
+  localparam int unsigned TIMER_W   = CFG.dvfs_timer_w;
+  localparam int unsigned CONTROL_W = 6 + TIMER_W;
+
+  logic [$clog2(NCL)-1:0] visit;
+  logic [$clog2(TICK)-1:0] slot;
+
+  always_comb begin
+    visit = '0;
+    for (int c = 0; c < NCL; c++) begin
+      visit |= u_dut.visiting[c] ? ($clog2(NCL))'(c) : '0;
+    end
+  end
+
+  // Position in the tick period, cluster c has its tick visit at slot c
+  assign slot = ($clog2(TICK))'(u_dut.phase * NCL + visit);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      assert (u_dut.visiting != 0 && (u_dut.visiting & (u_dut.visiting - 1)) == 0);
+      assert (u_dut.warmup_q != 2'b10);
+    end
+  end
+
+  // ==========================================================================
   // Rail monitors
   // ==========================================================================
   for (genvar c = 0; c < NCL; c++) begin : g_rail
@@ -253,6 +283,15 @@ module chb_dvfs_formal
     logic               freq_fell;
     logic               idle;
     logic               lower;
+    logic [CONTROL_W-1:0] control;
+    logic [2:0]           held_state;
+    logic [TIMER_W-1:0]   held_elapsed;
+    logic                 held_retry;
+    logic                 held_uncertain;
+    count_t               until_tick;
+    count_t               volt_ticks;
+    count_t               freq_ticks;
+    logic [7:0]           step_now;
 
     assign volt_rose = volt_req[c] && !volt_req_past[c];
     assign freq_rose = freq_req[c] && !freq_req_past[c];
@@ -289,6 +328,30 @@ module chb_dvfs_formal
 
     assign idle = !volt_req[c] && !freq_req[c] && !status.stuck[c];
 
+    // Control state of cluster c on the ring, stage 0 stored inverted
+    always_comb begin
+      control = ((c + NCL - visit) % NCL == 0) ? ~u_dut.ring[0] : u_dut.ring[1];
+    end
+
+    assign held_state     = control[CONTROL_W-1-:3];
+    assign held_elapsed   = control[3+:TIMER_W];
+    assign held_retry     = control[2];
+    assign held_uncertain = control[0];
+    assign until_tick     = count_t'((c + TICK - slot) % TICK);
+
+    always_comb begin
+      if (held_uncertain) begin
+        step_now = '1;
+      end else if (volt_target[c] > status.vcode[c]) begin
+        step_now = volt_target[c] - status.vcode[c];
+      end else begin
+        step_now = status.vcode[c] - volt_target[c];
+      end
+    end
+
+    assign volt_ticks = wait_cycles(17'(volt_timeout) + (17'(step_now) << volt_slew_out[c])) / TICK - 1;
+    assign freq_ticks = pll_cycles / TICK - 1;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_low         <= VCODE_W'(CFG.boot_vcode);
@@ -314,6 +377,15 @@ module chb_dvfs_formal
       end
     end
 
+`ifdef CHECK_DRAIN
+    // The other rail can drain first, drop its retry and drain once more
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        assert (volt_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
+        assert (freq_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
+      end
+    end
+`else
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
         assert (!(volt_req[c] && freq_req[c]));
@@ -325,19 +397,49 @@ module chb_dvfs_formal
           assert (volt_target[c] >= step_need(table_select_past, ratio_now));
           assert (!volt_done_past[c]);
         end
-        if (lower) begin
+        if (lower || u_dut.lowering[c]) begin
           assert (volt_target[c] >= step_need(table_select, ratio_now));
         end
         if (volt_req[c] && !volt_rose) begin
           assert (volt_high_count <= volt_bound);
         end
         assert (freq_high_count <= pll_cycles);
-        // The other rail can drain first, drop its retry and drain once more
-        assert (volt_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
-        assert (freq_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
         assert (status.vcode[c] == low_now);
+
+        // Helper invariants for k-induction
+        assert (status.ratio[c] == ratio_now);
+        assert (held_uncertain == uncertain_now);
+        assert (held_state <= 3'd4);
+        assert (volt_req[c] == (held_state == 3'd1));
+        assert (freq_req[c] == (held_state == 3'd2));
+        assert (status.busy[c] == (held_state != 3'd0));
+        assert (held_state != 3'd0 || !held_retry);
+        assert (u_dut.lowering[c] == ((held_state == 3'd1 || (held_state == 3'd3 && held_retry))
+                                      && volt_target[c] <= status.vcode[c]));
+        if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
+          assert (volt_req_past[c] == volt_req[c]);
+          assert (freq_req_past[c] == freq_req[c]);
+        end
+        if (!u_dut.warmup_q[1]) begin
+          assert (held_state == 3'd0);
+          assert (status.vcode[c] == VCODE_W'(CFG.boot_vcode));
+          assert (status.ratio[c] == RATIO_W'(CFG.boot_ratio));
+          assert (!held_uncertain && !u_dut.lowering[c]);
+        end
+        if (volt_req[c]) begin
+          assert (count_t'(held_elapsed) <= volt_ticks);
+          if (!volt_rose) begin
+            assert (volt_bound == wait_cycles(17'(volt_timeout) + (17'(step_now) << volt_slew_out[c])));
+          end
+          assert (volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        if (freq_req[c]) begin
+          assert (count_t'(held_elapsed) <= freq_ticks);
+          assert (freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
       end
     end
+`endif
   end
 
 endmodule

@@ -111,8 +111,9 @@ test: tables
 # ============================================================================
 # Formal proofs
 # ============================================================================
-# The DVFS ordering properties are bounded only, see the known issues
-PROOFS := fastpath:prove fastpath:bmc dvfs:bmc
+# Every listed proof must end in PASS; sby returns nonzero on FAIL, UNKNOWN,
+# TIMEOUT and ERROR, so an undecided proof fails the target
+PROOFS := fastpath:prove fastpath:bmc dvfs:prove dvfs:drain
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -79,7 +79,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Average against a constant power at alpha 1/32 | 0.3% | 0.068% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
-| DVFS ordering and request-bound properties, two clusters | unbounded | pass to a bound of 10 cycles | `make formal` |
+| DVFS ordering, request bounds and commit hold during a lower, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
+| DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
 | Whole block, cells | 40,000 | 44,874 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 670.8 ps, 979.0 ps | `make synth` |
@@ -119,9 +120,14 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   records are dropped at the top level (the per-cluster last event stays readable), the telemetry
   register range answers with PSLVERR, and the telemetry port of the antilog arbiter is idle. DR-14
   (wrapping energy counters) is therefore not covered.
-- The DVFS ordering and voltage-request bound properties are not proved unbounded. PDR did not
-  finish; `make formal` runs them as a bounded check of 10 cycles at two clusters. The fast-path
-  proofs (release rule and emergency latency) are unbounded and pass.
+- The DVFS proofs run at two clusters with each operating-point table reduced to two steps, and
+  the k-induction leans on helper invariants that read the ring and the schedule inside the
+  sequencer. One of them (elapsed ticks within the bound) holds only while the timeouts keep their
+  values, so the design checks it only until the first change of a timeout setting.
+- The top-level DVFS tests listed in `dv/known_failures.txt` fail because the reference model and
+  their wait times predate the DVFS tick timebase and the commit hold during a voltage lower.
+- The fast-path proof harness does not force the proof clock to toggle, so its bounded run of 40
+  steps may cover fewer than 20 clock cycles. The DVFS harness uses `chb_formal_clock` for this.
 - Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
 - Line and branch coverage is not measured yet, and there is no coverage target.

@@ -31,6 +31,7 @@ module chb_dvfs_seq
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
   localparam int unsigned PHASE_W    = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
   localparam int unsigned TIMER_W    = CFG.dvfs_timer_w;
+  // A 16-bit timeout plus a code step of 255 shifted by up to 7
   localparam int unsigned BOUND_W    = 17;
   localparam int unsigned SCALED_W   = TIMER_W + TICK_SHIFT;
   localparam int unsigned COMPARE_W  = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
@@ -338,6 +339,7 @@ module chb_dvfs_seq
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
   // Wait bounds in visits, elapsed time in ticks
+  logic [VCODE_W:0]     difference;
   logic [VCODE_W-1:0]   distance;
   logic [BOUND_W-1:0]   bound;
   logic [COMPARE_W-1:0] scaled;
@@ -345,12 +347,13 @@ module chb_dvfs_seq
   logic [TIMER_W-1:0]   counted;
 
   always_comb begin
+    difference = {1'b0, current.volt_target} - {1'b0, current.vcode};
     if (current.uncertain) begin
       distance = '1;
-    end else if (current.volt_target >= current.vcode) begin
-      distance = current.volt_target - current.vcode;
+    end else if (difference[VCODE_W]) begin
+      distance = ~difference[VCODE_W-1:0] + 1'b1;
     end else begin
-      distance = current.vcode - current.volt_target;
+      distance = difference[VCODE_W-1:0];
     end
 
     unique case (current.state)

@@ -120,8 +120,9 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   records are dropped at the top level (the per-cluster last event stays readable), the telemetry
   register range answers with PSLVERR, and the telemetry port of the antilog arbiter is idle. DR-14
   (wrapping energy counters) is therefore not covered.
-- The DVFS proofs run at two clusters with each operating-point table reduced to two steps, and
-  the k-induction leans on helper invariants that read the ring and the schedule inside the
+- The DVFS proofs run at two clusters, a tick of two visits and a 2-bit timer, with each
+  operating-point table reduced to two steps, timeouts of 0 to 3 visits and a slew of 0 or 1. The
+  k-induction leans on helper invariants that read the ring and the schedule inside the
   sequencer. One of them (elapsed ticks within the bound) holds only while the timeouts keep their
   values, so the design checks it only until the first change of a timeout setting.
 - The top-level DVFS tests listed in `dv/known_failures.txt` fail because the reference model and

@@ -10,8 +10,9 @@ module chb_dvfs_seq
   input  logic                                                 clk,
   input  logic                                                 rst_n,
   input  chb_dvfs_cfg_t                                        cfg_i,
-  input  logic                                                 target_valid_i,
   input  logic             [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
+  input  logic                                                 commit_pending_i,
+  output logic                                                 commit_hold_o,
   input  logic             [CFG.num_clusters-1:0]              hot_i,
   input  logic             [CFG.num_clusters-1:0]              critical_i,
   input  logic                                                 ext_active_i,
@@ -23,18 +24,19 @@ module chb_dvfs_seq
   output logic             [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
   output logic             [CFG.num_clusters-1:0]              volt_req_o,
   input  logic             [CFG.num_clusters-1:0]              volt_done_i,
-  output logic             [CFG.num_clusters-1:0][VCODE_W-1:0] vcode_o,
-  output logic             [CFG.num_clusters-1:0]              fault_o,
-  output logic             [CFG.num_clusters-1:0]              stuck_o,
   output chb_dvfs_status_t                                     status_o
 );
 
-  localparam int unsigned NCL     = CFG.num_clusters;
-  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
-  localparam int unsigned TIMER_W = 17;
-  localparam int unsigned TOP_OP  = NUM_OP_POINTS - 1;
+  localparam int unsigned NCL        = CFG.num_clusters;
+  localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
+  localparam int unsigned PHASE_W    = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
+  localparam int unsigned TIMER_W    = CFG.dvfs_timer_w;
+  // A 16-bit timeout plus a code step of 255 shifted by up to 7
+  localparam int unsigned BOUND_W    = 17;
+  localparam int unsigned SCALED_W   = TIMER_W + TICK_SHIFT;
+  localparam int unsigned COMPARE_W  = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
+  localparam int unsigned TOP_OP     = NUM_OP_POINTS - 1;
 
-  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(NCL - 1);
   localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
   localparam logic [VCODE_W-1:0] BOOT_VCODE = VCODE_W'(CFG.boot_vcode);
 
@@ -63,6 +65,7 @@ module chb_dvfs_seq
     logic               lowered;
     logic               fault;
     logic               stuck;
+    logic               lowering;
     logic               uncertain;
     logic [RATIO_W-1:0] ratio;
     logic [VCODE_W-1:0] vcode;
@@ -83,7 +86,10 @@ module chb_dvfs_seq
     logic               busy;
     logic               fault;
     logic               stuck;
+    logic               lowering;
   } pins_t;
+
+  localparam int unsigned CONTROL_W = $bits(control_t);
 
   localparam control_t CONTROL_RESET = '{
     state:     ST_IDLE,
@@ -103,8 +109,14 @@ module chb_dvfs_seq
     vcode:       BOOT_VCODE,
     busy:        1'b0,
     fault:       1'b0,
-    stuck:       1'b0
+    stuck:       1'b0,
+    lowering:    1'b0
   };
+
+  // Ring stage i holds its control state inverted when NCL - 1 - i is odd
+  function automatic logic [CONTROL_W-1:0] stage_polarity(input int unsigned stage);
+    stage_polarity = ((NCL - 1 - stage) % 2 == 1) ? '1 : '0;
+  endfunction
 
   // First entry whose ratio reaches the argument, else the top entry, which
   // therefore needs no comparator of its own
@@ -133,23 +145,30 @@ module chb_dvfs_seq
   endfunction
 
   // ==========================================================================
-  // Visit counter
+  // Visit schedule and timebase
   // ==========================================================================
   // Acknowledges come through two synchronizer flops that leave reset low, so
   // the visits of the first two cycles change nothing.
   logic [1:0]         warmup_q;
   logic               engine_on;
-  logic [INDEX_W-1:0] visit;
+  logic [NCL-1:0]     visiting;
+  logic [PHASE_W-1:0] phase;
+  logic               tick;
 
   assign engine_on = warmup_q[1];
+  assign tick      = (TICK_SHIFT == 0) || (phase == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warmup_q <= '0;
-      visit    <= '0;
+      visiting <= NCL'(1);
+      phase    <= '0;
     end else begin
       warmup_q <= {warmup_q[0], 1'b1};
-      visit    <= (visit == INDEX_LAST) ? '0 : visit + 1'b1;
+      visiting <= {visiting[NCL-2:0], visiting[NCL-1]};
+      if (visiting[NCL-1]) begin
+        phase <= phase + 1'b1;
+      end
     end
   end
 
@@ -158,45 +177,69 @@ module chb_dvfs_seq
   // ==========================================================================
   // Control state rotates one place per cycle, so the visited cluster is always
   // at the head. Fields the pins hold anyway are read back from them.
-  control_t                       ring          [NCL];
+  logic    [CONTROL_W-1:0]        ring          [NCL];
+  control_t                       head;
+  control_t                       tail;
   engine_t                        current;
   engine_t                        next;
   pins_t                          pins          [NCL];
   pins_t                          pins_next;
-  logic    [NCL-1:0][RATIO_W-1:0] source_q;
+  pins_t                          visited;
+  logic    [RATIO_W-1:0]          manual_visited;
+  logic    [RATIO_W-1:0]          target_visited;
   logic    [NCL-1:0]              clear_pending;
-  logic    [NCL-1:0]              visiting;
-  logic                           target_clk;
+  logic    [NCL-1:0]              lowering;
 
+  assign head = control_t'(ring[0] ^ stage_polarity(0));
+
+  // One-hot selects map to AND-OR trees, far smaller than a binary index here
   always_comb begin
-    current.state       = ring[0].state;
-    current.elapsed     = ring[0].elapsed;
-    current.retry       = ring[0].retry;
-    current.lowered     = ring[0].lowered;
-    current.uncertain   = ring[0].uncertain;
-    current.fault       = pins[visit].fault;
-    current.stuck       = pins[visit].stuck;
-    current.ratio       = pins[visit].ratio;
-    current.vcode       = pins[visit].vcode;
-    current.freq_ratio  = pins[visit].freq_ratio;
-    current.volt_target = pins[visit].volt_target;
-    current.volt_slew   = pins[visit].volt_slew;
+    visited        = '0;
+    manual_visited = '0;
+    target_visited = '0;
+    for (int c = 0; c < NCL; c++) begin
+      visited        |= visiting[c] ? pins[c] : '0;
+      manual_visited |= visiting[c] ? cfg_i.manual_ratio[c] : '0;
+      target_visited |= visiting[c] ? target_ratio_i[c] : '0;
+    end
   end
 
+  always_comb begin
+    current.state       = head.state;
+    current.elapsed     = head.elapsed;
+    current.retry       = head.retry;
+    current.lowered     = head.lowered;
+    current.uncertain   = head.uncertain;
+    current.fault       = visited.fault;
+    current.stuck       = visited.stuck;
+    current.lowering    = visited.lowering;
+    current.ratio       = visited.ratio;
+    current.vcode       = visited.vcode;
+    current.freq_ratio  = visited.freq_ratio;
+    current.volt_target = visited.volt_target;
+    current.volt_slew   = visited.volt_slew;
+  end
+
+  always_comb begin
+    tail.state     = next.state;
+    tail.elapsed   = next.elapsed;
+    tail.retry     = next.retry;
+    tail.lowered   = next.lowered;
+    tail.uncertain = next.uncertain;
+  end
+
+  // Each stage stores the complement of the one behind it, so the inverted
+  // flop output feeds the next stage directly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NCL; i++) begin
-        ring[i] <= CONTROL_RESET;
+        ring[i] <= CONTROL_RESET ^ stage_polarity(i);
       end
     end else begin
       for (int i = 0; i < NCL - 1; i++) begin
-        ring[i] <= ring[i+1];
+        ring[i] <= ~ring[i+1];
       end
-      ring[NCL-1].state     <= next.state;
-      ring[NCL-1].elapsed   <= next.elapsed;
-      ring[NCL-1].retry     <= next.retry;
-      ring[NCL-1].lowered   <= next.lowered;
-      ring[NCL-1].uncertain <= next.uncertain;
+      ring[NCL-1] <= tail;
     end
   end
 
@@ -204,9 +247,8 @@ module chb_dvfs_seq
   // reset is already low at power-up and no reset edge ever reaches them.
   for (genvar c = 0; c < NCL; c++) begin : g_cluster
     logic  pins_clk;
-    pins_t pins_q;
+    pins_t pins_inverted;
 
-    assign visiting[c] = (visit == INDEX_W'(c));
 
     chb_clock_gate u_pins_gate (
       .clk      (clk),
@@ -215,15 +257,18 @@ module chb_dvfs_seq
       .clk_o    (pins_clk)
     );
 
+    // Stored inverted because the outputs drive ports and the reset flops
+    // only have an inverted output; the inversion at the input is shared
     always_ff @(posedge pins_clk or negedge rst_n) begin
       if (!rst_n) begin
-        pins_q <= PINS_RESET;
+        pins_inverted <= ~PINS_RESET;
       end else begin
-        pins_q <= pins_next;
+        pins_inverted <= ~pins_next;
       end
     end
 
-    assign pins[c] = pins_q;
+    assign pins[c]     = ~pins_inverted;
+    assign lowering[c] = pins[c].lowering;
 
     // Clears are one-cycle pulses and visits come every NCL cycles
     always_ff @(posedge clk or negedge rst_n) begin
@@ -235,20 +280,7 @@ module chb_dvfs_seq
     end
   end
 
-  chb_clock_gate u_target_gate (
-    .clk      (clk),
-    .en_i     (target_valid_i || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (target_clk)
-  );
-
-  always_ff @(posedge target_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_q <= {NCL{BOOT_RATIO}};
-    end else begin
-      source_q <= target_ratio_i;
-    end
-  end
+  assign commit_hold_o = |lowering;
 
   // ==========================================================================
   // Engine
@@ -261,22 +293,22 @@ module chb_dvfs_seq
   logic [RATIO_W-1:0] cap;
   logic [RATIO_W-1:0] target;
 
-  assign ack_volt  = volt_done_i[visit];
-  assign ack_freq  = freq_lock_i[visit];
-  assign clear     = clear_pending[visit] || fault_clear_i[visit];
+  assign ack_volt  = |(volt_done_i & visiting);
+  assign ack_freq  = |(freq_lock_i & visiting);
+  assign clear     = |((clear_pending | fault_clear_i) & visiting);
   assign fault_now = current.fault && !clear;
 
   // Effective target
   always_comb begin
-    source = cfg_i.manual_enable ? cfg_i.manual_ratio[visit] : source_q[visit];
+    source = cfg_i.manual_enable ? manual_visited : target_visited;
     cap    = cfg_i.op_ratio[TOP_OP];
-    if (fault_now || critical_i[visit]) begin
+    if (fault_now || |(critical_i & visiting)) begin
       cap = min_ratio(cap, cfg_i.safe_ratio);
     end
     if (ext_active_i) begin
       cap = min_ratio(cap, cfg_i.ext_ratio);
     end
-    if (hot_i[visit]) begin
+    if (|(hot_i & visiting)) begin
       cap = min_ratio(cap, cfg_i.hot_ratio);
     end
     target = min_ratio(source, cap);
@@ -306,34 +338,41 @@ module chb_dvfs_seq
 
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
-  // Wait bounds in visits
-  logic [VCODE_W-1:0] distance;
-  logic [TIMER_W-1:0] bound;
-  logic               expired;
+  // Wait bounds in visits, elapsed time in ticks
+  logic [VCODE_W:0]     difference;
+  logic [VCODE_W-1:0]   distance;
+  logic [BOUND_W-1:0]   bound;
+  logic [COMPARE_W-1:0] scaled;
+  logic                 expired;
+  logic [TIMER_W-1:0]   counted;
 
   always_comb begin
+    difference = {1'b0, current.volt_target} - {1'b0, current.vcode};
     if (current.uncertain) begin
       distance = '1;
-    end else if (current.volt_target >= current.vcode) begin
-      distance = current.volt_target - current.vcode;
+    end else if (difference[VCODE_W]) begin
+      distance = ~difference[VCODE_W-1:0] + 1'b1;
     end else begin
-      distance = current.vcode - current.volt_target;
+      distance = difference[VCODE_W-1:0];
     end
 
     unique case (current.state)
       ST_VOLT_REQ: begin
-        bound = TIMER_W'(cfg_i.volt_timeout) + (TIMER_W'(distance) << current.volt_slew);
+        bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(distance) << current.volt_slew);
       end
       ST_FREQ_REQ: begin
-        bound = TIMER_W'(cfg_i.pll_timeout);
+        bound = BOUND_W'(cfg_i.pll_timeout);
       end
       default: begin
-        bound = TIMER_W'(cfg_i.drain_time);
+        bound = BOUND_W'(cfg_i.drain_time);
       end
     endcase
   end
 
-  assign expired = (current.elapsed >= bound);
+  // A full timer also expires, which only a reduced proof configuration reaches
+  assign scaled  = COMPARE_W'(current.elapsed) << TICK_SHIFT;
+  assign expired = tick && ((scaled >= COMPARE_W'(bound)) || (current.elapsed == '1));
+  assign counted = current.elapsed + TIMER_W'(tick);
 
   // Decision rules
   logic rule_raise;
@@ -342,7 +381,7 @@ module chb_dvfs_seq
 
   assign rule_raise = !fault_now && (current.vcode < need);
   assign rule_freq  = (target != current.ratio) && (need <= current.vcode);
-  assign rule_lower = !fault_now && current.lowered && (target == current.ratio)
+  assign rule_lower = !fault_now && !commit_pending_i && current.lowered && (target == current.ratio)
                     && (current.vcode > need || current.uncertain);
 
   // Next state of the visited cluster
@@ -378,7 +417,7 @@ module chb_dvfs_seq
           next.state     = ST_VOLT_DRAIN;
           next.elapsed   = '0;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -397,7 +436,7 @@ module chb_dvfs_seq
           next.state    = ST_FREQ_DRAIN;
           next.elapsed  = '0;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -422,7 +461,7 @@ module chb_dvfs_seq
           next.retry = 1'b0;
           next.state = ST_IDLE;
         end else begin
-          next.elapsed = current.elapsed + 1'b1;
+          next.elapsed = counted;
         end
       end
 
@@ -444,6 +483,7 @@ module chb_dvfs_seq
         next.volt_target = need;
         next.volt_slew   = cfg_i.volt_slew;
         next.lowered     = 1'b0;
+        next.lowering    = !rule_raise;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
       end else if (rule_freq) begin
@@ -453,6 +493,10 @@ module chb_dvfs_seq
         next.elapsed    = '0;
       end
     end
+
+    // A lower stays in flight through its retry and ends with it
+    next.lowering = next.lowering && ((next.state == ST_VOLT_REQ)
+                                      || ((next.state == ST_VOLT_DRAIN) && next.retry));
 
     if (!engine_on) begin
       next = current;
@@ -471,6 +515,7 @@ module chb_dvfs_seq
     pins_next.busy        = (next.state != ST_IDLE);
     pins_next.fault       = next.fault;
     pins_next.stuck       = next.stuck;
+    pins_next.lowering    = next.lowering;
   end
 
   // ==========================================================================
@@ -502,9 +547,6 @@ module chb_dvfs_seq
       volt_target_o[c]  = pins[c].volt_target;
       volt_slew_o[c]    = pins[c].volt_slew;
       volt_req_o[c]     = pins[c].volt_req;
-      vcode_o[c]        = pins[c].vcode;
-      fault_o[c]        = pins[c].fault;
-      stuck_o[c]        = pins[c].stuck;
       status_o.ratio[c] = pins[c].ratio;
       status_o.vcode[c] = pins[c].vcode;
       status_o.busy[c]  = pins[c].busy;
@@ -517,9 +559,13 @@ module chb_dvfs_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
+
   initial begin
     assert (NCL >= 2 && NCL <= NUM_CLUSTERS)
     else $error("chb_dvfs_seq: two to eight clusters");
+    assert (NCL < NUM_CLUSTERS || ((2 ** TIMER_W) - 1) * (2 ** TICK_SHIFT) >= (2 ** 16) - 1 + (255 << 7))
+    else $error("chb_dvfs_seq: the product timer must hold the largest bound");
   end
 
   // Written apart from need_code so the checks do not share its structure
@@ -555,6 +601,67 @@ module chb_dvfs_seq
     end
   endfunction
 
+  function automatic control_t held_control(input logic [INDEX_W-1:0] stage);
+    held_control = control_t'(ring[stage] ^ stage_polarity(int'(stage)));
+  endfunction
+
+  logic [INDEX_W-1:0] visit;
+
+  always_comb begin
+    visit = '0;
+    for (int c = 0; c < NCL; c++) begin
+      visit |= visiting[c] ? INDEX_W'(c) : '0;
+    end
+  end
+
+  // Helper invariants, also stated in the proof harness for k-induction
+  // Wait bound in visits of a cluster that is not at the engine
+  function automatic logic [BOUND_W-1:0] held_bound(input state_e             state,
+                                                    input logic               uncertain,
+                                                    input logic [VCODE_W-1:0] request_code,
+                                                    input logic [VCODE_W-1:0] vcode,
+                                                    input logic [SLEW_W-1:0]  request_slew);
+    logic [VCODE_W-1:0] step;
+    if (uncertain) begin
+      step = '1;
+    end else if (request_code >= vcode) begin
+      step = request_code - vcode;
+    end else begin
+      step = vcode - request_code;
+    end
+    unique case (state)
+      ST_VOLT_REQ: held_bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(step) << request_slew);
+      ST_FREQ_REQ: held_bound = BOUND_W'(cfg_i.pll_timeout);
+      default:     held_bound = BOUND_W'(cfg_i.drain_time);
+    endcase
+  endfunction
+
+  // A commit may shorten a wait below its elapsed time, so the bound check
+  // below holds only while the timeouts keep their values from reset
+  logic timeouts_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeouts_moved <= 1'b0;
+    end else if (!$stable({cfg_i.volt_timeout, cfg_i.pll_timeout, cfg_i.drain_time})) begin
+      timeouts_moved <= 1'b1;
+    end
+  end
+
+  a_visit_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
+
+  a_warmup_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) warmup_q != 2'b10);
+
+  // Bound in ticks of a wait, as the engine evaluates it at a tick visit
+  function automatic logic [BOUND_W-1:0] ticks_of(input logic [BOUND_W-1:0] visits);
+    logic [BOUND_W:0] rounded;
+    rounded  = ({1'b0, visits} + (BOUND_W + 1)'((2 ** TICK_SHIFT) - 1)) >> TICK_SHIFT;
+    ticks_of = (rounded > (BOUND_W + 1)'((2 ** TIMER_W) - 1)) ? BOUND_W'((2 ** TIMER_W) - 1)
+                                                              : BOUND_W'(rounded);
+  endfunction
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN});
@@ -567,7 +674,7 @@ module chb_dvfs_seq
     a_freq_supported :
     assert property (@(posedge clk) disable iff (!rst_n)
       $rose(freq_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
-      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= vcode_o[c]);
+      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= status_o.vcode[c]);
 
     a_volt_sufficient :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -608,23 +715,53 @@ module chb_dvfs_seq
     a_volt_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_on && visiting[c] && (current.state == ST_VOLT_DRAIN) && volt_done_i[c] && expired
-      |=> stuck_o[c]);
+      |=> status_o.stuck[c]);
 
     a_freq_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_on && visiting[c] && (current.state == ST_FREQ_DRAIN) && freq_lock_i[c] && expired
-      |=> stuck_o[c]);
+      |=> status_o.stuck[c]);
 
     // Pins match the control state wherever it is on the ring
     assign offset   = (INDEX_W + 1)'(c + NCL) - {1'b0, visit};
     assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
                                                                 : offset);
 
+    state_e             held_state;
+    logic               held_retry;
+    logic               held_uncertain;
+    logic [TIMER_W-1:0] held_elapsed;
+
+    assign held_state     = held_control(position).state;
+    assign held_retry     = held_control(position).retry;
+    assign held_uncertain = held_control(position).uncertain;
+    assign held_elapsed   = held_control(position).elapsed;
+
     a_pins_follow_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (volt_req_o[c] == (ring[position].state == ST_VOLT_REQ))
-      && (freq_req_o[c] == (ring[position].state == ST_FREQ_REQ))
-      && (status_o.busy[c] == (ring[position].state != ST_IDLE)));
+      (volt_req_o[c] == (held_state == ST_VOLT_REQ))
+      && (freq_req_o[c] == (held_state == ST_FREQ_REQ))
+      && (status_o.busy[c] == (held_state != ST_IDLE)));
+
+    // A lower is a voltage request at or below VL, in flight or awaiting its retry
+    a_lower_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lowering[c] |-> (held_state == ST_VOLT_REQ || (held_state == ST_VOLT_DRAIN && held_retry))
+                      && (volt_target_o[c] <= status_o.vcode[c]));
+
+    a_idle_no_retry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state == ST_IDLE) |-> !held_retry);
+
+    a_elapsed_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      timeouts_moved || BOUND_W'(held_elapsed) <= ticks_of(held_bound(held_state, held_uncertain, pins[c].volt_target,
+                                                     pins[c].vcode, pins[c].volt_slew)));
+
+    a_no_lower_while_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(lowering[c]) |-> !$past(commit_pending_i));
+
   end
 `endif
 

@@ -10,3 +10,6 @@ lint_off -rule UNUSEDPARAM -file "*/chb_pkg.sv"
 // The reset synchronizer flops its own reset input as data by design
 lint_off -rule SYNCASYNCNET -file "*/chb_reset_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*/chb_top.sv" -match "*rst_n*"
+
+// The DVFS sequencer reads the held target ratios, so the post pulse has no consumer
+lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*target_valid*"

@@ -4,25 +4,30 @@
 
 [tasks]
 prove
-bmc
+drain
 
 [options]
+# k-induction over 16 steps, with the helper invariants of the harness
 prove: mode prove
-bmc: mode bmc
-# With multiclock every clock cycle takes two steps, so 20 steps are 10 cycles
-bmc: depth 20
+prove: depth 16
+drain: mode prove
+# The clock toggles on every step, so a cycle is two steps
 multiclock on
+timeout 1800
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+prove: smtbmc yices
+drain: abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
+read_verilog -formal chb_formal_clock.v
+prove: read_slang -D SYNTHESIS --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
+drain: read_slang -D SYNTHESIS -D CHECK_DRAIN --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
 prep -top chb_dvfs_formal
 
 [files]
 ../../../rtl/chb_pkg.sv
 ../../../rtl/chb_clock_gate.sv
 ../../../rtl/chb_dvfs_seq.sv
+chb_formal_clock.v
 harness.sv

@@ -156,7 +156,8 @@ def main():
     only = {Path(name).name for name in sys.argv[3:]}
     rows = [line for line in table.read_text().splitlines()] if table.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in rows if line and not line.startswith("#")}
-    next_id = 1 + sum(1 for line in rows if line and not line.startswith("#"))
+    next_id = 1 + max((int(line.split("\t")[0][1:]) for line in rows
+                       if line and not line.startswith("#")), default=0)
 
     control, data = candidate_lines(only)
     drawn = []

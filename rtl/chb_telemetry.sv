@@ -119,38 +119,24 @@ module chb_telemetry
   // response cycle and the high half takes the carry one cycle later, when
   // both halves are written together.
   logic [NCL-1:0][ENERGY_W-1:0] energy;
+  logic [CLUSTER_W-1:0]         ring_position;
 
   logic                         response_hit;
-  logic [NCL-1:0]               response_select;
   logic [HALF_W-1:0]            response_low;
   logic [HALF_W:0]              low_sum;
 
   logic                         sum_valid;
-  logic [NCL-1:0]               sum_select;
   logic [HALF_W-1:0]            sum_low;
   logic                         sum_carry;
-  logic [HALF_W-1:0]            sum_old_high;
   logic [HALF_W-1:0]            sum_high;
   logic [ENERGY_W-1:0]          energy_next;
 
   assign response_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
 
-  for (genvar c = 0; c < NCL; c++) begin : g_response_select
-    assign response_select[c] = (alog_rsp_i.tag[CLUSTER_W-1:0] == CLUSTER_W'(c));
-  end
-
-  // Counter reads are AND-OR on one-hot selects, which map to fewer cells
-  // than mux trees
-  always_comb begin
-    response_low = '0;
-    sum_old_high = '0;
-    for (int c = 0; c < NCL; c++) begin
-      response_low |= {HALF_W{response_select[c]}} & energy[c][HALF_W-1:0];
-      sum_old_high |= {HALF_W{sum_select[c]}} & energy[c][ENERGY_W-1:HALF_W];
-    end
-  end
-
-  assign low_sum = response_low + alog_rsp_i.res[HALF_W-1:0];
+  // A response that meets a write adds to slot 1, because the ring moves on
+  // the edge that ends the write
+  assign response_low = sum_valid ? energy[1][HALF_W-1:0] : energy[0][HALF_W-1:0];
+  assign low_sum      = response_low + alog_rsp_i.res[HALF_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,39 +147,57 @@ module chb_telemetry
   end
 
   always_ff @(posedge clk) begin
-    sum_select <= response_select;
-    sum_low    <= low_sum[HALF_W-1:0];
-    sum_carry  <= low_sum[HALF_W];
+    sum_low   <= low_sum[HALF_W-1:0];
+    sum_carry <= low_sum[HALF_W];
   end
 
-  assign sum_high    = sum_old_high + HALF_W'(sum_carry);
+  assign sum_high    = energy[0][ENERGY_W-1:HALF_W] + HALF_W'(sum_carry);
   assign energy_next = {sum_high, sum_low};
 
   // ==========================================================================
   // Energy counters
   // ==========================================================================
-  // Reset flops have an inverted output only, so each counter holds its
-  // complement and its output pin gives the true value
-  for (genvar c = 0; c < NCL; c++) begin : g_counter
-    logic                counter_clk;
+  // The counters form a ring that moves one slot per update, so the adder
+  // always works on slot 0 and needs no counter select. Responses come back
+  // in request order, and ring_position is the cluster in slot 0.
+  logic                         ring_clk;
+  logic [NCL-1:0][ENERGY_W-1:0] ring_in_n;
+
+  chb_clock_gate u_gate_ring (
+    .clk      (clk),
+    .en_i     (sum_valid || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (ring_clk)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_position <= '0;
+    end else if (sum_valid) begin
+      ring_position <= (ring_position == CLUSTER_LAST) ? '0 : ring_position + 1'b1;
+    end
+  end
+
+  assign ring_in_n[NCL-1] = ~energy_next;
+
+  // Reset flops have an inverted output only, so each slot holds the
+  // complement of its counter
+  for (genvar slot = 0; slot < NCL; slot++) begin : g_counter
     logic [ENERGY_W-1:0] stored_n;
 
-    chb_clock_gate u_gate (
-      .clk      (clk),
-      .en_i     ((sum_valid && sum_select[c]) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (counter_clk)
-    );
-
-    always_ff @(posedge counter_clk or negedge rst_n) begin
+    always_ff @(posedge ring_clk or negedge rst_n) begin
       if (!rst_n) begin
         stored_n <= '1;
       end else begin
-        stored_n <= ~energy_next;
+        stored_n <= ring_in_n[slot];
       end
     end
 
-    assign energy[c] = ~stored_n;
+    if (slot > 0) begin : g_shift
+      assign ring_in_n[slot - 1] = stored_n;
+    end
+
+    assign energy[slot] = ~stored_n;
   end
 
   // ==========================================================================
@@ -201,21 +205,29 @@ module chb_telemetry
   // ==========================================================================
   // Loaded on the edge that ends the setup phase of a low-word read, the same
   // edge on which the APB slave samples the low word
-  logic [NCL-1:0]      bus_select;
-  logic [ENERGY_W-1:0] bus_energy;
-  logic                hold_load;
-  logic                hold_clk;
-  logic [HALF_W-1:0]   hold_n;
-  logic [HALF_W-1:0]   hold;
+  logic [CLUSTER_W-1:0] bus_cluster;
+  logic [CLUSTER_W:0]   bus_offset;
+  logic [CLUSTER_W-1:0] bus_slot;
+  logic [NCL-1:0]       bus_select;
+  logic [ENERGY_W-1:0]  bus_energy;
+  logic                 hold_load;
+  logic                 hold_clk;
+  logic [HALF_W-1:0]    hold_n;
+  logic [HALF_W-1:0]    hold;
 
-  for (genvar c = 0; c < NCL; c++) begin : g_bus_select
-    assign bus_select[c] = (bus_word_i[CLUSTER_W:1] == CLUSTER_W'(c));
+  assign bus_cluster = bus_word_i[CLUSTER_W:1];
+  assign bus_offset  = {1'b0, bus_cluster} - {1'b0, ring_position};
+  assign bus_slot    = bus_offset[CLUSTER_W] ? bus_offset[CLUSTER_W-1:0] + CLUSTER_W'(NCL)
+                                             : bus_offset[CLUSTER_W-1:0];
+
+  for (genvar slot = 0; slot < NCL; slot++) begin : g_bus_select
+    assign bus_select[slot] = (bus_slot == CLUSTER_W'(slot));
   end
 
   always_comb begin
     bus_energy = '0;
-    for (int c = 0; c < NCL; c++) begin
-      bus_energy |= {ENERGY_W{bus_select[c]}} & energy[c];
+    for (int slot = 0; slot < NCL; slot++) begin
+      bus_energy |= {ENERGY_W{bus_select[slot]}} & energy[slot];
     end
   end
 
@@ -361,6 +373,8 @@ module chb_telemetry
   initial begin
     assert (NCL <= (1 << CLUSTER_W) && NCL <= NUM_CLUSTERS)
     else $error("chb_telemetry: more clusters than the record holds");
+    assert (NCL >= 2)
+    else $error("chb_telemetry: the counter ring needs two slots");
     assert (RECORD_W == APB_DATA_W)
     else $error("chb_telemetry: a log entry must fill one register");
   end
@@ -387,13 +401,19 @@ module chb_telemetry
   a_response_was_requested :
   assert property (@(posedge clk) disable iff (!rst_n) response_hit |-> outstanding != '0);
 
-  a_one_update_per_cluster :
+  logic [CLUSTER_W-1:0] response_cluster;
+
+  assign response_cluster = !sum_valid                    ? ring_position
+                          : ring_position == CLUSTER_LAST ? '0
+                          :                                 ring_position + 1'b1;
+
+  a_response_in_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sum_valid && response_hit |-> (sum_select & response_select) == '0);
+    response_hit |-> alog_rsp_i.tag[CLUSTER_W-1:0] == response_cluster);
 
   a_updates_done_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_last_i |-> !sum_valid && outstanding == '0);
+    epoch_last_i |-> !sum_valid && outstanding == '0 && ring_position == '0);
 
   // Log pointers and count
   a_count_range :

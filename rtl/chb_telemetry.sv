@@ -161,7 +161,7 @@ module chb_telemetry
   // always works on slot 0 and needs no counter select. Responses come back
   // in request order, and ring_position is the cluster in slot 0.
   logic                         ring_clk;
-  logic [NCL-1:0][ENERGY_W-1:0] ring_in_n;
+  logic [NCL-1:0][ENERGY_W-1:0] ring_in;
 
   chb_clock_gate u_gate_ring (
     .clk      (clk),
@@ -178,27 +178,30 @@ module chb_telemetry
     end
   end
 
-  assign ring_in_n[NCL-1] = ~energy_next;
-
-  // Reset flops have an inverted output only, so each slot holds the
-  // complement of its counter
+  // Reset flops have an inverted output only. Even slots hold the complement
+  // of their counter and odd slots the true value, so each slot feeds the
+  // next from its output pin without an inverter.
   for (genvar slot = 0; slot < NCL; slot++) begin : g_counter
-    logic [ENERGY_W-1:0] stored_n;
+    localparam bit INVERTED = (slot % 2 == 0);
+
+    logic [ENERGY_W-1:0] stored;
 
     always_ff @(posedge ring_clk or negedge rst_n) begin
       if (!rst_n) begin
-        stored_n <= '1;
+        stored <= INVERTED ? '1 : '0;
       end else begin
-        stored_n <= ring_in_n[slot];
+        stored <= ring_in[slot];
       end
     end
 
     if (slot > 0) begin : g_shift
-      assign ring_in_n[slot - 1] = stored_n;
+      assign ring_in[slot - 1] = ~stored;
     end
 
-    assign energy[slot] = ~stored_n;
+    assign energy[slot] = INVERTED ? ~stored : stored;
   end
+
+  assign ring_in[NCL-1] = (NCL % 2 == 1) ? ~energy_next : energy_next;
 
   // ==========================================================================
   // Holding register

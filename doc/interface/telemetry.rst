@@ -31,9 +31,11 @@ converter in cycles 0 to 31, and in every case by the end of the epoch, because 
 uses the converter in at most eight cycles of an epoch. Until the power model first publishes, the
 published powers are the zero word and add nothing.
 
-Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY`` and uses bits 2:0
-of its tag as the cluster. The limit controller takes only responses with ``src`` equal to
-``ALOG_SRC_LIMIT``, so neither unit sees the results of the other.
+Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY``. The converter
+returns responses in request order, so the responses of an epoch belong to clusters 0 to 7 in
+turn. Bits 2:0 of the tag carry the cluster and are checked against that order by an assertion.
+The limit controller takes only responses with ``src`` equal to ``ALOG_SRC_LIMIT``, so neither
+unit sees the results of the other.
 
 Firmware reads a counter as two 32-bit words, the low word first. A read of ``ENERGY_LOn`` returns
 bits 31:0 of counter ``n`` and copies bits 63:32 of the same value into one holding register,
@@ -268,12 +270,20 @@ Flops
 
 The droop log is held in ``chb_ram_1r1w``, a flop array at this size (1,024 bits). Each of its 32
 rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and the read port is
-an AND-OR of the rows on the decoded head pointer. The energy counters, the holding register and
-the drop counter load through one clock gate each for the same reason, which makes 42 clock gates
-in all. The counters are read through AND-OR selects as well, one for the bus and one for each half
-of the adder. Flops with a reset hold the complement of their value, because the library flops
-with a reset have an inverted output only. The flops of telemetry are listed in the following
-table.
+an AND-OR of the rows on the decoded head pointer.
+
+The energy counters form a ring of eight 64-bit slots. Every update writes the new value into
+slot 7 and moves every other slot down by one, so the adder always reads slot 0 and needs no
+counter select. A response that arrives in the cycle of a write adds to slot 1, which is slot 0
+after that write. After the eight updates of an epoch every counter is back in the slot of its
+cluster. The bus reads the ring through one AND-OR select on the slot of the addressed cluster,
+which is the cluster minus the ring position, modulo 8. The whole ring loads through one clock
+gate, as do the holding register and the drop counter, which makes 35 clock gates in all.
+
+The library flops with a reset have an inverted output only. The holding register, the drop
+counter and the even slots of the ring therefore hold the complement of their value, and the odd
+slots hold the true value, so every slot loads from the output pin of the slot above it without an
+inverter. The flops of telemetry are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -288,9 +298,12 @@ table.
    * - Holding register
      - 32
      - High word of the last low-word read
-   * - Adder stage (valid, one-hot cluster, low sum, carry)
-     - 42
+   * - Adder stage (valid, low sum, carry)
+     - 34
      - Splits the 64-bit add over two cycles
+   * - Ring position
+     - 3
+     - Cluster held in slot 0 of the counter ring
    * - Request valid and cluster
      - 4
      - Steps the antilog requests through the clusters
@@ -310,5 +323,5 @@ table.
      - 6
      - Log level threshold
    * - Total
-     - 1,649
+     - 1,644
      -

@@ -249,9 +249,11 @@ class Bench:
 def deposit_energy(dut, cluster, value):
     """Load a counter of the simulation build, which has no such hook in the product.
 
-    The counter flops hold the complement of the counter.
+    Call it only while the counter ring is in its reset position, where slot n
+    holds cluster n. Even slots hold the complement of the counter.
     """
-    dut.g_counter[cluster].stored_n.value = ~value & tm.ENERGY_MASK
+    stored = ~value & tm.ENERGY_MASK if cluster % 2 == 0 else value
+    dut.g_counter[cluster].stored.value = stored
 
 
 # ============================================================================

@@ -283,7 +283,8 @@ gate, as do the holding register and the drop counter, which makes 35 clock gate
 The library flops with a reset have an inverted output only. The holding register, the drop
 counter and the even slots of the ring therefore hold the complement of their value, and the odd
 slots hold the true value, so every slot loads from the output pin of the slot above it without an
-inverter. The flops of telemetry are listed in the following table.
+inverter. The unit holds 1,644 flops (``make synth-units``), which are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1

@@ -108,6 +108,9 @@ module chb_regs_harness
     .rst_n           (rst_n),
     .epoch_last_i    (epoch_last),
     .timestamp_i     (timestamp),
+    // No voltage lower is ever in flight here, so no commit is held
+    .commit_hold_i   (1'b0),
+    .commit_pending_o(),
     .bus_setup_i     (bus_setup),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),

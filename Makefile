@@ -171,8 +171,17 @@ synth-units:
 	$(FLOW_UNITS) synth
 	$(PYTHON) syn/synth_report.py units $(BUILD)/flow_units
 
+ROUTED_NETLIST := $(BUILD)/flow/results/asap7/chambal/base/6_final.v
+ROUTED_SPEF    := $(BUILD)/flow/results/asap7/chambal/base/6_final.spef
+
 pnr:
 	$(FLOW_FLAT)
+	@for corner in WC BC; do \
+	  STA_LIBS="$$($(FLOW_FLAT) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
+	  STA_NETLIST=$(ROUTED_NETLIST) STA_SPEF=$(ROUTED_SPEF) STA_SDC=syn/constraint.sdc \
+	  STA_CORNER=$$corner sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
+	done > $(BUILD)/flow/sta_routed.log
+	$(PYTHON) syn/pnr_report.py $(BUILD)/flow $(BUILD)/flow/sta_routed.log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta.tcl : setup and hold slack of the synthesized netlist
+# sta.tcl : setup and hold slack of one corner
 # ============================================================================
 
 foreach lib $::env(STA_LIBS) {
@@ -9,13 +9,19 @@ read_verilog $::env(STA_NETLIST)
 link_design chb_top
 read_sdc $::env(STA_SDC)
 
-# The reset tree is built in placement, so before it only data pins are timed
-set reset_nets [get_nets -hierarchical *rst_sync_n*]
-set_false_path -through $reset_nets
+if {[info exists ::env(STA_SPEF)]} {
+  # Routed netlist: extracted wires and the built clock tree
+  read_spef $::env(STA_SPEF)
+  set_propagated_clock [all_clocks]
+} else {
+  # Before placement the reset tree is not built, so only data pins are timed
+  set_false_path -through [get_nets -hierarchical *rst_sync_n*]
+}
 
 puts "corner $::env(STA_CORNER)"
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
 report_checks -path_delay max -group_path_count 1 -format end
+report_checks -path_delay min -group_path_count 1 -format end
 exit

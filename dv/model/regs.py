@@ -270,15 +270,15 @@ class RegisterMap:
             return False
         return address in self.by_address
 
-    def write_error(self, address, strb=FULL_STROBE):
-        if not self.defined(address):
+    def write_error(self, address, strb=FULL_STROBE, spans_reset=False):
+        if spans_reset or not self.defined(address):
             return True
         if strb != FULL_STROBE:
             return True
         return not self.by_address[address].writable
 
-    def read_error(self, address):
-        return not self.defined(address)
+    def read_error(self, address, spans_reset=False):
+        return spans_reset or not self.defined(address)
 
     def expected_read(self, address):
         """Read value of a mirrored register, or None where it depends on a unit."""
@@ -297,9 +297,13 @@ class RegisterMap:
     def mirror_word(self, address):
         return self.program.get(address, 0)
 
-    def apb_write(self, address, value, strb, cycle=None):
-        """Update the mirror for a write. Returns the expected PSLVERR."""
-        if self.write_error(address, strb):
+    def apb_write(self, address, value, strb, cycle=None, spans_reset=False):
+        """Update the mirror for a write. Returns the expected PSLVERR.
+
+        A transfer whose setup phase falls in reset, or that reset meets, is
+        refused and has no effect.
+        """
+        if self.write_error(address, strb, spans_reset):
             return True
         reg = self.by_address[address]
         if address in self.program:

@@ -23,6 +23,13 @@ class ApbTransfer:
     strb: int
     rdata: int
     error: bool
+    setup: int = None
+    spans_reset: bool = False
+
+    @property
+    def effective(self):
+        """No PSLVERR, and no reset from the setup phase to completion."""
+        return not self.error and not self.spans_reset
 
 
 class ApbAgent(uvm_component):
@@ -30,7 +37,9 @@ class ApbAgent(uvm_component):
 
     The master is given the bus without pslverr, so it never raises on an
     error response. The agent samples pslverr itself in the cycle the transfer
-    completes and keeps a log of every completed transfer.
+    completes and keeps a log of every completed transfer. Like the master,
+    it samples at the falling edge, so a reset meant to meet an access phase
+    must be asserted before the falling edge of that cycle.
     """
 
     def build_phase(self):
@@ -41,6 +50,8 @@ class ApbAgent(uvm_component):
         self._lock = Lock()
         self.master = None
         self.last = None
+        self._setup = None
+        self._spans_reset = False
 
     def connect(self, clock):
         self.clock = clock
@@ -55,6 +66,14 @@ class ApbAgent(uvm_component):
         dut = self.dut
         if self.clock.in_reset and int(dut.pready.value):
             self.ready_in_reset.append(cycle)
+
+        # Setup phase and any reset cycle up to completion
+        if int(dut.psel.value) and not int(dut.penable.value):
+            self._setup = cycle
+            self._spans_reset = self.clock.in_reset
+        elif int(dut.psel.value) and self.clock.in_reset:
+            self._spans_reset = True
+
         if int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value):
             self.transfers.append(ApbTransfer(
                 cycle=cycle,
@@ -64,6 +83,8 @@ class ApbAgent(uvm_component):
                 strb=int(dut.pstrb.value),
                 rdata=int(dut.prdata.value),
                 error=bool(int(dut.pslverr.value)),
+                setup=self._setup,
+                spans_reset=self._spans_reset,
             ))
 
     # ========================================================================

@@ -109,19 +109,24 @@ class Tb:
         self.regs.reset()
         return await self.clock.reset(cycles)
 
-    def assert_reset(self):
-        """Assert rst_n now, without releasing it."""
-        self.apb.abort()
+    def assert_reset(self, abort=True):
+        """Assert rst_n now, without releasing it.
+
+        With abort False a transfer in flight is kept on the bus, and the
+        design holds it until the second cycle out of reset.
+        """
+        if abort:
+            self.apb.abort()
         self.clock.assert_reset()
         self.regulators.on_reset()
         self.plls.on_reset()
         self.regs.reset()
 
-    async def assert_reset_async(self, offset_ps):
+    async def assert_reset_async(self, offset_ps, abort=True):
         """Assert rst_n `offset_ps` after the next rising edge, between clock edges."""
         await RisingEdge(self.dut.clk)
         await Timer(offset_ps, unit="ps")
-        self.assert_reset()
+        self.assert_reset(abort)
 
     # ========================================================================
     # Time
@@ -162,7 +167,8 @@ class Tb:
         """Write register `name` and update the model. Returns PSLVERR."""
         register = self.regs.lookup(name)
         error = await self.apb.write(register.address, value, strb)
-        self.regs.apb_write(register.address, value, strb, self.apb.last.cycle)
+        done = self.apb.last
+        self.regs.apb_write(register.address, value, strb, done.cycle, done.spans_reset)
         return error
 
     async def read(self, name):

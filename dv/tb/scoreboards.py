@@ -92,7 +92,7 @@ class FastPathScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error:
+            if transfer.write and transfer.effective:
                 self._apply(transfer.addr, transfer.wdata)
 
     def status_snapshot(self):
@@ -229,7 +229,7 @@ class ReleaseChecker(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error and transfer.addr == 0x148:
+            if transfer.write and transfer.effective and transfer.addr == 0x148:
                 self.slot_len = transfer.wdata & 0xFF
 
 
@@ -348,7 +348,7 @@ class DvfsScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error and transfer.addr == 0x914:
+            if transfer.write and transfer.effective and transfer.addr == 0x914:
                 self.clear_next = transfer.wdata & 0xFF
 
     def status_snapshot(self):
@@ -501,7 +501,7 @@ class IrqScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if not transfer.write or transfer.error:
+            if not transfer.write or not transfer.effective:
                 continue
             if transfer.addr == 0x010:
                 clear_status = transfer.wdata & STATUS_MASK

@@ -22,8 +22,8 @@ class TelemetryScoreboard(Scoreboard):
     """Steps the telemetry model beside the design and checks every telemetry read.
 
     Records come from the fast-path model of the same cycle. A read is
-    compared with the model as it stood in the cycle before the access edge,
-    which is the setup phase unless the read waited.
+    compared with the model as it stood in its setup phase. A transfer that
+    spans reset must return PSLVERR and is given no effect.
     Published powers are taken from reads of CLUSTER_POWERn, so energy is
     checked tightly only in epochs whose powers a test has read.
     """
@@ -106,10 +106,10 @@ class TelemetryScoreboard(Scoreboard):
         address = transfer.addr
         if not ENERGY_BASE <= address <= TELEMETRY_END:
             return None
-        expected_error = self.tb.regs.write_error(address, transfer.strb)
+        expected_error = self.tb.regs.write_error(address, transfer.strb, transfer.spans_reset)
         self.compare(f"PSLVERR of a write to 0x{address:03x} in cycle {transfer.cycle}",
                      transfer.error, expected_error)
-        if transfer.error:
+        if not transfer.effective:
             return None
         if address == DROPS_ADDR:
             return "clear"
@@ -126,13 +126,20 @@ class TelemetryScoreboard(Scoreboard):
         energy = self.model.energy
         energy.converter_free = not tb.regs.active_field("LIMIT_CTRL", "ENABLE")
 
-        if CLUSTER_POWER <= address < CLUSTER_POWER + 4 * NUM_CLUSTERS and not transfer.error:
+        if CLUSTER_POWER <= address < CLUSTER_POWER + 4 * NUM_CLUSTERS and transfer.effective:
             error = energy.note_power(epoch, (address - CLUSTER_POWER) // 4, value & POWER_WORD_MASK)
             if error:
                 self.fail(error)
             return False
         if not ENERGY_BASE <= address <= TELEMETRY_END:
             return False
+
+        # Refused across reset: no pop, no holding register load, data not defined
+        if transfer.spans_reset:
+            self.compare(f"PSLVERR of a read of 0x{address:03x} across reset in cycle {transfer.cycle}",
+                         transfer.error, True)
+            return False
+
         before = self.state_at(setup)
         if before is None:
             self.fail(f"cycle {transfer.cycle}: no telemetry state for setup cycle {setup}")

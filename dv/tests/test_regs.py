@@ -11,7 +11,8 @@ from tb import EPOCH_CYCLES, ChbTest, test
 SEED_ACCESS_PATTERNS = 0x5EED_0101
 SEED_UNMAPPED        = 0x5EED_0102
 
-COUNT_MAX = 0xFFFF
+COUNT_MAX    = 0xFFFF
+REQUEST_WAIT = 80
 
 
 async def read_expect(tb, errors, name, expected, what=""):
@@ -285,6 +286,100 @@ class ShadowWriteInBoundaryCycle(ChbTest):
         second = [h for h in tb.plls.log if h.cluster == 3]
         if len(second) < 2 or second[-1].payload != (30,):
             errors.append(f"cluster 3 after the second commit: {second}, expected ratio 30")
+        tb.dvfs.check()
+        report(self, errors)
+
+
+def first_ratio(tb, cluster, start, stop):
+    """Ratio of the first PLL request of the cluster in [start, stop), or None."""
+    for handshake in tb.plls.log:
+        if handshake.cluster == cluster and start <= handshake.req_cycle < stop:
+            return handshake.payload[0]
+    return None
+
+
+def manual_ratio(tb, cluster):
+    """Manual ratio of the cluster in the model's active copy."""
+    name = "MANUAL_RATIO_LO" if cluster < 4 else "MANUAL_RATIO_HI"
+    return tb.regs.active_field(name, f"RATIO_{cluster}")
+
+
+async def write_ratio_in(tb, cycle, cluster, ratio):
+    name = "MANUAL_RATIO_LO" if cluster < 4 else "MANUAL_RATIO_HI"
+    register = tb.regs.lookup(name)
+    word = register.set_field(tb.regs.mirror_word(register.address), f"RATIO_{cluster}", ratio)
+    await tb.apb.write_accepted_in(cycle, register.address, word)
+    tb.regs.apb_write(register.address, word, 0xF, cycle)
+
+
+def compare_ratios(tb, errors, since, boundary, clusters, what):
+    """Each cluster moves after the boundary exactly when the model's active copy changed."""
+    for cluster, before in clusters.items():
+        after = manual_ratio(tb, cluster)
+        early = first_ratio(tb, cluster, since, boundary + 1)
+        late = first_ratio(tb, cluster, boundary + 1, boundary + REQUEST_WAIT)
+        expected = after if after != before else None
+        if early is not None:
+            errors.append(f"{what}: cluster {cluster} PLL request before the boundary {boundary}")
+        if late != expected:
+            errors.append(f"{what}: cluster {cluster} PLL request {late} after the boundary, "
+                          f"model {expected}")
+
+
+@test()
+class WriteJoinsPendingCommit(ChbTest):
+    """A programming write while COMMIT reads 1 joins the pending commit.
+
+    Manual ratios make the active copy visible as PLL requests. A write
+    accepted in cycle 318 joins the commit on the next boundary edge, and one
+    accepted in cycle 319 waits for the next commit.
+    """
+
+    async def body(self, tb):
+        errors = []
+        tb.dvfs.start()
+
+        # Group A, commit, then cluster 5 while the commit is pending
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (0, 5)}
+        await tb.write_field("MANUAL_RATIO_LO", "RATIO_0", 20)
+        await tb.write_field("DVFS_CTRL", "MANUAL_ENABLE", 1)
+        await tb.until_epoch_cycle(100)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await write_ratio_in(tb, boundary - 1, 5, 26)
+        if not tb.regs.commit_pending_in(boundary - 1):
+            errors.append("model has no commit pending in cycle 318")
+        await tb.until(boundary + REQUEST_WAIT)
+        if (manual_ratio(tb, 0), manual_ratio(tb, 5)) != (20, 26):
+            errors.append(f"model active ratios {manual_ratio(tb, 0)} and {manual_ratio(tb, 5)} "
+                          "after the first commit")
+        compare_ratios(tb, errors, since, boundary, before, "write in cycle 318")
+        await read_expect(tb, errors, "CTRL", 0, " after the first commit")
+
+        # Cluster 1 committed, cluster 6 written in cycle 319 of the same epoch
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (1, 6)}
+        await tb.write_field("MANUAL_RATIO_LO", "RATIO_1", 22)
+        await tb.until_epoch_cycle(100)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await write_ratio_in(tb, boundary, 6, 28)
+        await tb.until(boundary + REQUEST_WAIT)
+        compare_ratios(tb, errors, since, boundary, before, "write in cycle 319")
+        if manual_ratio(tb, 6) == 28:
+            errors.append("model took the cycle 319 write into the commit")
+        await read_expect(tb, errors, "CTRL", 0, " after the second commit")
+
+        # The next commit takes cluster 6
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (1, 6)}
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await tb.until(boundary + REQUEST_WAIT)
+        if manual_ratio(tb, 6) != 28:
+            errors.append(f"model active ratio {manual_ratio(tb, 6)} for cluster 6 after the third commit")
+        compare_ratios(tb, errors, since, boundary, before, "commit after the cycle 319 write")
         tb.dvfs.check()
         report(self, errors)
 

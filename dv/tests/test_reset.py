@@ -4,9 +4,22 @@
 
 import cocotb
 
-from tb import ChbTest, test
+from model.telemetry import TIMESTAMP_MASK, pack_record
+from tb import NUM_CLUSTERS, ChbTest, test
 
-SETTLE_CYCLES = 12
+SETTLE_CYCLES   = 12
+RESET_CYCLES    = 5
+ACCESS_RESET_PS = 700
+EMERG_THRESHOLD = 10
+IDLE_CODE       = 63
+EVENT_CYCLES    = 3
+HAND_OVER_GAP   = 24
+DEBOUNCE_WRITE  = 0x2A
+ENERGY_CLUSTER  = 3
+
+DEBOUNCE_ADDR   = 0x100
+ENERGY_LO_ADDR  = 0xC00 + 8 * ENERGY_CLUSTER
+POP_ADDR        = 0xC40
 
 
 def watch_reset_outputs(tb, errors):
@@ -62,18 +75,26 @@ def report(test, errors):
 
 @test()
 class FirstCycleOutOfReset(ChbTest):
-    """pready is low in reset and in the first cycle out; an access there waits one cycle."""
+    """pready is low in reset and in the first cycle out.
+
+    A transfer set up in the first cycle out runs without wait states, and one
+    set up in the last reset cycle is held and refused.
+    """
 
     async def body(self, tb):
         errors = []
         watch_reset_outputs(tb, errors)
 
-        for attempt in range(2):
+        for setup_out, write in ((False, True), (False, False), (True, True), (True, False)):
             tb.assert_reset()
             await tb.cycles(5)
             release = tb.clock.release()
-            if attempt == 0:
-                transfer = cocotb.start_soon(tb.apb.write(0x100, 0x2A))
+            if setup_out:
+                await tb.until(release - 1)
+            setup = tb.cycle + 1
+            spans = setup < release
+            if write:
+                transfer = cocotb.start_soon(tb.write("MARGIN_DEBOUNCE", 0x2A))
             else:
                 transfer = cocotb.start_soon(tb.apb.read(0x008))
             await tb.until(release)
@@ -84,19 +105,24 @@ class FirstCycleOutOfReset(ChbTest):
                 errors.append("pready low in the second cycle out of reset")
             result = await transfer
             done = tb.apb.last
+            what = f"{'write' if write else 'read'} set up in cycle {setup} (release {release})"
+            if done.setup != setup or done.spans_reset != spans:
+                errors.append(f"{what}: agent saw setup {done.setup}, spans reset {done.spans_reset}")
             if done.cycle != release + 1:
-                errors.append(f"transfer started into the first cycle completed in {done.cycle}, "
-                              f"expected {release + 1}")
-            if done.error:
-                errors.append("PSLVERR on the first transfer after reset")
-            if attempt == 0:
-                value = await tb.read("MARGIN_DEBOUNCE")
-                if value != 0x2A:
-                    errors.append(f"write in the first cycle lost: MARGIN_DEBOUNCE 0x{value:x}")
+                errors.append(f"{what} completed in {done.cycle}, expected {release + 1}")
+            if write:
+                expected_error = tb.regs.write_error(0x100, spans_reset=spans)
             else:
-                value = result[0]
-                if value != 0:
-                    errors.append(f"TIMESTAMP read over the first cycle returned {value}, expected 0")
+                expected_error = tb.regs.read_error(0x008, spans_reset=spans)
+            if done.error != expected_error:
+                errors.append(f"{what}: PSLVERR {done.error}, expected {expected_error}")
+            if write:
+                value = await tb.read("MARGIN_DEBOUNCE")
+                expected = tb.regs.expected_read(0x100)
+                if value != expected:
+                    errors.append(f"{what}: MARGIN_DEBOUNCE 0x{value:x}, expected 0x{expected:x}")
+            elif not spans and result[0] != setup - release:
+                errors.append(f"{what}: TIMESTAMP {result[0]}, expected {setup - release}")
 
         # Timestamp and epoch counter start together
         stamp, _ = await tb.apb.read(0x008)
@@ -158,3 +184,135 @@ class ResetInTraffic(ChbTest):
             if index % 4 == 0:
                 await tb.write("MANUAL_RATIO_HI", 0x20202020 + index)
                 await tb.commit()
+
+
+# ============================================================================
+# Transfers across reset
+# ============================================================================
+def droops(tb, clusters, end):
+    """Emergencies ending in cycle end on one core per cluster. Returns the log entries."""
+    entries = []
+    for cluster in sorted(clusters):
+        core = 4 * cluster
+        start = end - EVENT_CYCLES
+        code = 1 + cluster % EMERG_THRESHOLD
+        tb.cores.schedule_margin(start - 1, core, code)
+        tb.cores.schedule_margin(end - 1, core, IDLE_CODE)
+        stamp = ((start - tb.clock.release_cycle) >> 3) & TIMESTAMP_MASK
+        entries.append(pack_record(cluster, stamp, code))
+    return entries
+
+
+async def log_entries(tb, clusters):
+    for cluster in range(NUM_CLUSTERS):
+        await tb.write(f"MARGIN_THRESHOLD{cluster}", EMERG_THRESHOLD << 8)
+    end = tb.cycle + 12
+    entries = droops(tb, clusters, end)
+    await tb.until(end + HAND_OVER_GAP)
+    return entries
+
+
+def start_transfer(tb, kind):
+    if kind == "write":
+        return cocotb.start_soon(tb.write("MARGIN_DEBOUNCE", DEBOUNCE_WRITE))
+    if kind == "pop":
+        return cocotb.start_soon(tb.apb.read(POP_ADDR))
+    return cocotb.start_soon(tb.apb.read(ENERGY_LO_ADDR))
+
+
+def idle_cores(tb):
+    tb.cores.margin_schedule.clear()
+    tb.cores.set_all_margin(IDLE_CODE)
+
+
+@test()
+class TransferAcrossReset(ChbTest):
+    """A write, a pop and a low-word read that reset meets, in the access phase or the setup phase.
+
+    Each is held until the second cycle out of reset and refused with no
+    effect. The same transfer set up in the first cycle out runs normally.
+    """
+
+    async def body(self, tb):
+        errors = []
+        watch_reset_outputs(tb, errors)
+        tb.fast_path.start()
+        tb.release.start()
+        tb.telemetry.start()
+        tb.irq.start()
+
+        for where in ("access", "setup", "first"):
+            for kind in ("write", "pop", "energy"):
+                what = f"{kind} with reset in the {where} phase" if where != "first" \
+                    else f"{kind} set up in the first cycle out of reset"
+                await log_entries(tb, range(NUM_CLUSTERS))
+                count_before = tb.telemetry.model.log.count
+
+                # Reset meets the transfer
+                if where == "access":
+                    transfer = start_transfer(tb, kind)
+                    setup = tb.cycle + 1
+                    await tb.until(setup)
+                    await tb.assert_reset_async(ACCESS_RESET_PS, abort=False)
+                    idle_cores(tb)
+                    await tb.cycles(RESET_CYCLES)
+                    release = tb.clock.release()
+                else:
+                    tb.assert_reset()
+                    idle_cores(tb)
+                    await tb.cycles(RESET_CYCLES)
+                    release = tb.clock.release()
+                    if where == "first":
+                        await tb.until(release - 1)
+                    transfer = start_transfer(tb, kind)
+                    setup = tb.cycle + 1
+
+                await tb.until(release)
+                if int(tb.dut.pready.value):
+                    errors.append(f"{what}: pready high in the first cycle out of reset")
+                result = await transfer
+                done = tb.apb.last
+                spans = where != "first"
+                if done.setup != setup or done.spans_reset != spans:
+                    errors.append(f"{what}: agent saw setup {done.setup} (expected {setup}), "
+                                  f"spans reset {done.spans_reset}")
+                if done.cycle != release + 1:
+                    errors.append(f"{what}: completed in cycle {done.cycle}, expected {release + 1}")
+                if kind == "write":
+                    expected_error = tb.regs.write_error(DEBOUNCE_ADDR, spans_reset=spans)
+                else:
+                    expected_error = tb.regs.read_error(done.addr, spans_reset=spans)
+                if done.error != expected_error:
+                    errors.append(f"{what}: PSLVERR {done.error}, expected {expected_error}")
+                if count_before == 0:
+                    errors.append(f"{what}: log empty before the transfer")
+
+                # No effect beyond the reset itself
+                if kind == "write":
+                    value = await tb.read("MARGIN_DEBOUNCE")
+                    expected = tb.regs.expected_read(DEBOUNCE_ADDR)
+                    if value != expected:
+                        errors.append(f"{what}: MARGIN_DEBOUNCE 0x{value:x}, expected 0x{expected:x}")
+                elif kind == "pop":
+                    count = await tb.read("DROOP_LOG_COUNT")
+                    if count != tb.telemetry.model.log.count:
+                        errors.append(f"{what}: DROOP_LOG_COUNT {count}, expected "
+                                      f"{tb.telemetry.model.log.count}")
+                    expected = await log_entries(tb, (2, 5))
+                    popped = [await tb.read("DROOP_LOG_POP") for _ in expected]
+                    if popped != expected:
+                        errors.append(f"{what}: popped {[f'{entry:08x}' for entry in popped]}, "
+                                      f"expected {[f'{entry:08x}' for entry in expected]}")
+                else:
+                    high = await tb.read(f"ENERGY_HI{ENERGY_CLUSTER}")
+                    if tb.telemetry.model.hold_source is None and high != 0:
+                        errors.append(f"{what}: holding register 0x{high:08x}, not loaded since reset")
+                    if not spans and result[0] != 0:
+                        errors.append(f"{what}: ENERGY_LO{ENERGY_CLUSTER} 0x{result[0]:08x} after reset")
+                await tb.cycles(SETTLE_CYCLES)
+
+        tb.telemetry.check()
+        tb.fast_path.check()
+        tb.release.check()
+        tb.irq.check()
+        report(self, errors)

@@ -347,7 +347,11 @@ class LogFullDrops(ChbTest):
 
 @test()
 class LogPopMeetsWrite(ChbTest):
-    """A pop and a record write in one cycle on an empty, partly full and full log."""
+    """A pop and a record write in one cycle on an empty, partly full and full log.
+
+    On a full log the record meets the access phase of one pop and the setup
+    phase of another.
+    """
 
     async def body(self, tb):
         errors = []
@@ -386,6 +390,18 @@ class LogPopMeetsWrite(ChbTest):
         await expect(tb, errors, "DROOP_LOG_COUNT", LOG_DEPTH, " after a pop meeting a write when full")
         await expect(tb, errors, "DROOP_LOG_DROPS", 0, " after a pop meeting a write when full")
         compare_entries(errors, "full log", await pop_all(tb), kept[1:] + late)
+
+        # Full, record in the setup phase of the pop: the record is dropped
+        kept = await fill(tb, 4)
+        end = tb.cycle + 12
+        droop_round(tb, (4,), end, 6)
+        value, _ = await tb.apb.read_accepted_in(end + 3, POP)
+        if value != kept[0]:
+            errors.append(f"pop of a full log met in its setup phase returned 0x{value:08x}, "
+                          f"expected 0x{kept[0]:08x}")
+        await expect(tb, errors, "DROOP_LOG_COUNT", LOG_DEPTH - 1, " after a record met the setup phase")
+        await expect(tb, errors, "DROOP_LOG_DROPS", 1, " after a record met the setup phase")
+        compare_entries(errors, "full log, record in the setup phase", await pop_all(tb), kept[1:])
         finish(self, tb, errors)
 
 
@@ -521,7 +537,7 @@ class LogRandomTraffic(ChbTest):
 # ============================================================================
 @test()
 class TelemetryResetInTraffic(ChbTest):
-    """Reset in mid-traffic clears counters, log and drops; an access in the first cycle waits."""
+    """Reset in mid-traffic clears counters, log and drops, and refuses a read set up in reset."""
 
     async def body(self, tb):
         errors = []
@@ -544,14 +560,17 @@ class TelemetryResetInTraffic(ChbTest):
             tb.cores.set_all_margin(IDLE_CODE)
             await tb.cycles(6)
 
-            # Access phase in the first cycle out of reset
+            # Setup phase in the last reset cycle, held until the second cycle out
             release = tb.clock.release()
             transfer = cocotb.start_soon(tb.apb.read(first_access))
             await tb.until(release)
-            value, error = await transfer
-            if tb.apb.last.cycle != release + 1 or error or value != 0:
-                errors.append(f"read of 0x{first_access:03x} over the first cycle: completed in "
-                              f"{tb.apb.last.cycle} (release {release}), 0x{value:08x}, PSLVERR {error}")
+            _, error = await transfer
+            done = tb.apb.last
+            expected_error = tb.regs.read_error(first_access, spans_reset=done.spans_reset)
+            if done.cycle != release + 1 or not done.spans_reset or error != expected_error:
+                errors.append(f"read of 0x{first_access:03x} set up in reset: completed in "
+                              f"{done.cycle} (release {release}), spans reset {done.spans_reset}, "
+                              f"PSLVERR {error}, expected {expected_error}")
 
             for name, expected in (("DROOP_LOG_COUNT", 0), ("DROOP_LOG_DROPS", 0),
                                    ("DROOP_LOG_LEVEL", LEVEL_RESET), ("DROOP_LOG_POP", 0),

@@ -13,6 +13,7 @@ NUM_CLUSTERS = 8
 NUM_SENSORS = 8
 NUM_EVENTS = 8
 NUM_OP_POINTS = 16
+FULL_STROBE = 0xF
 
 BY_NAME = {register.name: register for register in regmap.REGISTERS}
 
@@ -193,6 +194,24 @@ def expected_settings(image):
         "limit_cfg": LIMIT_CFG.pack(limit),
         "dvfs_cfg": DVFS_CFG.pack(dvfs),
     }
+
+
+# ============================================================================
+# Transfer outcome
+# ============================================================================
+def write_outcome(image, offset, data, strb=FULL_STROBE, spans_reset=False):
+    """PSLVERR of a write and the register image after it.
+
+    A write whose setup phase falls in reset, or that reset meets before it
+    completes, is refused and changes nothing.
+    """
+    register = next((item for item in regmap.REGISTERS if offset in item.offsets()), None)
+    if spans_reset or register is None or strb != FULL_STROBE or register.access == "RO":
+        return 1, dict(image)
+    updated = dict(image)
+    if register.access in ("RW", "RWS"):
+        updated[offset] = data & register.mask()
+    return 0, updated
 
 
 FAST_STRUCTS = ("margin_cfg", "droop_cfg", "thermal_cfg")

@@ -140,57 +140,91 @@ async def test_reset_values(dut):
     assert bench.output("fault_clear") == 0
 
 
-@cocotb.test()
-async def test_pready_after_reset(dut):
-    """pready is low in reset and in the first cycle out of reset, and a transfer then waits."""
-    bench = Bench(dut)
-    await bench.start()
-
-    # Setup phase in the last reset cycle puts the access phase in the first cycle out of reset
-    register = BY_NAME["DROOP_SLOT"]
-    dut.rst_n.value = 0
-    await ClockCycles(dut.clk, 3)
-    await FallingEdge(dut.clk)
+def drive_write_setup(dut, offset, data):
     dut.psel.value = 1
     dut.penable.value = 0
     dut.pwrite.value = 1
-    dut.paddr.value = register.offset
-    dut.pwdata.value = 0x5A
+    dut.paddr.value = offset
+    dut.pwdata.value = data
     dut.pstrb.value = 0xF
+
+
+def drive_idle(dut):
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+
+
+@cocotb.test()
+async def test_pready_after_reset(dut):
+    """pready is low in reset and in the first cycle out, and a transfer that reset meets is refused."""
+    bench = Bench(dut)
+    await bench.start()
+    register = BY_NAME["DROOP_SLOT"]
+
+    def droop_cfg(image):
+        return model.expected_settings(image)["droop_cfg"]
+
+    # Setup phase in the last reset cycle: held to the second cycle out, then refused
+    image = model.reset_image()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    drive_write_setup(dut, register.offset, 0x5A)
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.penable.value = 1
     await FallingEdge(dut.clk)
     assert int(dut.epoch_cycle.value) == 0
     assert int(dut.pready.value) == 0, "pready must be low in the first cycle out of reset"
-    assert bench.output("droop_cfg") == model.expected_settings(model.reset_image())["droop_cfg"]
+    assert bench.output("droop_cfg") == droop_cfg(image)
     await FallingEdge(dut.clk)
-    assert int(dut.pready.value) == 1
-    assert int(dut.pslverr.value) == 0
+    expected_error, image = model.write_outcome(image, register.offset, 0x5A, spans_reset=True)
+    assert int(dut.pready.value) == 1, "pready must be high in the second cycle out of reset"
+    assert int(dut.pslverr.value) == expected_error, "a write set up in reset is refused"
     await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
+    drive_idle(dut)
     value, error = await bench.read(register.offset)
-    assert (value, error) == (0x5A, 0)
+    assert (value, error) == (image[register.offset], 0)
+    assert bench.output("droop_cfg") == droop_cfg(image)
 
-    # Reset in mid-transfer returns the register to its reset value
+    # Setup phase in the first cycle out: no wait state
+    image = model.reset_image()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
     await FallingEdge(dut.clk)
-    dut.psel.value = 1
-    dut.pwrite.value = 1
-    dut.paddr.value = register.offset
-    dut.pwdata.value = 0x33
+    assert int(dut.epoch_cycle.value) == 0
+    _, error, cycle = await bench.transfer(register.offset, True, 0x21)
+    expected_error, image = model.write_outcome(image, register.offset, 0x21)
+    assert (error, cycle) == (expected_error, 1), "a write set up in the first cycle out completes at once"
+    value, error = await bench.read(register.offset)
+    assert (value, error) == (image[register.offset], 0)
+    assert bench.output("droop_cfg") == droop_cfg(image)
+
+    # Reset asserted in the access phase: held through reset, then refused
+    await FallingEdge(dut.clk)
+    drive_write_setup(dut, register.offset, 0x33)
     await RisingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.penable.value = 1
+    image = model.reset_image()
     await FallingEdge(dut.clk)
     assert int(dut.pready.value) == 0
-    dut.psel.value = 0
-    dut.penable.value = 0
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
     await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.epoch_cycle.value) == 0
+    assert int(dut.pready.value) == 0
+    await FallingEdge(dut.clk)
+    expected_error, image = model.write_outcome(image, register.offset, 0x33, spans_reset=True)
+    assert int(dut.pready.value) == 1
+    assert int(dut.pslverr.value) == expected_error, "a write that reset meets is refused"
+    await RisingEdge(dut.clk)
+    drive_idle(dut)
     value, error = await bench.read(register.offset)
-    assert (value, error) == (register.reset(), 0)
+    assert (value, error) == (image[register.offset], 0)
+    assert bench.output("droop_cfg") == droop_cfg(image)
 
 
 @cocotb.test()

@@ -399,6 +399,9 @@ class LogPopMeetsWrite(ChbTest):
         if value != kept[0]:
             errors.append(f"pop of a full log met in its setup phase returned 0x{value:08x}, "
                           f"expected 0x{kept[0]:08x}")
+        setup_state, access_state = tb.telemetry.state_at(end + 2), tb.telemetry.state_at(end + 3)
+        if setup_state.count != LOG_DEPTH or access_state.drops != setup_state.drops + 1:
+            errors.append("model does not place the record in the setup phase of the pop")
         await expect(tb, errors, "DROOP_LOG_COUNT", LOG_DEPTH - 1, " after a record met the setup phase")
         await expect(tb, errors, "DROOP_LOG_DROPS", 1, " after a record met the setup phase")
         compare_entries(errors, "full log, record in the setup phase", await pop_all(tb), kept[1:])

@@ -278,9 +278,9 @@ finding with the test that covers it.
      - A pop whose access phase is stretched across a reset would remove an entry from a log that
        reset had emptied, and the count would underflow.
      - medium
-     - A transfer whose setup phase is not in a cycle out of reset completes with PSLVERR and has no
-       effect.
-     - ``test_reset.TransferAcrossReset``
+     - A transfer whose setup phase falls in reset, or that is in progress when reset is asserted,
+       completes with PSLVERR and has no effect.
+     - ``test_reset.TransferAcrossReset``, ``test_reset.FirstCycleOutOfReset``, ``test_regs.test_pready_after_reset`` (unit)
    * - RV-6
      - The update cycle of an energy counter was not given, so a read meeting the update could not
        be placed.

@@ -450,9 +450,9 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table. ``make synth-units`` counts the 2,183 flops of ``chb_regs`` in the
-register block and those of ``chb_apb_slave`` with the top level, into which the slave is
-flattened.
+listed in the following table, which holds 2,222 bits. ``make synth-units`` counts the flops of
+``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
+the slave is flattened.
 
 =============================== ====== ==============================================================
 State                           Bits   Why it is held
@@ -461,13 +461,15 @@ Fast-path words                 209    Single-copy settings, read back and drive
 Programming copies              873    Shadowed settings as written, returned by reads
 Active copies                   873    Shadowed settings in force, loaded only by a commit
 ``CTRL.COMMIT``                 1      Commit request until the next boundary
-``IRQ_STATUS``, ``IRQ_ENABLE``  24     Sticky interrupt status and its enables
+``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
 ``irq``                         1      Registered interrupt output
 ``LNS_STATUS``                  2      Sticky overflow and underflow
 Emergency of the last cycle     8      Rising-edge detection of the emergency source per cluster
 Clear pulses                    16     ``sensor_clear`` and ``fault_clear`` in the cycle after the write
 Event counters                  176    Eleven saturating 16-bit counters
 ``pready``                      1      Low in reset and in the first cycle out of reset
+Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
+                                       refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           2,216
+Total                           2,222
 =============================== ====== ==============================================================

@@ -450,7 +450,7 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 2,222 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 2,221 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
 the slave is flattened.
 
@@ -471,5 +471,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           2,222
+Total                           2,221
 =============================== ====== ==============================================================

@@ -29,5 +29,5 @@ prep -top chb_dvfs_formal
 ../../../rtl/chb_pkg.sv
 ../../../rtl/chb_clock_gate.sv
 ../../../rtl/chb_dvfs_seq.sv
-chb_formal_clock.v
+../chb_formal_clock.v
 harness.sv

@@ -13,6 +13,7 @@ prove: abc pdr
 bmc: smtbmc bitwuzla
 
 [script]
+read_verilog -formal chb_formal_clock.v
 read_slang -D SYNTHESIS --top chb_fastpath_formal chb_pkg.sv chb_clock_gate.sv chb_margin_agg.sv chb_droop_seq.sv harness.sv
 prep -top chb_fastpath_formal
 
@@ -21,4 +22,5 @@ prep -top chb_fastpath_formal
 ../../../rtl/chb_clock_gate.sv
 ../../../rtl/chb_margin_agg.sv
 ../../../rtl/chb_droop_seq.sv
+../chb_formal_clock.v
 harness.sv

@@ -351,7 +351,7 @@ antilog result arrived.
 The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
 latency L and the antilog latency A. While the power stage runs its list, item 75 is accepted in
 epoch cycle 258, so the last antilog request is presented in cycle 259 + L, ``finish_cycle`` is
-258 + L + A and ``target_valid_o`` is high in cycle 260 + L + A (266 and 267 with L = 5 and
+259 + L + A and ``target_valid_o`` is high in cycle 260 + L + A (266 and 267 with L = 5 and
 A = 2). In an epoch without a power run item 75 is accepted in cycle 158.
 
 Averages

@@ -8,6 +8,7 @@ FILELIST     := rtl/chb.f
 BUILD        := build
 TEST_DIR     := $(BUILD)/test
 SIM           = SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py $(if $(TESTCASE),--testcase $(TESTCASE)) \
+                $(if $(RTL_ROOT),--rtl-root $(RTL_ROOT)) \
                 $(if $(filter 1,$(RTL_COVERAGE)),--coverage)
 SIM_JOBS     ?= 4
 RTL_COVERAGE ?= 0
@@ -18,20 +19,24 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 # Unit and top-level testbenches
 # ============================================================================
-UNIT_BENCHES := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                bench-conv bench-activity bench-lns bench-dvfs
-TOP_BENCHES  := top-control top-epoch
-TOP_CONTROL  := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
-                dv/tests/test_dvfs.py dv/tests/test_power.py
-TOP_EPOCH    := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
+                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5
+TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
+                 dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
+TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+TOP_TELEMETRY := dv/tests/test_telemetry.py
+TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 
-BENCH_DIRS   := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
+BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
 .PHONY: all lint format test elab coverage synth synth-units pnr tables formal mutants clean \
         $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
+
+LIMIT_RTL := rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
 
 ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
              rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
@@ -41,12 +46,12 @@ bench-power:
 	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
 
 bench-limit:
-	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_limit_law.sv \
-	  rtl/chb_limit_ctrl.sv --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
+	$(SIM) --top chb_limit_ctrl --sources $(PKG) rtl/chb_clock_gate.sv $(LIMIT_RTL) \
+	  --tests dv/unit/limit/test_limit_ctrl.py --build $(TEST_DIR)/limit
 
 bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
-	  rtl/chb_power_seq.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv dv/unit/limit/epoch_harness.sv \
+	  rtl/chb_power_seq.sv $(LIMIT_RTL) dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 
 bench-margin bench-droop bench-thermal: bench-%:
@@ -76,10 +81,21 @@ top-control:
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
 
+# Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
+top-seed5:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SEED5) --seed 5 --build $(TEST_DIR)/top_seed5
+
+top-telemetry:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_TELEMETRY) --build $(TEST_DIR)/top_telemetry
+
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
 	  rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
 	  --build $(TEST_DIR)/dvfs
+
+bench-telemetry:
+	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
+	  rtl/chb_telemetry.sv --tests dv/unit/telemetry/test_telemetry.py --build $(TEST_DIR)/telemetry
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
@@ -132,8 +148,9 @@ coverage:
 # ============================================================================
 # Formal proofs
 # ============================================================================
-# The DVFS ordering properties are bounded only, see the known issues
-PROOFS := fastpath:prove fastpath:bmc dvfs:bmc
+# Every listed proof must end in PASS; sby returns nonzero on FAIL, UNKNOWN,
+# TIMEOUT and ERROR, so an undecided proof fails the target
+PROOFS := fastpath:prove fastpath:bmc dvfs:prove dvfs:drain
 
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -175,8 +192,17 @@ synth-units:
 	$(FLOW_UNITS) synth
 	$(PYTHON) syn/synth_report.py units $(BUILD)/flow_units
 
+ROUTED_NETLIST := $(BUILD)/flow/results/asap7/chambal/base/6_final.v
+ROUTED_SPEF    := $(BUILD)/flow/results/asap7/chambal/base/6_final.spef
+
 pnr:
 	$(FLOW_FLAT)
+	@for corner in WC BC; do \
+	  STA_LIBS="$$($(FLOW_FLAT) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
+	  STA_NETLIST=$(ROUTED_NETLIST) STA_SPEF=$(ROUTED_SPEF) STA_SDC=syn/constraint.sdc \
+	  STA_CORNER=$$corner sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
+	done > $(BUILD)/flow/sta_routed.log
+	$(PYTHON) syn/pnr_report.py $(BUILD)/flow $(BUILD)/flow/sta_routed.log
 
 clean:
 	rm -rf $(BUILD)

@@ -30,13 +30,13 @@ def expand(root, sources):
 
 
 def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="1",
-        plusargs=(), waves=False, coverage=False):
+        plusargs=(), waves=False, rtl_root=None, coverage=False):
     build_dir = root / build
     coverage_file = build_dir / "coverage.dat"
     coverage_file.unlink(missing_ok=True)
     runner = get_runner("verilator")
     runner.build(
-        sources=expand(root, sources),
+        sources=expand(Path(rtl_root) if rtl_root else root, sources),
         hdl_toplevel=top,
         build_dir=build_dir,
         defines=dict(item.split("=", 1) if "=" in item else (item, 1) for item in defines),
@@ -89,11 +89,12 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--plusargs", nargs="*", default=[])
     parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--rtl-root", default=None, help="tree the sources are taken from")
     parser.add_argument("--coverage", action="store_true")
     args = parser.parse_args()
     return run(args.top, args.sources, args.tests, args.build, testcase=args.testcase,
                defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves,
-               coverage=args.coverage)
+               rtl_root=args.rtl_root, coverage=args.coverage)
 
 
 if __name__ == "__main__":

@@ -30,11 +30,13 @@ package chb_pkg;
 
   localparam int unsigned APB_ADDR_W        = 12;
   localparam int unsigned APB_DATA_W        = 32;
+  localparam int unsigned TEL_WORD_W        = 6;
 
   // ==========================================================================
   // Configuration
   // ==========================================================================
-  // Counts may be reduced for proofs; the product is 32 cores in 8 clusters
+  // Counts and DVFS timer sizes may be reduced for proofs; the product is 32
+  // cores in 8 clusters with a 12-bit DVFS timer counting ticks of 32 visits
   typedef struct packed {
     int unsigned num_cores;
     int unsigned num_clusters;
@@ -42,15 +44,19 @@ package chb_pkg;
     int unsigned epoch_cycles;
     int unsigned boot_ratio;
     int unsigned boot_vcode;
+    int unsigned dvfs_tick_shift;
+    int unsigned dvfs_timer_w;
   } chb_cfg_t;
 
   localparam chb_cfg_t CHB_CFG_DEFAULT = '{
-    num_cores:    NUM_CORES,
-    num_clusters: NUM_CLUSTERS,
-    num_sensors:  NUM_SENSORS,
-    epoch_cycles: EPOCH_CYCLES,
-    boot_ratio:   16,
-    boot_vcode:   64
+    num_cores:       NUM_CORES,
+    num_clusters:    NUM_CLUSTERS,
+    num_sensors:     NUM_SENSORS,
+    epoch_cycles:    EPOCH_CYCLES,
+    boot_ratio:      16,
+    boot_vcode:      64,
+    dvfs_tick_shift: 5,
+    dvfs_timer_w:    12
   };
 
   // ==========================================================================
@@ -224,6 +230,20 @@ package chb_pkg;
   localparam int unsigned WIN_SHORT = 0;
   localparam int unsigned WIN_LONG  = 1;
 
+  // Limit controller result destinations, carried in the upper four tag bits
+  typedef enum logic [3:0] {
+    LIMIT_DST_DECAY    = 4'd0,
+    LIMIT_DST_CAP      = 4'd1,
+    LIMIT_DST_AVERAGE  = 4'd2,
+    LIMIT_DST_HEADROOM = 4'd3,
+    LIMIT_DST_BUDGET   = 4'd4,
+    LIMIT_DST_SHARE    = 4'd5,
+    LIMIT_DST_TERM     = 4'd6,
+    LIMIT_DST_TEMP     = 4'd7,
+    LIMIT_DST_GRANT    = 4'd8,
+    LIMIT_DST_GAIN     = 4'd9
+  } chb_limit_dst_e;
+
   typedef struct packed {
     logic [NUM_OP_POINTS-1:0][RATIO_W-1:0]  op_ratio;
     logic [NUM_OP_POINTS-1:0][VCODE_W-1:0]  op_vcode;
@@ -242,6 +262,7 @@ package chb_pkg;
   // Unit status and event pulses towards the register block
   // ==========================================================================
   localparam int unsigned DROOP_TIME_W = 23;
+  localparam int unsigned DROOP_LOST_W = $clog2(NUM_CLUSTERS + 1);
 
   typedef struct packed {
     logic [2:0]              cluster;

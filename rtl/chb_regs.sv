@@ -13,8 +13,11 @@ module chb_regs
   input  logic                                    rst_n,
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                    epoch_last_i,
+  input  logic                                    commit_hold_i,
+  output logic                                    commit_pending_o,
   input  logic [TIMESTAMP_W-1:0]                  timestamp_i,
 
+  input  logic                                    bus_setup_i,
   input  logic                                    bus_write_i,
   input  logic                                    bus_read_i,
   input  logic [APB_ADDR_W-1:0]                   bus_addr_i,
@@ -37,14 +40,22 @@ module chb_regs
   input  chb_droop_status_t                       droop_status_i,
   input  chb_thermal_status_t                     thermal_status_i,
   input  chb_power_status_t                       power_status_i,
-  input  logic [CFG.num_cores-1:0][LNS_W-1:0]     core_power_i,
   input  chb_limit_status_t                       limit_status_i,
   input  chb_dvfs_status_t                        dvfs_status_i,
   input  chb_lns_status_t                         lns_status_i,
+
+  output logic                                    telemetry_setup_o,
+  output logic                                    telemetry_read_o,
+  output logic                                    telemetry_write_o,
+  output logic [TEL_WORD_W-1:0]                   telemetry_word_o,
+  output logic [APB_DATA_W-1:0]                   telemetry_wdata_o,
+  input  logic [APB_DATA_W-1:0]                   telemetry_rdata_i,
+  input  logic                                    telemetry_error_i,
+  input  logic                                    log_level_i,
+  input  logic                                    log_drop_i,
   output logic                                    irq_o
 );
 
-  localparam int unsigned NC  = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS  = CFG.num_sensors;
 
@@ -54,6 +65,8 @@ module chb_regs
   typedef logic [APB_DATA_W-1:0] data_t;
 
   localparam data_t ID_VALUE = 32'h4348_4201;
+
+  localparam int unsigned TELEMETRY_PAGE = 12;
 
   // ==========================================================================
   // Read-only word layout
@@ -69,8 +82,7 @@ module chb_regs
   localparam int unsigned S_CLUSTER_POWER = S_THERMAL_STATE + 1;
   localparam int unsigned S_DIE_POWER     = S_CLUSTER_POWER + NUM_CLUSTERS;
   localparam int unsigned S_POWER_STATE   = S_DIE_POWER + 1;
-  localparam int unsigned S_CORE_POWER    = S_POWER_STATE + 1;
-  localparam int unsigned S_AVERAGE       = S_CORE_POWER + NC;
+  localparam int unsigned S_AVERAGE       = S_POWER_STATE + 1;
   localparam int unsigned S_HEADROOM      = S_AVERAGE + 2;
   localparam int unsigned S_LIMIT_STATE   = S_HEADROOM + 2;
   localparam int unsigned S_LIMIT_FINISH  = S_LIMIT_STATE + 1;
@@ -101,9 +113,6 @@ module chb_regs
     for (int s = 0; s < NUM_SENSORS; s++) begin
       address[S_TEMPERATURE+s]   = 12'h680 + addr_t'(4 * s);
     end
-    for (int n = 0; n < NC; n++) begin
-      address[S_CORE_POWER+n]    = 12'h780 + addr_t'(4 * n);
-    end
     for (int w = 0; w < 2; w++) begin
       address[S_AVERAGE+w]       = 12'h800 + addr_t'(4 * w);
       address[S_HEADROOM+w]      = 12'h808 + addr_t'(4 * w);
@@ -124,6 +133,7 @@ module chb_regs
   logic                          events_hit;
   logic                          status_hit;
   logic                          writable_hit;
+  logic                          telemetry_hit;
   data_t                         settings_rdata;
   data_t                         events_rdata;
   data_t                         status_rdata;
@@ -150,8 +160,20 @@ module chb_regs
   assign write_accept = bus_write_i && full_strobe;
   assign writable_hit = settings_hit || events_hit;
 
-  assign bus_error_o = (bus_write_i && !(full_strobe && writable_hit))
-                    || (bus_read_i && !(writable_hit || status_hit));
+  assign bus_error_o = telemetry_hit
+                    ? telemetry_error_i || (bus_write_i && !full_strobe)
+                    : (bus_write_i && !(full_strobe && writable_hit))
+                      || (bus_read_i && !(writable_hit || status_hit));
+
+  // ==========================================================================
+  // Telemetry page
+  // ==========================================================================
+  assign telemetry_hit     = page_select[TELEMETRY_PAGE];
+  assign telemetry_setup_o = bus_setup_i && telemetry_hit;
+  assign telemetry_read_o  = bus_read_i && telemetry_hit;
+  assign telemetry_write_o = write_accept && telemetry_hit;
+  assign telemetry_word_o  = bus_addr_i[TEL_WORD_W+1:2];
+  assign telemetry_wdata_o = bus_wdata_i;
 
   // ==========================================================================
   // Settings
@@ -159,23 +181,25 @@ module chb_regs
   chb_regs_settings #(
     .CFG(CFG)
   ) u_settings (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .epoch_last_i (epoch_last_i),
-    .write_i      (write_accept),
-    .page_i       (page_select),
-    .block_i      (block_select),
-    .word_i       (word_select),
-    .wdata_i      (bus_wdata_i),
-    .rdata_o      (settings_rdata),
-    .hit_o        (settings_hit),
-    .margin_cfg_o (margin_cfg_o),
-    .droop_cfg_o  (droop_cfg_o),
-    .thermal_cfg_o(thermal_cfg_o),
-    .act_cfg_o    (act_cfg_o),
-    .power_cfg_o  (power_cfg_o),
-    .limit_cfg_o  (limit_cfg_o),
-    .dvfs_cfg_o   (dvfs_cfg_o)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .epoch_last_i    (epoch_last_i),
+    .commit_hold_i   (commit_hold_i),
+    .commit_pending_o(commit_pending_o),
+    .write_i         (write_accept),
+    .page_i          (page_select),
+    .block_i         (block_select),
+    .word_i          (word_select),
+    .wdata_i         (bus_wdata_i),
+    .rdata_o         (settings_rdata),
+    .hit_o           (settings_hit),
+    .margin_cfg_o    (margin_cfg_o),
+    .droop_cfg_o     (droop_cfg_o),
+    .thermal_cfg_o   (thermal_cfg_o),
+    .act_cfg_o       (act_cfg_o),
+    .power_cfg_o     (power_cfg_o),
+    .limit_cfg_o     (limit_cfg_o),
+    .dvfs_cfg_o      (dvfs_cfg_o)
   );
 
   // ==========================================================================
@@ -207,6 +231,8 @@ module chb_regs
     .dvfs_timeout_i       (dvfs_status_i.timeout_pulse),
     .lns_overflow_i       (lns_status_i.overflow),
     .lns_underflow_i      (lns_status_i.underflow),
+    .log_level_i          (log_level_i),
+    .log_drop_i           (log_drop_i),
     .sensor_clear_o       (sensor_clear_o),
     .fault_clear_o        (fault_clear_o),
     .irq_o                (irq_o)
@@ -251,9 +277,6 @@ module chb_regs
     status_value[S_DIE_POWER][LNS_W-1:0]           = power_status_i.die_power;
     status_value[S_POWER_STATE][EPOCH_CYCLE_W-1:0] = power_status_i.finish_cycle;
     status_value[S_POWER_STATE][16]                = power_status_i.overrun;
-    for (int n = 0; n < NC; n++) begin
-      status_value[S_CORE_POWER+n][LNS_W-1:0] = core_power_i[n];
-    end
 
     // Limit controller
     for (int w = 0; w < 2; w++) begin
@@ -296,7 +319,8 @@ module chb_regs
 
   assign status_hit = |status_select;
 
-  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata;
+  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata
+                    | ({APB_DATA_W{telemetry_hit}} & telemetry_rdata_i);
 
   always_comb begin
     status_rdata = '0;
@@ -314,7 +338,7 @@ module chb_regs
 
   a_one_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({settings_hit, events_hit, status_hit}));
+    $onehot0({settings_hit, events_hit, status_hit, telemetry_hit}));
 
   a_refused_write_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -49,9 +49,10 @@ module chb_thermal
   localparam sensor_index_t SENSOR_LAST = SENSOR_W'(NS - 1);
   localparam filter_t       HALF        = filter_t'(1) << (FRACTION_W - 1);
 
-  // Every sensor bank has its own gated clock
+  // Every sensor bank has its own gated clock. Temperatures are stored inverted,
+  // so the QN-only flops give the true code to the ports without inverters.
   /* verilator lint_off MULTIDRIVEN */
-  code_t         [NS-1:0] temperature_q;
+  code_t         [NS-1:0] temperature_n_q;
   logic          [NS-1:0] hot_q;
   logic          [NS-1:0] critical_q;
   logic          [NS-1:0] invalid_q;
@@ -107,39 +108,43 @@ module chb_thermal
   // had a valid sample yet.
   localparam bit RING_FLIP = ((NS - 1) % 2) == 1;
 
-  hidden_t                  hidden_old;
-  code_t                    temperature_old;
-  logic                     hot_old;
-  logic                     critical_old;
-  logic                     invalid_old;
-  logic                     clear_old;
-  logic                     primed_old;
-  filter_t                  filter_old;
-  filter_t                  filter_sample;
-  filter_t                  filter_new;
-  logic signed [FILTER_W:0] filter_delta;
-  logic signed [FILTER_W:0] filter_step;
+  hidden_t                        hidden_old;
+  code_t                          temperature_old;
+  logic                           hot_old;
+  logic                           critical_old;
+  logic                           invalid_old;
+  logic                           clear_old;
+  logic                           primed_old;
+  filter_t                        filter_old;
+  filter_t                        filter_sample;
+  filter_t                        filter_new;
+  logic signed [    FILTER_W:0]   filter_delta;
+  logic signed [    FILTER_W:0]   filter_step;
+  logic        [FRACTION_W-1:0]   shifted_out;
+  logic                           round_up;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The sum lies between the old value and the sample, so its sign bit is always 0
-  logic signed [FILTER_W:0] filter_sum;
+  // The sum lies between the old value and the sample, so its sign bit is
+  // always 0. The low bit of the carry sum only brings in the round-up.
+  logic signed [    FILTER_W:0]   filter_sum;
+  logic        [  FILTER_W+1:0]   carry_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  code_t                    temperature;
-  count_t                   count_next;
-  logic                     hot_new;
-  logic                     critical_new;
-  logic                     invalid_new;
-  count_t                   invalid_count_new;
-  logic        [    NS-1:0] clear_pending_q;
+  code_t                          temperature;
+  count_t                         count_next;
+  logic                           hot_new;
+  logic                           critical_new;
+  logic                           invalid_new;
+  count_t                         invalid_count_new;
+  logic        [        NS-1:0]   clear_pending_q;
 
   always_comb begin
-    temperature_old = temperature_q[0];
+    temperature_old = ~temperature_n_q[0];
     hot_old         = hot_q[0];
     critical_old    = critical_q[0];
     invalid_old     = invalid_q[0];
     clear_old       = clear_pending_q[0] || sensor_clear_i[0];
     for (int s = 1; s < NS; s++) begin
       if (sample_index == SENSOR_W'(s)) begin
-        temperature_old = temperature_q[s];
+        temperature_old = ~temperature_n_q[s];
         hot_old         = hot_q[s];
         critical_old    = critical_q[s];
         invalid_old     = invalid_q[s];
@@ -153,8 +158,6 @@ module chb_thermal
   assign primed_old = (temperature_old != '0);
   assign filter_old = {temperature_old, hidden_old.fraction};
 
-  // The step is an arithmetic shift, so a rising input settles up to 2^shift - 1
-  // fraction steps short of the code
   assign filter_sample = {sample_code, FRACTION_W'(0)} | HALF;
   assign filter_delta  = $signed({1'b0, filter_sample}) - $signed({1'b0, filter_old});
 
@@ -166,7 +169,15 @@ module chb_thermal
     end
   end
 
-  assign filter_sum = $signed({1'b0, filter_old}) + filter_step;
+  // A positive step is rounded up and a negative one is floored by the shift,
+  // so y moves at least one fraction step and settles exactly on the sample.
+  // A truncated rising step would stall up to one code short.
+  assign shifted_out = filter_delta[FRACTION_W-1:0] & ~({FRACTION_W{1'b1}} << cfg_i.filter_shift);
+  assign round_up    = !filter_delta[FILTER_W] && (shifted_out != '0);
+
+  // The round-up enters as a carry through an extra low bit, which keeps one adder
+  assign carry_sum  = {1'b0, filter_old, round_up} + {filter_step, round_up};
+  assign filter_sum = carry_sum[FILTER_W+1:1];
 
   always_comb begin
     filter_new = filter_old;
@@ -225,15 +236,15 @@ module chb_thermal
 
     always_ff @(posedge state_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
-        temperature_q[s] <= '0;
-        hot_q[s]         <= 1'b0;
-        critical_q[s]    <= 1'b0;
-        invalid_q[s]     <= 1'b0;
+        temperature_n_q[s] <= '1;
+        hot_q[s]           <= 1'b0;
+        critical_q[s]      <= 1'b0;
+        invalid_q[s]       <= 1'b0;
       end else begin
-        temperature_q[s] <= temperature;
-        hot_q[s]         <= hot_new;
-        critical_q[s]    <= critical_new;
-        invalid_q[s]     <= invalid_new;
+        temperature_n_q[s] <= ~temperature;
+        hot_q[s]           <= hot_new;
+        critical_q[s]      <= critical_new;
+        invalid_q[s]       <= invalid_new;
       end
     end
 
@@ -304,7 +315,7 @@ module chb_thermal
     end
   end
 
-  assign temperature_o = temperature_q;
+  assign temperature_o = ~temperature_n_q;
   assign hot_o         = hot_q[NCL-1:0];
   assign critical_o    = critical_now[NCL-1:0];
   assign ext_active_o  = ext_active_q;
@@ -313,7 +324,7 @@ module chb_thermal
   always_comb begin
     status_o = '0;
     for (int s = 0; s < NS; s++) begin
-      status_o.temperature[s] = temperature_q[s];
+      status_o.temperature[s] = ~temperature_n_q[s];
       status_o.hot[s]         = hot_q[s];
       status_o.critical[s]    = critical_now[s];
       status_o.invalid[s]     = invalid_q[s];
@@ -331,6 +342,8 @@ module chb_thermal
   initial begin
     assert (NS == NCL && NS <= NUM_SENSORS)
     else $error("chb_thermal: one sensor per cluster");
+    assert (FRACTION_W >= 2 ** $bits(cfg_i.filter_shift) - 1)
+    else $error("chb_thermal: the largest shift must drop fraction bits only");
   end
 
   a_invalid_is_critical :

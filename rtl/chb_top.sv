@@ -47,7 +47,6 @@ module chb_top
   output logic                                                  irq
 );
 
-  localparam int unsigned NC  = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS  = CFG.num_sensors;
 
@@ -143,6 +142,7 @@ module chb_top
   // ==========================================================================
   // Register block
   // ==========================================================================
+  logic                     bus_setup;
   logic                     bus_write;
   logic                     bus_read;
   logic [APB_ADDR_W-1:0]    bus_addr;
@@ -159,6 +159,8 @@ module chb_top
   chb_dvfs_cfg_t            dvfs_cfg;
   logic [NS-1:0]            sensor_clear;
   logic [NCL-1:0]           fault_clear;
+  logic                     commit_pending;
+  logic                     commit_hold;
 
   chb_margin_status_t       margin_status;
   chb_droop_status_t        droop_status;
@@ -167,7 +169,16 @@ module chb_top
   chb_limit_status_t        limit_status;
   chb_dvfs_status_t         dvfs_status;
   chb_lns_status_t          lns_status;
-  logic [NC-1:0][LNS_W-1:0] core_power;
+
+  logic                     telemetry_setup;
+  logic                     telemetry_read;
+  logic                     telemetry_write;
+  logic [TEL_WORD_W-1:0]    telemetry_word;
+  logic [APB_DATA_W-1:0]    telemetry_wdata;
+  logic [APB_DATA_W-1:0]    telemetry_rdata;
+  logic                     telemetry_error;
+  logic                     log_level;
+  logic                     log_drop;
 
   chb_apb_slave u_apb_slave (
     .clk        (clk),
@@ -182,6 +193,7 @@ module chb_top
     .pready_o   (pready),
     .prdata_o   (prdata),
     .pslverr_o  (pslverr),
+    .bus_setup_o(bus_setup),
     .bus_write_o(bus_write),
     .bus_read_o (bus_read),
     .bus_addr_o (bus_addr),
@@ -197,7 +209,10 @@ module chb_top
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .epoch_last_i    (epoch_last),
+    .commit_hold_i   (commit_hold),
+    .commit_pending_o(commit_pending),
     .timestamp_i     (timestamp),
+    .bus_setup_i     (bus_setup),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),
     .bus_addr_i      (bus_addr),
@@ -218,10 +233,18 @@ module chb_top
     .droop_status_i  (droop_status),
     .thermal_status_i(thermal_status),
     .power_status_i  (power_status),
-    .core_power_i    (core_power),
     .limit_status_i  (limit_status),
     .dvfs_status_i   (dvfs_status),
     .lns_status_i    (lns_status),
+    .telemetry_setup_o(telemetry_setup),
+    .telemetry_read_o (telemetry_read),
+    .telemetry_write_o(telemetry_write),
+    .telemetry_word_o (telemetry_word),
+    .telemetry_wdata_o(telemetry_wdata),
+    .telemetry_rdata_i(telemetry_rdata),
+    .telemetry_error_i(telemetry_error),
+    .log_level_i     (log_level),
+    .log_drop_i      (log_drop),
     .irq_o           (irq)
   );
 
@@ -232,6 +255,7 @@ module chb_top
   logic [NCL-1:0]           warning;
   logic                     droop_rec_valid;
   chb_droop_rec_t           droop_rec;
+  logic [DROOP_LOST_W-1:0]  droop_rec_lost;
   logic [NCL-1:0]           hot;
   logic [NCL-1:0]           critical;
   logic                     ext_active;
@@ -252,6 +276,7 @@ module chb_top
     .rec_valid_o (droop_rec_valid),
     .rec_o       (droop_rec),
     .rec_ready_i (1'b1),
+    .rec_lost_o  (droop_rec_lost),
     .status_o    (margin_status)
   );
 
@@ -323,6 +348,11 @@ module chb_top
   logic [NCL-1:0][LNS_W-1:0] cluster_log_v;
   logic [NCL-1:0][VCODE_W-1:0] applied_vcode;
 
+  // Status fields, sized for the product, carry the applied codes and flags
+  assign applied_vcode = dvfs_status.vcode[NCL-1:0];
+  assign dvfs_fault    = dvfs_status.fault[NCL-1:0];
+  assign dvfs_stuck    = dvfs_status.stuck[NCL-1:0];
+
   chb_activity_acc #(
     .CFG(CFG)
   ) u_activity_acc (
@@ -374,7 +404,6 @@ module chb_top
     .cluster_power_o(cluster_power),
     .die_power_o    (die_power),
     .cluster_log_v_o(cluster_log_v),
-    .core_power_o   (core_power),
     .status_o       (power_status)
   );
 
@@ -418,7 +447,9 @@ module chb_top
   chb_alog_rsp_t            alog_rsp;
   logic                     target_valid;
   logic [NCL-1:0][RATIO_W-1:0] target_ratio;
+  logic                     telemetry_alog_valid;
   logic                     telemetry_alog_ready;
+  chb_alog_req_t            telemetry_alog_req;
 
   chb_limit_ctrl #(
     .CFG(CFG)
@@ -452,15 +483,14 @@ module chb_top
     .status_o        (limit_status)
   );
 
-  // Telemetry port of the antilog arbiter is idle until telemetry is built
   chb_arb_fixed #(
     .req_t(chb_alog_req_t)
   ) u_alog_arb (
     .high_valid_i(limit_alog_valid),
     .high_req_i  (limit_alog_req),
     .high_ready_o(limit_alog_ready),
-    .low_valid_i (1'b0),
-    .low_req_i   ('0),
+    .low_valid_i (telemetry_alog_valid),
+    .low_req_i   (telemetry_alog_req),
     .low_ready_o (telemetry_alog_ready),
     .req_valid_o (alog_req_valid),
     .req_o       (alog_req)
@@ -481,26 +511,53 @@ module chb_top
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dvfs_seq (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .cfg_i         (dvfs_cfg),
-    .target_valid_i(target_valid),
-    .target_ratio_i(target_ratio),
-    .hot_i         (hot),
-    .critical_i    (critical),
-    .ext_active_i  (ext_active),
-    .fault_clear_i (fault_clear),
-    .freq_ratio_o  (freq_ratio),
-    .freq_req_o    (freq_req),
-    .freq_lock_i   (freq_lock_sync),
-    .volt_target_o (volt_target),
-    .volt_slew_o   (volt_slew),
-    .volt_req_o    (volt_req),
-    .volt_done_i   (volt_done_sync),
-    .vcode_o       (applied_vcode),
-    .fault_o       (dvfs_fault),
-    .stuck_o       (dvfs_stuck),
-    .status_o      (dvfs_status)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .cfg_i           (dvfs_cfg),
+    .target_ratio_i  (target_ratio),
+    .commit_pending_i(commit_pending),
+    .commit_hold_o   (commit_hold),
+    .hot_i           (hot),
+    .critical_i      (critical),
+    .ext_active_i    (ext_active),
+    .fault_clear_i   (fault_clear),
+    .freq_ratio_o    (freq_ratio),
+    .freq_req_o      (freq_req),
+    .freq_lock_i     (freq_lock_sync),
+    .volt_target_o   (volt_target),
+    .volt_slew_o     (volt_slew),
+    .volt_req_o      (volt_req),
+    .volt_done_i     (volt_done_sync),
+    .status_o        (dvfs_status)
+  );
+
+  // ==========================================================================
+  // Telemetry
+  // ==========================================================================
+  chb_telemetry #(
+    .CFG(CFG)
+  ) u_telemetry (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .epoch_last_i    (epoch_last),
+    .cluster_power_i (cluster_power),
+    .alog_req_valid_o(telemetry_alog_valid),
+    .alog_req_ready_i(telemetry_alog_ready),
+    .alog_req_o      (telemetry_alog_req),
+    .alog_rsp_valid_i(alog_rsp_valid),
+    .alog_rsp_i      (alog_rsp),
+    .rec_valid_i     (droop_rec_valid),
+    .rec_i           (droop_rec),
+    .rec_lost_i      (droop_rec_lost),
+    .bus_setup_i     (telemetry_setup),
+    .bus_read_i      (telemetry_read),
+    .bus_write_i     (telemetry_write),
+    .bus_word_i      (telemetry_word),
+    .bus_wdata_i     (telemetry_wdata),
+    .bus_rdata_o     (telemetry_rdata),
+    .bus_error_o     (telemetry_error),
+    .log_level_o     (log_level),
+    .log_drop_o      (log_drop)
   );
 
   // ==========================================================================
@@ -508,7 +565,7 @@ module chb_top
   // ==========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (NC == NCL * CORES_PER_CLUSTER)
+    assert (CFG.num_cores == NCL * CORES_PER_CLUSTER)
     else $error("chb_top: cores must be four per cluster");
     assert (NS == NCL)
     else $error("chb_top: one thermal sensor per cluster");
@@ -517,9 +574,41 @@ module chb_top
   a_epoch_range :
   assert property (@(posedge clk) disable iff (!rst_sync_n) epoch_cycle <= EPOCH_LAST);
 
+  // A lower in flight is a voltage request at or below the applied code
+  for (genvar c = 0; c < NCL; c++) begin : g_assert_lower
+    logic [VCODE_W-1:0] table_need;
+
+    always_comb begin
+      table_need = dvfs_cfg.op_vcode[NUM_OP_POINTS-1];
+      for (int i = NUM_OP_POINTS - 1; i >= 0; i--) begin
+        if (dvfs_cfg.op_ratio[i] >= dvfs_status.ratio[c]) begin
+          table_need = dvfs_cfg.op_vcode[i];
+        end
+      end
+    end
+
+    a_lower_meets_table :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+      volt_req[c] && (volt_target[c] <= dvfs_status.vcode[c]) && $past(volt_req[c])
+      |-> volt_target[c] >= table_need);
+  end
+
+  a_table_held_under_lower :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    $past(commit_hold) |-> $stable(dvfs_cfg.op_ratio) && $stable(dvfs_cfg.op_vcode));
+
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     !(power_lns_valid && power_lns_ready && limit_lns_valid && limit_lns_ready));
+
+  a_alog_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    !(limit_alog_valid && limit_alog_ready && telemetry_alog_valid && telemetry_alog_ready));
+
+  // The limit stage reads one set of powers for a whole epoch
+  a_powers_change_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    !$stable({cluster_power, die_power}) |-> $past(epoch_last));
 
   c_emergency_during_volt_request : cover property (@(posedge clk) disable iff (!rst_sync_n)
     |(emergency & volt_req & ~volt_done_sync));

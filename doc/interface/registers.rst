@@ -13,13 +13,12 @@ where the register holds one field (``KEEP_SHORT``).
 APB transfers
 ~~~~~~~~~~~~~
 
-Every transfer completes without wait states. ``pready`` is driven by a flop that is cleared by
-reset, so it is low while the block is in reset and in the first cycle out of reset, and high from
-the second cycle out of reset onward. A transfer whose access phase falls in the first cycle out
-of reset therefore sees one wait state, and nothing is written or read before ``pready`` is high.
+``pready`` is driven by a flop that is cleared by reset, so it is low while the block is in reset
+and in the first cycle out of reset, and high from the second cycle out of reset onward. A transfer
+whose setup phase falls in a cycle out of reset completes without wait states.
 
-A transfer whose setup phase is not in a cycle out of reset, because reset was asserted during the
-transfer or released during its setup phase, is completed with PSLVERR and has no effect, and its
+A transfer whose setup phase falls in reset, or that is in progress when reset is asserted, is held
+by ``pready`` until the second cycle out of reset and then completes with PSLVERR and no effect. Its
 read data is not defined. Such a transfer writes nothing, removes no droop log entry and loads no
 holding register, because the state those effects depend on was lost in reset.
 
@@ -48,13 +47,16 @@ Unit ports
 ~~~~~~~~~~
 
 The APB4 pins end in ``chb_apb_slave``, which passes each access phase to ``chb_regs`` as a
-one-cycle read or write strobe on an internal register bus. The ports of ``chb_regs`` towards the
-other units are listed in the following table.
+one-cycle read or write strobe on an internal register bus. It also raises a setup strobe in the
+setup phase of a read, which the register block passes on to telemetry. The ports
+of ``chb_regs`` towards the other units are listed in the following table.
 
 ========================== ====== ===================================================================
 Port                       Dir    Description
 ========================== ====== ===================================================================
 ``epoch_last_i``           in     High in cycle 319, selects the boundary edge for a commit
+``commit_hold_i``          in     A DVFS voltage lower is in flight, a commit waits
+``commit_pending_o``       out    ``CTRL.COMMIT``, towards the DVFS sequencer
 ``timestamp_i``            in     Cycle timestamp, read through ``TIMESTAMP``
 ``margin_cfg_o``           out    Margin settings, single copy
 ``droop_cfg_o``            out    Droop settings, single copy
@@ -66,7 +68,10 @@ Port                       Dir    Description
 ``sensor_clear_o``         out    One-cycle clear of the invalid state per sensor
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
-``core_power_i``           in     Core powers, read through ``CORE_POWER0-31``
+``telemetry_*``            both   Setup, read and write strobes, word offset, write data, read data and
+                                  PSLVERR of the telemetry page
+``log_level_i``            in     Interrupt source ``LOG_LEVEL`` of telemetry
+``log_drop_i``             in     Interrupt source ``LOG_DROP`` of telemetry
 ``irq_o``                  out    Interrupt, drives ``irq``
 ========================== ====== ===================================================================
 
@@ -156,7 +161,6 @@ Offset      Name                         Access Reset       Description
 0x700-0x71C ``CLUSTER_POWER0-7``         RO     0x00010000  Cluster power (LNS)
 0x720       ``DIE_POWER``                RO     0x00010000  Die power (LNS)
 0x724       ``POWER_STATE``              RO     0x00000000  Power stage finish cycle and overrun
-0x780-0x7FC ``CORE_POWER0-31``           RO     0x00010000  Core power (LNS)
 0x800       ``AVERAGE_SHORT``            RO     0x00400000  Short-window average
 0x804       ``AVERAGE_LONG``             RO     0x00400000  Long-window average
 0x808       ``HEADROOM_SHORT``           RO     0x00010000  Short-window headroom (LNS)
@@ -187,14 +191,21 @@ a write is seen by the units from the cycle after its access phase. Computation 
 power, limit and DVFS registers at 0x200 to 0x5FF, access RWS) have a programming copy and an
 active copy. Firmware writes the programming copies and then writes 1 to ``CTRL.COMMIT``.
 
-``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. At the first
-boundary with ``COMMIT`` set, every active copy loads its programming copy on the boundary edge and
-``COMMIT`` clears on that same edge, so the units see all new values from cycle 0 of the next
-epoch. The following rules apply to writes in the boundary cycle (cycle 319):
+``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. A commit
+takes place at the first boundary at which ``COMMIT`` is set and ``commit_hold_i`` is low in cycle
+319. Every active copy then loads its programming copy on the boundary edge and ``COMMIT`` clears
+on that same edge, so the units see all new values from cycle 0 of the next epoch. While
+``commit_hold_i`` is high in cycle 319, nothing is copied and ``COMMIT`` stays set.
+
+``commit_pending_o`` is ``COMMIT`` and ``commit_hold_i`` comes from the DVFS sequencer, which starts
+no voltage lower while a commit is pending and holds the commit while a lower is in flight (see the
+table commit during a lower in the DVFS sequencer). A commit is therefore made at most one DVFS
+request lifetime and one epoch after ``COMMIT`` is set. The following rules apply to writes in the
+boundary cycle (cycle 319):
 
 * A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320
   cycles later. If a commit was already pending, that commit still happens on the boundary edge
-  and ``COMMIT`` reads 1 again from cycle 0.
+  (unless held) and ``COMMIT`` reads 1 again from cycle 0.
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
   edge. It joins the next commit.
 
@@ -406,7 +417,6 @@ Register                   Bits           Field                Access Status
 ``DIE_POWER``              16:0           ``LNS``              RO     ``power_status.die_power``
 ``POWER_STATE``            8:0            ``FINISH_CYCLE``     RO     ``power_status.finish_cycle``
 ``POWER_STATE``            16             ``OVERRUN``          RO     ``power_status.overrun``
-``CORE_POWERn``            16:0           ``LNS``              RO     core power of core ``n``
 ``AVERAGE_SHORT``          22:0           ``AVERAGE``          RO     ``limit_status.average[0]``
 ``AVERAGE_LONG``           22:0           ``AVERAGE``          RO     ``limit_status.average[1]``
 ``HEADROOM_SHORT``         16:0           ``LNS``              RO     ``limit_status.headroom[0]``
@@ -435,3 +445,31 @@ of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the 
 access phase, and the thermal unit then clears the invalid state of sensor ``n``. ``DVFS_FAULT``
 drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit reads 1 until the unit
 has cleared its state.
+Flop inventory
+~~~~~~~~~~~~~~
+
+Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
+Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
+listed in the following table, which holds 2,221 bits. ``make synth-units`` counts the flops of
+``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
+the slave is flattened.
+
+=============================== ====== ==============================================================
+State                           Bits   Why it is held
+=============================== ====== ==============================================================
+Fast-path words                 209    Single-copy settings, read back and driven to the units
+Programming copies              873    Shadowed settings as written, returned by reads
+Active copies                   873    Shadowed settings in force, loaded only by a commit
+``CTRL.COMMIT``                 1      Commit request until the next boundary
+``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
+``irq``                         1      Registered interrupt output
+``LNS_STATUS``                  2      Sticky overflow and underflow
+Emergency of the last cycle     8      Rising-edge detection of the emergency source per cluster
+Clear pulses                    16     ``sensor_clear`` and ``fault_clear`` in the cycle after the write
+Event counters                  176    Eleven saturating 16-bit counters
+``pready``                      1      Low in reset and in the first cycle out of reset
+Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
+                                       refused
+Read data                       32     Word addressed in the setup phase, driven in the access phase
+Total                           2,221
+=============================== ====== ==============================================================

@@ -135,6 +135,13 @@ class FastPathModel:
                     and not emergency[cluster] and not self.warning[cluster])
                 for cluster in range(NUM_CLUSTERS)]
 
+    def event_start_now(self):
+        """Droop event start of every cluster in this cycle."""
+        raw = self.raw_warning()
+        emergency = self.emergency()
+        return [int(self.event_start[cluster] is None and bool(raw[cluster] or emergency[cluster]))
+                for cluster in range(NUM_CLUSTERS)]
+
     def critical(self):
         return [sensor.critical for sensor in self.sensors]
 
@@ -282,7 +289,12 @@ class FastPathModel:
                 sensor.y = target
                 sensor.seen_valid = True
             else:
-                sensor.y += (target - sensor.y) >> cfg["filter_shift"]
+                # Rising steps round up so a steady code is reached from below
+                difference = target - sensor.y
+                if difference > 0:
+                    sensor.y += -((-difference) >> cfg["filter_shift"])
+                else:
+                    sensor.y += difference >> cfg["filter_shift"]
         if sensor.seen_valid:
             sensor.temperature = (sensor.y + 64) >> THERMAL_FRACTION
             if sensor.temperature >= cfg["hot_set"]:

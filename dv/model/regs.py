@@ -16,6 +16,7 @@ AVERAGE_ZERO   = 1 << 22
 LOG_BOOT_RATIO = 4 << 10
 BOOT_RATIO     = 16
 BOOT_VCODE     = 64
+IRQ_SOURCES    = 14
 
 RO  = "RO"
 RW  = "RW"
@@ -106,8 +107,8 @@ def _build():
     add("ID", 0x000, RO, Field("ID", 0, 32, ID_VALUE))
     add("CTRL", 0x004, W1S, Field("COMMIT", 0, 1))
     add("TIMESTAMP", 0x008, RO, Field("TIMESTAMP", 0, 32))
-    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, 12))
-    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, 12))
+    add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, IRQ_SOURCES))
+    add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, IRQ_SOURCES))
     add("LNS_STATUS", 0x018, W1C, Field("OVERFLOW", 0, 1), Field("UNDERFLOW", 1, 1))
     for n in range(8):
         add(f"DROOP_COUNT{n}", 0x040 + 4 * n, WC, Field("COUNT", 0, 16))
@@ -183,8 +184,6 @@ def _build():
         add(f"CLUSTER_POWER{n}", 0x700 + 4 * n, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("DIE_POWER", 0x720, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("POWER_STATE", 0x724, RO, Field("FINISH_CYCLE", 0, 9), Field("OVERRUN", 16, 1))
-    for n in range(32):
-        add(f"CORE_POWER{n}", 0x780 + 4 * n, RO, Field("LNS", 0, 17, LNS_ZERO))
     add("AVERAGE_SHORT", 0x800, RO, Field("AVERAGE", 0, 23, AVERAGE_ZERO))
     add("AVERAGE_LONG", 0x804, RO, Field("AVERAGE", 0, 23, AVERAGE_ZERO))
     add("HEADROOM_SHORT", 0x808, RO, Field("LNS", 0, 17, LNS_ZERO))
@@ -203,6 +202,15 @@ def _build():
         Field("BUSY", 0, 8), Field("FAULT", 8, 8), Field("STUCK", 16, 8),
         Field("TIMEOUT", 24, 1), Field("FAULT_RISE", 25, 1))
     add("DVFS_FAULT", 0x914, W1P, Field("FAULT", 0, 8))
+
+    # Telemetry
+    for n in range(8):
+        add(f"ENERGY_LO{n}", TELEMETRY_BASE + 8 * n, RO, Field("ENERGY", 0, 32))
+        add(f"ENERGY_HI{n}", TELEMETRY_BASE + 8 * n + 4, RO, Field("ENERGY", 0, 32))
+    add("DROOP_LOG_POP", 0xC40, RO, Field("ENTRY", 0, 32))
+    add("DROOP_LOG_COUNT", 0xC44, RO, Field("COUNT", 0, 6))
+    add("DROOP_LOG_DROPS", 0xC48, WC, Field("COUNT", 0, 16))
+    add("DROOP_LOG_LEVEL", 0xC4C, RW, Field("LEVEL", 0, 6, 16))
     return regs
 
 
@@ -221,6 +229,9 @@ IRQ_DVFS_FAULT     = 8
 IRQ_DVFS_TIMEOUT   = 9
 IRQ_LNS_OVERFLOW   = 10
 IRQ_LNS_UNDERFLOW  = 11
+IRQ_LOG_LEVEL      = 12
+IRQ_LOG_DROP       = 13
+IRQ_ALL            = (1 << IRQ_SOURCES) - 1
 
 
 class RegisterMap:
@@ -257,19 +268,17 @@ class RegisterMap:
     def defined(self, address):
         if address % 4 or address >= ADDRESS_SPACE:
             return False
-        if TELEMETRY_BASE <= address <= TELEMETRY_END:
-            return False
         return address in self.by_address
 
-    def write_error(self, address, strb=FULL_STROBE):
-        if not self.defined(address):
+    def write_error(self, address, strb=FULL_STROBE, spans_reset=False):
+        if spans_reset or not self.defined(address):
             return True
         if strb != FULL_STROBE:
             return True
         return not self.by_address[address].writable
 
-    def read_error(self, address):
-        return not self.defined(address)
+    def read_error(self, address, spans_reset=False):
+        return spans_reset or not self.defined(address)
 
     def expected_read(self, address):
         """Read value of a mirrored register, or None where it depends on a unit."""
@@ -288,9 +297,13 @@ class RegisterMap:
     def mirror_word(self, address):
         return self.program.get(address, 0)
 
-    def apb_write(self, address, value, strb, cycle=None):
-        """Update the mirror for a write. Returns the expected PSLVERR."""
-        if self.write_error(address, strb):
+    def apb_write(self, address, value, strb, cycle=None, spans_reset=False):
+        """Update the mirror for a write. Returns the expected PSLVERR.
+
+        A transfer whose setup phase falls in reset, or that reset meets, is
+        refused and has no effect.
+        """
+        if self.write_error(address, strb, spans_reset):
             return True
         reg = self.by_address[address]
         if address in self.program:
@@ -304,14 +317,19 @@ class RegisterMap:
     def commit_pending(self):
         return bool(self.commit_writes)
 
-    def boundary(self, cycle):
+    def commit_pending_in(self, cycle):
+        """CTRL.COMMIT as it reads in `cycle`."""
+        return any(when is None or when < cycle for when in self.commit_writes)
+
+    def boundary(self, cycle, hold=False):
         """Boundary edge ending `cycle` (an epoch cycle 319).
 
         A commit or a programming write accepted in that same cycle is left
-        for the next boundary.
+        for the next boundary. A commit held by a DVFS voltage lower stays
+        pending.
         """
         due = [when for when in self.commit_writes if when is None or when < cycle]
-        if not due:
+        if not due or hold:
             return False
         self.commit_writes = [when for when in self.commit_writes if when is not None and when >= cycle]
         for address in self.active:

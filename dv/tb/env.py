@@ -15,6 +15,7 @@ from .clocking import EPOCH_CYCLES, ClockReset
 from .monitors import PortMonitor
 from .responders import PllResponder, RegulatorResponder
 from .scoreboards import IRQ_MODELED, DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
 
@@ -31,6 +32,7 @@ class ChbEnv(uvm_env):
         self.fast_path = FastPathScoreboard("fast_path", self)
         self.release = ReleaseChecker("release", self)
         self.dvfs = DvfsScoreboard("dvfs", self)
+        self.telemetry = TelemetryScoreboard("telemetry", self)
         self.irq = IrqScoreboard("irq", self)
 
     def connect_phase(self):
@@ -57,10 +59,12 @@ class Tb:
         self.fast_path = env.fast_path
         self.release = env.release
         self.dvfs = env.dvfs
+        self.telemetry = env.telemetry
         self.irq = env.irq
         self.dvfs.attach(self, self.fast_path)
         self.fast_path.attach(self)
         self.release.attach(self)
+        self.telemetry.attach(self)
         self.irq.attach(self)
         self.fast_path.fault_source = self.dvfs.stuck_flags
         self.fast_path.dvfs_fault_source = self.dvfs.fault_flag
@@ -69,7 +73,8 @@ class Tb:
         clock = self.clock
         if clock.in_reset or cycle <= clock.release_cycle or clock.epoch_cycle(cycle) != 0:
             return
-        self.regs.boundary(cycle - 1)
+        hold = self.dvfs.enabled and self.dvfs.commit_hold
+        self.regs.boundary(cycle - 1, hold)
         for callback in self.epoch_callbacks:
             callback(clock.epoch(cycle), cycle)
 
@@ -104,19 +109,24 @@ class Tb:
         self.regs.reset()
         return await self.clock.reset(cycles)
 
-    def assert_reset(self):
-        """Assert rst_n now, without releasing it."""
-        self.apb.abort()
+    def assert_reset(self, abort=True):
+        """Assert rst_n now, without releasing it.
+
+        With abort False a transfer in flight is kept on the bus, and the
+        design holds it until the second cycle out of reset.
+        """
+        if abort:
+            self.apb.abort()
         self.clock.assert_reset()
         self.regulators.on_reset()
         self.plls.on_reset()
         self.regs.reset()
 
-    async def assert_reset_async(self, offset_ps):
+    async def assert_reset_async(self, offset_ps, abort=True):
         """Assert rst_n `offset_ps` after the next rising edge, between clock edges."""
         await RisingEdge(self.dut.clk)
         await Timer(offset_ps, unit="ps")
-        self.assert_reset()
+        self.assert_reset(abort)
 
     # ========================================================================
     # Time
@@ -157,7 +167,8 @@ class Tb:
         """Write register `name` and update the model. Returns PSLVERR."""
         register = self.regs.lookup(name)
         error = await self.apb.write(register.address, value, strb)
-        self.regs.apb_write(register.address, value, strb, self.apb.last.cycle)
+        done = self.apb.last
+        self.regs.apb_write(register.address, value, strb, done.cycle, done.spans_reset)
         return error
 
     async def read(self, name):
@@ -206,13 +217,14 @@ class Tb:
         await self.write_field(*self.regs.COMMIT_FIELD, 1)
 
     async def commit_and_wait(self):
-        """Commit, then return in cycle 0 of the epoch where the settings are active."""
+        """Commit, then return in cycle 0 of the epoch where the settings are active.
+
+        A commit held by a DVFS voltage lower takes a later boundary.
+        """
+        commits = self.regs.commits
         await self.commit()
-        accepted = self.apb.last.cycle
-        boundary = self.clock.cycle_of(self.epoch(accepted), EPOCH_CYCLES - 1)
-        if boundary == accepted:
-            boundary += EPOCH_CYCLES
-        await self.until(boundary + 1)
+        while self.regs.commits == commits:
+            await self.clock.until_epoch_cycle(0)
 
 
 class ChbTest(uvm_test):

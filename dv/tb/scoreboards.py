@@ -2,8 +2,10 @@
 # scoreboards.py : fast-path, release, DVFS and interrupt scoreboards
 # ============================================================================
 
-from model.dvfs import DvfsModel, OrderingChecker, dvfs_settings_from
+from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
+from model.dvfs import TICK_SHIFT, TIMER_MAX, DvfsModel, OrderingChecker, dvfs_settings_from
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
+from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 
 from .monitors import Scoreboard
 
@@ -90,7 +92,7 @@ class FastPathScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error:
+            if transfer.write and transfer.effective:
                 self._apply(transfer.addr, transfer.wdata)
 
     def status_snapshot(self):
@@ -107,6 +109,7 @@ class FastPathScoreboard(Scoreboard):
             "stretch": list(model.stretch),
             "ext_active": model.ext_active,
             "last_event": list(model.last_event),
+            "event_start": model.event_start_now(),
         }
         previous = self.history[-1][1] if self.history else None
         for name in ("hot", "critical", "invalid"):
@@ -226,7 +229,7 @@ class ReleaseChecker(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error and transfer.addr == 0x148:
+            if transfer.write and transfer.effective and transfer.addr == 0x148:
                 self.slot_len = transfer.wdata & 0xFF
 
 
@@ -249,6 +252,7 @@ class DvfsScoreboard(Scoreboard):
         self.compare_model = True
         self.stuck_now = [0] * 8
         self.fault_now = 0
+        self.commit_hold = False
         self.history = []
         self.enabled = True
         tb.clock.checkers.append(self._check)
@@ -284,6 +288,7 @@ class DvfsScoreboard(Scoreboard):
             self.previous_settings = dvfs_settings_from(tb.regs)
             self.stuck_now = [0] * 8
             self.fault_now = 0
+            self.commit_hold = False
             self.ack_history.append((tb.regulators.ack_word(), tb.plls.ack_word()))
             self.ack_history.pop(0)
             return
@@ -299,7 +304,7 @@ class DvfsScoreboard(Scoreboard):
 
         # Ordering on the ports
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
-                            freq_ratio, volt_done, freq_lock)
+                            freq_ratio, volt_done, freq_lock, table_now=settings)
         self.compared += 1
 
         # Model against the ports
@@ -326,8 +331,14 @@ class DvfsScoreboard(Scoreboard):
             self.history.pop(0)
         self.stuck_now = self.model.stuck()
         self.fault_now = self.model.any_fault()
+        # Without the model in step, the hold is read from the lowers on the ports
+        if self.compare_model:
+            self.commit_hold = self.model.commit_hold()
+        else:
+            self.commit_hold = self.ordering.lower_in_flight()
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
-                        critical, hot, ext_active, fault_clear=self.clear_next)
+                        critical, hot, ext_active, fault_clear=self.clear_next,
+                        commit_pending=tb.regs.commit_pending_in(cycle))
         self.ack_history.append((volt_done, freq_lock))
         self.ack_history.pop(0)
         self.previous_settings = settings
@@ -337,7 +348,7 @@ class DvfsScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if transfer.write and not transfer.error and transfer.addr == 0x914:
+            if transfer.write and transfer.effective and transfer.addr == 0x914:
                 self.clear_next = transfer.wdata & 0xFF
 
     def status_snapshot(self):
@@ -374,12 +385,17 @@ class DvfsScoreboard(Scoreboard):
         return self._settings_value
 
     def request_bounds(self):
-        """Every request is high for at most N x (B + 1) cycles, B at its largest."""
+        """Every request is high for at most N x 2^K x (Bt + 1) cycles, B at its largest."""
         settings = self.previous_settings
         now = self.tb.cycle
+
+        def cycles(bound):
+            ticks = min(-(-bound >> TICK_SHIFT), TIMER_MAX)
+            return DVFS_CLUSTERS * (ticks + 1) << TICK_SHIFT
+
         bounds = (
-            (self.tb.regulators, 8 * (settings["volt_timeout"] + (255 << settings["volt_slew"]) + 1)),
-            (self.tb.plls, 8 * (settings["pll_timeout"] + 1)),
+            (self.tb.regulators, cycles(settings["volt_timeout"] + (255 << settings["volt_slew"]))),
+            (self.tb.plls, cycles(settings["pll_timeout"])),
         )
         for responder, bound in bounds:
             for shake in responder.log:
@@ -398,16 +414,16 @@ class DvfsScoreboard(Scoreboard):
         super().check()
 
 
-# IRQ_STATUS bits whose sources the fast-path and DVFS models provide
-IRQ_MODELED = 0x31F
-STATUS_MASK = 0xFFF
+# IRQ_STATUS bits whose sources the fast-path, DVFS and telemetry models provide
+IRQ_MODELED = 0x331F
+STATUS_MASK = IRQ_ALL
 COUNT_MAX   = 0xFFFF
 
 
 class IrqScoreboard(Scoreboard):
     """IRQ_STATUS, the irq pin and the droop and DVFS timeout counters.
 
-    Sources come from the fast-path and DVFS models of the same cycle. The
+    Sources come from the fast-path, DVFS and telemetry models of the same cycle. The
     power and limit sources are not modelled here, so the irq pin is only
     compared while IRQ_ENABLE selects modelled sources alone, and status
     reads are compared on the modelled bits.
@@ -473,6 +489,8 @@ class IrqScoreboard(Scoreboard):
         sources |= int(any(rises)) << 1
         sources |= fast["hot_rise"] << 2 | fast["critical_rise"] << 3 | fast["invalid_rise"] << 4
         sources |= (dvfs >> 25 & 1) << 8 | (dvfs >> 24 & 1) << 9
+        log_level, log_drop = tb.telemetry.sources if tb.telemetry.enabled else (0, 0)
+        sources |= log_level << IRQ_LOG_LEVEL | log_drop << IRQ_LOG_DROP
         self.previous_emergency = fast["emergency"]
 
         # Writes accepted in this cycle
@@ -483,7 +501,7 @@ class IrqScoreboard(Scoreboard):
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if not transfer.write or transfer.error:
+            if not transfer.write or not transfer.effective:
                 continue
             if transfer.addr == 0x010:
                 clear_status = transfer.wdata & STATUS_MASK

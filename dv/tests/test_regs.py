@@ -4,14 +4,15 @@
 
 import random
 
-from model.regs import (ADDRESS_SPACE, IRQ_DROOP_END, IRQ_EMERGENCY, RO, RW, RWS, TELEMETRY_BASE,
-                        TELEMETRY_END)
+from model.regs import (ADDRESS_SPACE, IRQ_ALL, IRQ_DROOP_END, IRQ_EMERGENCY, RO, RW, RWS,
+                        TELEMETRY_BASE, TELEMETRY_END)
 from tb import EPOCH_CYCLES, ChbTest, test
 
 SEED_ACCESS_PATTERNS = 0x5EED_0101
 SEED_UNMAPPED        = 0x5EED_0102
 
-COUNT_MAX = 0xFFFF
+COUNT_MAX    = 0xFFFF
+REQUEST_WAIT = 80
 
 
 async def read_expect(tb, errors, name, expected, what=""):
@@ -119,7 +120,7 @@ class SlaveErrors(ChbTest):
                 errors.append(f"write 0x{address:03x}: no PSLVERR")
 
         # Unaligned offsets of a defined register
-        for address in (0x101, 0x102, 0x103, 0x005, 0x54E):
+        for address in (0x101, 0x102, 0x103, 0x005, 0x54E, 0xC42):
             value, error = await tb.apb.read(address)
             if not error or value != 0:
                 errors.append(f"read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}")
@@ -127,16 +128,18 @@ class SlaveErrors(ChbTest):
                 errors.append(f"write 0x{address:03x}: no PSLVERR")
         await read_expect(tb, errors, "MARGIN_DEBOUNCE", 4, " after unaligned writes")
 
-        # Reserved telemetry range, every word
+        # Undefined words of the telemetry range
         for address in range(TELEMETRY_BASE, TELEMETRY_END + 1, 4):
+            if tb.regs.defined(address):
+                continue
             value, error = await tb.apb.read(address)
             if not error or value != 0:
                 errors.append(f"telemetry read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}")
             if not await tb.apb.write(address, 0):
                 errors.append(f"telemetry write 0x{address:03x}: no PSLVERR")
 
-        # Partial strobes on an RW and an RWS register, and on a W1C register
-        for name in ("DROOP_TIMING", "WEIGHT3", "IRQ_ENABLE"):
+        # Partial strobes on RW and RWS registers
+        for name in ("DROOP_TIMING", "WEIGHT3", "IRQ_ENABLE", "DROOP_LOG_LEVEL"):
             before = await tb.read(name)
             for strobe in range(0xF):
                 if not await tb.write(name, 0x1234_5678 ^ strobe, strb=strobe):
@@ -154,7 +157,7 @@ class SlaveErrors(ChbTest):
 
         # Writes to the W1C, WC and W1P registers are accepted
         for name in ("IRQ_STATUS", "LNS_STATUS", "DROOP_COUNT0", "DVFS_TIMEOUT_COUNT",
-                     "SENSOR_INVALID", "DVFS_FAULT"):
+                     "SENSOR_INVALID", "DVFS_FAULT", "DROOP_LOG_DROPS"):
             if await tb.apb.write(tb.regs.lookup(name).address, 0):
                 errors.append(f"{name}: PSLVERR on a full write")
         report(self, errors)
@@ -287,6 +290,100 @@ class ShadowWriteInBoundaryCycle(ChbTest):
         report(self, errors)
 
 
+def first_ratio(tb, cluster, start, stop):
+    """Ratio of the first PLL request of the cluster in [start, stop), or None."""
+    for handshake in tb.plls.log:
+        if handshake.cluster == cluster and start <= handshake.req_cycle < stop:
+            return handshake.payload[0]
+    return None
+
+
+def manual_ratio(tb, cluster):
+    """Manual ratio of the cluster in the model's active copy."""
+    name = "MANUAL_RATIO_LO" if cluster < 4 else "MANUAL_RATIO_HI"
+    return tb.regs.active_field(name, f"RATIO_{cluster}")
+
+
+async def write_ratio_in(tb, cycle, cluster, ratio):
+    name = "MANUAL_RATIO_LO" if cluster < 4 else "MANUAL_RATIO_HI"
+    register = tb.regs.lookup(name)
+    word = register.set_field(tb.regs.mirror_word(register.address), f"RATIO_{cluster}", ratio)
+    await tb.apb.write_accepted_in(cycle, register.address, word)
+    tb.regs.apb_write(register.address, word, 0xF, cycle)
+
+
+def compare_ratios(tb, errors, since, boundary, clusters, what):
+    """Each cluster moves after the boundary exactly when the model's active copy changed."""
+    for cluster, before in clusters.items():
+        after = manual_ratio(tb, cluster)
+        early = first_ratio(tb, cluster, since, boundary + 1)
+        late = first_ratio(tb, cluster, boundary + 1, boundary + REQUEST_WAIT)
+        expected = after if after != before else None
+        if early is not None:
+            errors.append(f"{what}: cluster {cluster} PLL request before the boundary {boundary}")
+        if late != expected:
+            errors.append(f"{what}: cluster {cluster} PLL request {late} after the boundary, "
+                          f"model {expected}")
+
+
+@test()
+class WriteJoinsPendingCommit(ChbTest):
+    """A programming write while COMMIT reads 1 joins the pending commit.
+
+    Manual ratios make the active copy visible as PLL requests. A write
+    accepted in cycle 318 joins the commit on the next boundary edge, and one
+    accepted in cycle 319 waits for the next commit.
+    """
+
+    async def body(self, tb):
+        errors = []
+        tb.dvfs.start()
+
+        # Group A, commit, then cluster 5 while the commit is pending
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (0, 5)}
+        await tb.write_field("MANUAL_RATIO_LO", "RATIO_0", 20)
+        await tb.write_field("DVFS_CTRL", "MANUAL_ENABLE", 1)
+        await tb.until_epoch_cycle(100)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await write_ratio_in(tb, boundary - 1, 5, 26)
+        if not tb.regs.commit_pending_in(boundary - 1):
+            errors.append("model has no commit pending in cycle 318")
+        await tb.until(boundary + REQUEST_WAIT)
+        if (manual_ratio(tb, 0), manual_ratio(tb, 5)) != (20, 26):
+            errors.append(f"model active ratios {manual_ratio(tb, 0)} and {manual_ratio(tb, 5)} "
+                          "after the first commit")
+        compare_ratios(tb, errors, since, boundary, before, "write in cycle 318")
+        await read_expect(tb, errors, "CTRL", 0, " after the first commit")
+
+        # Cluster 1 committed, cluster 6 written in cycle 319 of the same epoch
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (1, 6)}
+        await tb.write_field("MANUAL_RATIO_LO", "RATIO_1", 22)
+        await tb.until_epoch_cycle(100)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await write_ratio_in(tb, boundary, 6, 28)
+        await tb.until(boundary + REQUEST_WAIT)
+        compare_ratios(tb, errors, since, boundary, before, "write in cycle 319")
+        if manual_ratio(tb, 6) == 28:
+            errors.append("model took the cycle 319 write into the commit")
+        await read_expect(tb, errors, "CTRL", 0, " after the second commit")
+
+        # The next commit takes cluster 6
+        since = tb.cycle
+        before = {cluster: manual_ratio(tb, cluster) for cluster in (1, 6)}
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await tb.until(boundary + REQUEST_WAIT)
+        if manual_ratio(tb, 6) != 28:
+            errors.append(f"model active ratio {manual_ratio(tb, 6)} for cluster 6 after the third commit")
+        compare_ratios(tb, errors, since, boundary, before, "commit after the cycle 319 write")
+        tb.dvfs.check()
+        report(self, errors)
+
+
 # ============================================================================
 # Interrupts and counters
 # ============================================================================
@@ -329,7 +426,7 @@ class InterruptStatusW1C(ChbTest):
         await read_expect(tb, errors, "IRQ_STATUS", 1 << IRQ_DROOP_END, " after W1C")
 
         # W1C in the source cycle: set wins
-        await tb.write("IRQ_STATUS", 0xFFF)
+        await tb.write("IRQ_STATUS", IRQ_ALL)
         access = tb.cycle + 10
         tb.cores.schedule_margin(access - 1, 9, 5)
         tb.cores.schedule_margin(access, 9, 63)
@@ -338,7 +435,7 @@ class InterruptStatusW1C(ChbTest):
         status = await tb.read("IRQ_STATUS")
         if not status >> IRQ_EMERGENCY & 1:
             errors.append(f"EMERGENCY cleared by a W1C in its source cycle (0x{status:03x})")
-        await tb.write("IRQ_STATUS", 0xFFF)
+        await tb.write("IRQ_STATUS", IRQ_ALL)
         await tb.cycles(2)
         await read_expect(tb, errors, "IRQ_STATUS", 0, " after the final clear")
         tb.irq.check()
@@ -392,7 +489,7 @@ class CounterSaturation(ChbTest):
 
     async def body(self, tb):
         errors = []
-        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.irq):
+        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
             scoreboard.enabled = False
         for cluster in range(8):
             await tb.write(f"MARGIN_THRESHOLD{cluster}", 10 << 8)
@@ -417,5 +514,11 @@ class CounterSaturation(ChbTest):
             await read_expect(tb, errors, f"DROOP_COUNT{cluster}", COUNT_MAX, " after saturation")
         await tb.write("DROOP_COUNT3", 0)
         await read_expect(tb, errors, "DROOP_COUNT3", 0, " after the clear")
+
+        # The droop log is full and its lost records saturate
+        await read_expect(tb, errors, "DROOP_LOG_COUNT", 32, " after saturation")
+        await read_expect(tb, errors, "DROOP_LOG_DROPS", COUNT_MAX, " after saturation")
+        await tb.write("DROOP_LOG_DROPS", 0)
+        await read_expect(tb, errors, "DROOP_LOG_DROPS", 0, " after the clear")
         await read_expect(tb, errors, "DROOP_COUNT2", COUNT_MAX, " beside the clear")
         report(self, errors)

@@ -11,9 +11,9 @@ import gen_chb_regs as regmap  # noqa: E402
 
 NUM_CLUSTERS = 8
 NUM_SENSORS = 8
-NUM_CORES = 32
 NUM_EVENTS = 8
 NUM_OP_POINTS = 16
+FULL_STROBE = 0xF
 
 BY_NAME = {register.name: register for register in regmap.REGISTERS}
 
@@ -196,11 +196,29 @@ def expected_settings(image):
     }
 
 
+# ============================================================================
+# Transfer outcome
+# ============================================================================
+def write_outcome(image, offset, data, strb=FULL_STROBE, spans_reset=False):
+    """PSLVERR of a write and the register image after it.
+
+    A write whose setup phase falls in reset, or that reset meets before it
+    completes, is refused and changes nothing.
+    """
+    register = next((item for item in regmap.REGISTERS if offset in item.offsets()), None)
+    if spans_reset or register is None or strb != FULL_STROBE or register.access == "RO":
+        return 1, dict(image)
+    updated = dict(image)
+    if register.access in ("RW", "RWS"):
+        updated[offset] = data & register.mask()
+    return 0, updated
+
+
 FAST_STRUCTS = ("margin_cfg", "droop_cfg", "thermal_cfg")
 COMPUTATION_STRUCTS = ("act_cfg", "power_cfg", "limit_cfg", "dvfs_cfg")
 
 
-def expected_status_registers(margin, droop, thermal, power, core_power, limit, dvfs):
+def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
     """Offset to expected value of every read-only status register."""
     words = {}
 
@@ -222,8 +240,6 @@ def expected_status_registers(margin, droop, thermal, power, core_power, limit, 
         put("CLUSTER_POWER", c, power["cluster_power"][c])
     put("DIE_POWER", 0, power["die_power"])
     put("POWER_STATE", 0, power["finish_cycle"] | power["overrun"] << 16)
-    for n in range(NUM_CORES):
-        put("CORE_POWER", n, core_power[n])
     put("AVERAGE_SHORT", 0, limit["average"][0])
     put("AVERAGE_LONG", 0, limit["average"][1])
     put("HEADROOM_SHORT", 0, limit["headroom"][0])

@@ -418,6 +418,9 @@ module chb_regs_settings
   a_active_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
     !commit |=> $stable(active_value));
+
+  c_limit_written_mid_epoch : cover property (@(posedge clk) disable iff (!rst_n)
+    write_i && (comp_select[C_LIMIT] || comp_select[C_LIMIT+1]) && !epoch_last_i);
 `endif
 
 endmodule

@@ -360,6 +360,9 @@ module chb_thermal
   a_count_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     sample_live && !invalid_old |-> hidden_old.invalid_count != '1);
+
+  c_invalid_at_critical : cover property (@(posedge clk) disable iff (!rst_n)
+    sample_live && !sample_ok && critical_old && temperature_old == cfg_i.crit_set);
 `endif
 
 endmodule

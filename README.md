@@ -83,6 +83,8 @@ The cover points below are written as `cover property` in the assertion section 
 | `c_db_at_essential_zero` | `chb_lns_unit` | Effective subtraction with r at the essential-zero point |
 | `c_db_equal_operands` | `chb_lns_unit` | Subtraction of equal operands (x - x) |
 | `c_all_cores_saturated` | `chb_activity_acc` | Last window of all 32 cores saturated |
+| `c_invalid_at_critical` | `chb_thermal` | Invalid code while critical at exactly the critical set threshold |
+| `c_limit_written_mid_epoch` | `chb_regs_settings` | Power limit written outside the boundary cycle |
 
 ## Measured results
 

@@ -11,7 +11,8 @@ operators and appends the rows to TABLE. Earlier rows are kept as they are.
 Given FILEs, lines are drawn from those RTL files only.
 
 --relocate follows rows whose line has moved: a row whose line no longer
-reads its old text, and whose old text appears exactly once in its file,
+reads its old text, and whose old text appears exactly once in its file
+(spacing aside, so a reformatted line still counts),
 takes that line number, and a row whose text is gone
 (or is no longer unique) leaves the table and is listed.
 """
@@ -134,10 +135,11 @@ def relocate(table):
         fields = line.split("\t")
         source = (ROOT / fields[1]).read_text().splitlines()
         number = int(fields[2])
-        if number <= len(source) and source[number - 1].strip() == fields[4]:
+        if number <= len(source) and source[number - 1].split() == fields[4].split():
             kept.append(line)
             continue
-        hits = [number for number, text in enumerate(source, start=1) if text.strip() == fields[4]]
+        hits = [number for number, text in enumerate(source, start=1)
+                if text.split() == fields[4].split()]
         if len(hits) == 1:
             fields[2] = str(hits[0])
             kept.append("\t".join(fields))

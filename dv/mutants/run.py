@@ -47,7 +47,7 @@ def prepare(row):
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     current = lines[row["line"] - 1]
-    if current.strip() != row["old"]:
+    if current.split() != row["old"].split():
         raise ValueError(f"{row['id']}: line {row['line']} of {row['file']} no longer reads "
                          f"'{row['old']}'")
     indent = current[:len(current) - len(current.lstrip())]

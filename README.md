@@ -107,8 +107,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | DVFS ordering, request bounds and commit hold during a lower, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.5%, 99.3% (lowest file 90.9%, 96.7%) | `make coverage` |
-| Cover points hit | all | 6 of 6 | `make coverage` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.6%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
+| Cover points hit | all | 8 of 8 | `make coverage` |
 | Mutants killed or proved equivalent, of 30 deliberate one-line faults | 30 | 27 killed, 3 equivalent | `make mutants` |
 | Whole block, cells | 40,000 | 40,039 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 594.2 ps, 943.5 ps | `make synth` |
@@ -160,8 +160,8 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   steps may cover fewer than 20 clock cycles. The DVFS harness uses `chb_formal_clock` for this.
 - Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
-- Verilator 5.052 never counts a case item that returns from a function, so those items of the
-  limit controller's operand select are excluded from coverage although they run.
+- Verilator 5.052 never counts a case item that returns from a function. No RTL uses that form
+  now, and a new one would show as unhit lines although it runs.
 - `make pnr` and the gate-level simulation from unknown state have not been run.
 - The activity accumulator keeps its partial sums in a ring that shifts every cycle. This saves the
   clock gates and the select logic but toggles 768 flops every cycle in the always-on island.

@@ -5,16 +5,16 @@
 module chb_activity_acc
   import chb_pkg::*;
 #(
-    parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
-    input  chb_act_cfg_t                                                      cfg_i,
-    input  logic         [EPOCH_CYCLE_W-1:0]                                  epoch_cycle_i,
-    input  logic         [CFG.num_cores-1:0][NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc_i,
-    output logic                                                              sum_valid_o,
-    output logic         [              4:0]                                  sum_core_o,
-    output logic         [   ACTIVITY_W-1:0]                                  sum_o
+  input  logic                                                              clk,
+  input  logic                                                              rst_n,
+  input  chb_act_cfg_t                                                      cfg_i,
+  input  logic         [EPOCH_CYCLE_W-1:0]                                  epoch_cycle_i,
+  input  logic         [CFG.num_cores-1:0][NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc_i,
+  output logic                                                              sum_valid_o,
+  output logic         [              4:0]                                  sum_core_o,
+  output logic         [   ACTIVITY_W-1:0]                                  sum_o
 );
 
   // verilog_format: off
@@ -84,23 +84,23 @@ module chb_activity_acc
 
       assign increment = event_inc_i[core][event_index];
 
-      assign sum_0 = (stored_q[0] && keep) ^ increment[0];
-      assign carry_1 = stored_q[0] && keep && increment[0];
+      assign sum_0     = (stored_q[0] && keep) ^ increment[0];
+      assign carry_1   = stored_q[0] && keep && increment[0];
 
       chb_full_adder u_bit_1 (
-          .a_i      (!(stored_q[1] || clear[core])),
-          .b_i      (increment[1]),
-          .carry_i  (carry_1),
-          .carry_n_o(carry_2_n),
-          .sum_n_o  (sum_1_n)
+        .a_i      (!(stored_q[1] || clear[core])),
+        .b_i      (increment[1]),
+        .carry_i  (carry_1),
+        .carry_n_o(carry_2_n),
+        .sum_n_o  (sum_1_n)
       );
 
       chb_full_adder u_bit_2 (
-          .a_i      (!(stored_q[2] && keep)),
-          .b_i      (!increment[2]),
-          .carry_i  (carry_2_n),
-          .carry_n_o(carry_3),
-          .sum_n_o  (sum_2)
+        .a_i      (!(stored_q[2] && keep)),
+        .b_i      (!increment[2]),
+        .carry_i  (carry_2_n),
+        .carry_n_o(carry_3),
+        .sum_n_o  (sum_2)
       );
 
       assign high = (stored_q[COUNT_W-1:LOW_W] & {(COUNT_W - LOW_W) {keep}})
@@ -153,30 +153,30 @@ module chb_activity_acc
     end
 
     chb_ripple_adder #(
-        .A_W(COUNT_W),
-        .B_W(COUNT_W - 1)
+      .A_W(COUNT_W),
+      .B_W(COUNT_W - 1)
     ) u_low_pair (
-        .a_i  (row[1]),
-        .b_i  (row[0][COUNT_W-1:1]),
-        .sum_o(low_pair[COUNT_W+1:1])
+      .a_i  (row[1]),
+      .b_i  (row[0][COUNT_W-1:1]),
+      .sum_o(low_pair[COUNT_W+1:1])
     );
 
     chb_ripple_adder #(
-        .A_W(COUNT_W),
-        .B_W(COUNT_W - 1)
+      .A_W(COUNT_W),
+      .B_W(COUNT_W - 1)
     ) u_high_pair (
-        .a_i  (row[3]),
-        .b_i  (row[2][COUNT_W-1:1]),
-        .sum_o(high_pair[COUNT_W+1:1])
+      .a_i  (row[3]),
+      .b_i  (row[2][COUNT_W-1:1]),
+      .sum_o(high_pair[COUNT_W+1:1])
     );
 
     chb_ripple_adder #(
-        .A_W(COUNT_W + 2),
-        .B_W(COUNT_W)
+      .A_W(COUNT_W + 2),
+      .B_W(COUNT_W)
     ) u_sum (
-        .a_i  (high_pair),
-        .b_i  (low_pair[COUNT_W+1:2]),
-        .sum_o(sum)
+      .a_i  (high_pair),
+      .b_i  (low_pair[COUNT_W+1:2]),
+      .sum_o(sum)
     );
 
     assign low_pair[0]          = row[0][0];
@@ -218,34 +218,34 @@ module chb_activity_acc
 
   for (genvar pair_index = 0; pair_index < PAIRS; pair_index++) begin : g_pair
     chb_ripple_adder #(
-        .A_W(TERM_W),
-        .B_W(TERM_W)
+      .A_W(TERM_W),
+      .B_W(TERM_W)
     ) u_adder (
-        .a_i  (term[2*pair_index]),
-        .b_i  (term[2*pair_index+1]),
-        .sum_o(pair[pair_index])
+      .a_i  (term[2*pair_index]),
+      .b_i  (term[2*pair_index+1]),
+      .sum_o(pair[pair_index])
     );
   end
 
   for (genvar quad_index = 0; quad_index < 2; quad_index++) begin : g_quad
     chb_ripple_adder #(
-        .A_W  (PAIR_W),
-        .B_W  (PAIR_W),
-        .PHASE(1'b1)
+      .A_W  (PAIR_W),
+      .B_W  (PAIR_W),
+      .PHASE(1'b1)
     ) u_adder (
-        .a_i  (pair[2*quad_index]),
-        .b_i  (pair[2*quad_index+1]),
-        .sum_o(quad[quad_index])
+      .a_i  (pair[2*quad_index]),
+      .b_i  (pair[2*quad_index+1]),
+      .sum_o(quad[quad_index])
     );
   end
 
   chb_ripple_adder #(
-      .A_W(PAIR_W + 1),
-      .B_W(PAIR_W + 1)
+    .A_W(PAIR_W + 1),
+    .B_W(PAIR_W + 1)
   ) u_weighted (
-      .a_i  (quad[0]),
-      .b_i  (quad[1]),
-      .sum_o(weighted)
+    .a_i  (quad[0]),
+    .b_i  (quad[1]),
+    .sum_o(weighted)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,12 +276,12 @@ module chb_activity_acc
   assign partial_read = s2_first ? '0 : partial_q[0];
 
   chb_ripple_adder #(
-      .A_W(ACTIVITY_W),
-      .B_W(WEIGHTED_W)
+    .A_W(ACTIVITY_W),
+    .B_W(WEIGHTED_W)
   ) u_total (
-      .a_i  (partial_read),
-      .b_i  (s2_weighted),
-      .sum_o(total)
+    .a_i  (partial_read),
+    .b_i  (s2_weighted),
+    .sum_o(total)
   );
 
   assign saturated = total[ACTIVITY_W] ? SUM_MAX : total[ACTIVITY_W-1:0];
@@ -379,8 +379,8 @@ module chb_activity_acc
   assert property (@(posedge clk) disable iff (!rst_n)
     total > TOTAL_W'(SUM_MAX) |-> saturated == SUM_MAX);
 
-  c_all_cores_saturated : cover property (@(posedge clk) disable iff (!rst_n)
-    &saturated_cores);
+  c_all_cores_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) &saturated_cores);
 `endif
 
 endmodule

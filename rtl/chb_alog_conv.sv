@@ -5,15 +5,15 @@
 module chb_alog_conv
   import chb_pkg::*;
 #(
-    parameter type req_t = chb_alog_req_t,
-    parameter type rsp_t = chb_alog_rsp_t
+  parameter type req_t = chb_alog_req_t,
+  parameter type rsp_t = chb_alog_rsp_t
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic req_valid_i,
-    input  req_t req_i,
-    output logic rsp_valid_o,
-    output rsp_t rsp_o
+  input  logic clk,
+  input  logic rst_n,
+  input  logic req_valid_i,
+  input  req_t req_i,
+  output logic rsp_valid_o,
+  output rsp_t rsp_o
 );
 
   // verilog_format: off
@@ -60,9 +60,9 @@ module chb_alog_conv
   assign step     = fraction[STEP_W-1:0];
 
   chb_alog_table u_table (
-      .segment_i(fraction[LNS_FRAC_W-1-:SEGMENT_W]),
-      .lower_o  (lower_node),
-      .delta_o  (delta)
+    .segment_i(fraction[LNS_FRAC_W-1-:SEGMENT_W]),
+    .lower_o  (lower_node),
+    .delta_o  (delta)
   );
 
   // Residual nodes are never negative, so the interpolated residual is not either

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module chb_alog_table (
-    input  logic        [ 4:0] segment_i,
-    output logic        [11:0] lower_o,
-    output logic signed [ 9:0] delta_o
+  input  logic        [ 4:0] segment_i,
+  output logic        [11:0] lower_o,
+  output logic signed [ 9:0] delta_o
 );
 
   // verilog_format: off

@@ -5,33 +5,33 @@
 module chb_apb_slave
   import chb_pkg::*;
 (
-  input  logic                    clk,
+  input logic clk,
   // The assertion samplers read rst_n as data
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                    rst_n,
+  input logic rst_n,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  logic [APB_ADDR_W-1:0]   paddr_i,
+  input  logic [  APB_ADDR_W-1:0] paddr_i,
   input  logic                    psel_i,
   input  logic                    penable_i,
   input  logic                    pwrite_i,
-  input  logic [APB_DATA_W-1:0]   pwdata_i,
+  input  logic [  APB_DATA_W-1:0] pwdata_i,
   input  logic [APB_DATA_W/8-1:0] pstrb_i,
   // Protection type is ignored by policy
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [2:0]              pprot_i,
+  input  logic [             2:0] pprot_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                    pready_o,
-  output logic [APB_DATA_W-1:0]   prdata_o,
+  output logic [  APB_DATA_W-1:0] prdata_o,
   output logic                    pslverr_o,
 
   output logic                    bus_setup_o,
   output logic                    bus_write_o,
   output logic                    bus_read_o,
-  output logic [APB_ADDR_W-1:0]   bus_addr_o,
-  output logic [APB_DATA_W-1:0]   bus_wdata_o,
+  output logic [  APB_ADDR_W-1:0] bus_addr_o,
+  output logic [  APB_DATA_W-1:0] bus_wdata_o,
   output logic [APB_DATA_W/8-1:0] bus_wstrb_o,
-  input  logic [APB_DATA_W-1:0]   bus_rdata_i,
+  input  logic [  APB_DATA_W-1:0] bus_rdata_i,
   input  logic                    bus_error_i
 );
 
@@ -65,7 +65,7 @@ module chb_apb_slave
     end
   end
 
-  assign granted = access && setup_seen;
+  assign granted     = access && setup_seen;
 
   // ==========================================================================
   // Register bus
@@ -112,14 +112,23 @@ module chb_apb_slave
   a_stable_into_access :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel_i && (!penable_i || !pready_o)
-    |=> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i));
+    |=> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  ));
 
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(bus_write_o && bus_read_o));
 
   a_read_data_of_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel_i && !penable_i |=> prdata_o == $past(bus_rdata_i));
+  assert property (@(posedge clk) disable iff (!rst_n) psel_i && !penable_i |=> prdata_o == $past(
+      bus_rdata_i
+  ));
 `endif
 
 endmodule

@@ -28,9 +28,9 @@ module chb_droop_seq
   output chb_droop_status_t                                        status_o
 );
 
-  localparam int unsigned NC      = CFG.num_cores;
-  localparam int unsigned NCL     = CFG.num_clusters;
-  localparam int unsigned CPC     = NC / NCL;
+  localparam int unsigned NC = CFG.num_cores;
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned CPC = NC / NCL;
   localparam int unsigned COUNT_W = $bits(cfg_i.hold);
 
   typedef logic [THROTTLE_W-1:0] level_t;
@@ -53,9 +53,9 @@ module chb_droop_seq
 
   // The programmed levels are common to all clusters, so the largest request
   // for each mix of warning and critical is formed once, indexed by {critical, warning}
-  assign ext_request  = ext_active_i ? cfg_i.ext_level : '0;
-  assign warn_request = (cfg_i.warn_level > ext_request) ? cfg_i.warn_level : ext_request;
-  assign crit_request = (cfg_i.crit_level > ext_request) ? cfg_i.crit_level : ext_request;
+  assign ext_request       = ext_active_i ? cfg_i.ext_level : '0;
+  assign warn_request      = (cfg_i.warn_level > ext_request) ? cfg_i.warn_level : ext_request;
+  assign crit_request      = (cfg_i.crit_level > ext_request) ? cfg_i.crit_level : ext_request;
 
   assign shared_request[0] = ext_request;
   assign shared_request[1] = warn_request;
@@ -245,8 +245,9 @@ module chb_droop_seq
     assert property (@(posedge clk) disable iff (!rst_n) step[c] |-> level_q[c] != '0);
 
     a_raise_at_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      raise[c] |=> level_q[c] == $past(request[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) raise[c] |=> level_q[c] == $past(
+        request[c]
+    ));
 
     a_stretch_only_at_max :
     assert property (@(posedge clk) disable iff (!rst_n) stretch_o[c] |-> level_q[c] == LEVEL_MAX);
@@ -260,8 +261,9 @@ module chb_droop_seq
       throttle_o[n] < throttle_prev[n] |-> throttle_prev[n] - throttle_o[n] == level_t'(1));
 
     a_fall_after_visit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      throttle_o[n] < throttle_prev[n] |-> $past(slot_start_i && slot_index_i == SLOT_W'(n / CPC)));
+    assert property (@(posedge clk) disable iff (!rst_n) throttle_o[n] < throttle_prev[n] |-> $past(
+        slot_start_i && slot_index_i == SLOT_W'(n / CPC)
+    ));
 
   end
 `endif

@@ -27,15 +27,15 @@ module chb_dvfs_seq
   output chb_dvfs_status_t                                     status_o
 );
 
-  localparam int unsigned NCL        = CFG.num_clusters;
+  localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
-  localparam int unsigned PHASE_W    = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
-  localparam int unsigned TIMER_W    = CFG.dvfs_timer_w;
+  localparam int unsigned PHASE_W = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
+  localparam int unsigned TIMER_W = CFG.dvfs_timer_w;
   // A 16-bit timeout plus a code step of 255 shifted by up to 7
-  localparam int unsigned BOUND_W    = 17;
-  localparam int unsigned SCALED_W   = TIMER_W + TICK_SHIFT;
-  localparam int unsigned COMPARE_W  = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
-  localparam int unsigned TOP_OP     = NUM_OP_POINTS - 1;
+  localparam int unsigned BOUND_W = 17;
+  localparam int unsigned SCALED_W = TIMER_W + TICK_SHIFT;
+  localparam int unsigned COMPARE_W = (SCALED_W > BOUND_W) ? SCALED_W : BOUND_W;
+  localparam int unsigned TOP_OP = NUM_OP_POINTS - 1;
 
   localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
   localparam logic [VCODE_W-1:0] BOOT_VCODE = VCODE_W'(CFG.boot_vcode);
@@ -92,25 +92,25 @@ module chb_dvfs_seq
   localparam int unsigned CONTROL_W = $bits(control_t);
 
   localparam control_t CONTROL_RESET = '{
-    state:     ST_IDLE,
-    elapsed:   '0,
-    retry:     1'b0,
-    lowered:   1'b0,
-    uncertain: 1'b0
+      state: ST_IDLE,
+      elapsed: '0,
+      retry: 1'b0,
+      lowered: 1'b0,
+      uncertain: 1'b0
   };
 
   localparam pins_t PINS_RESET = '{
-    freq_req:    1'b0,
-    freq_ratio:  BOOT_RATIO,
-    volt_req:    1'b0,
-    volt_target: BOOT_VCODE,
-    volt_slew:   '0,
-    ratio:       BOOT_RATIO,
-    vcode:       BOOT_VCODE,
-    busy:        1'b0,
-    fault:       1'b0,
-    stuck:       1'b0,
-    lowering:    1'b0
+      freq_req: 1'b0,
+      freq_ratio: BOOT_RATIO,
+      volt_req: 1'b0,
+      volt_target: BOOT_VCODE,
+      volt_slew: '0,
+      ratio: BOOT_RATIO,
+      vcode: BOOT_VCODE,
+      busy: 1'b0,
+      fault: 1'b0,
+      stuck: 1'b0,
+      lowering: 1'b0
   };
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
@@ -121,10 +121,8 @@ module chb_dvfs_seq
   // First entry whose ratio reaches the argument, else the top entry, which
   // therefore needs no comparator of its own
   function automatic logic [VCODE_W-1:0] need_code(
-    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
-    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
-    input logic [RATIO_W-1:0]                    ratio
-  );
+      input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+      input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode, input logic [RATIO_W-1:0] ratio);
     logic seen;
     logic first;
     seen      = 1'b0;
@@ -137,10 +135,8 @@ module chb_dvfs_seq
     need_code |= seen ? '0 : op_vcode[TOP_OP];
   endfunction
 
-  function automatic logic [RATIO_W-1:0] min_ratio(
-    input logic [RATIO_W-1:0] a,
-    input logic [RATIO_W-1:0] b
-  );
+  function automatic logic [RATIO_W-1:0] min_ratio(input logic [RATIO_W-1:0] a,
+                                                   input logic [RATIO_W-1:0] b);
     min_ratio = (a < b) ? a : b;
   endfunction
 
@@ -149,9 +145,9 @@ module chb_dvfs_seq
   // ==========================================================================
   // Acknowledges come through two synchronizer flops that leave reset low, so
   // the visits of the first two cycles change nothing.
-  logic [1:0]         warmup_q;
+  logic [        1:0] warmup_q;
   logic               engine_on;
-  logic [NCL-1:0]     visiting;
+  logic [    NCL-1:0] visiting;
   logic [PHASE_W-1:0] phase;
   logic               tick;
 
@@ -177,18 +173,18 @@ module chb_dvfs_seq
   // ==========================================================================
   // Control state rotates one place per cycle, so the visited cluster is always
   // at the head. Fields the pins hold anyway are read back from them.
-  logic    [CONTROL_W-1:0]        ring          [NCL];
-  control_t                       head;
-  control_t                       tail;
-  engine_t                        current;
-  engine_t                        next;
-  pins_t                          pins          [NCL];
-  pins_t                          pins_next;
-  pins_t                          visited;
-  logic    [RATIO_W-1:0]          manual_visited;
-  logic    [RATIO_W-1:0]          target_visited;
-  logic    [NCL-1:0]              clear_pending;
-  logic    [NCL-1:0]              lowering;
+  logic     [CONTROL_W-1:0] ring           [NCL];
+  control_t                 head;
+  control_t                 tail;
+  engine_t                  current;
+  engine_t                  next;
+  pins_t                    pins           [NCL];
+  pins_t                    pins_next;
+  pins_t                    visited;
+  logic     [  RATIO_W-1:0] manual_visited;
+  logic     [  RATIO_W-1:0] target_visited;
+  logic     [      NCL-1:0] clear_pending;
+  logic     [      NCL-1:0] lowering;
 
   assign head = control_t'(ring[0] ^ stage_polarity(0));
 
@@ -198,7 +194,7 @@ module chb_dvfs_seq
     manual_visited = '0;
     target_visited = '0;
     for (int c = 0; c < NCL; c++) begin
-      visited        |= visiting[c] ? pins[c] : '0;
+      visited |= visiting[c] ? pins[c] : '0;
       manual_visited |= visiting[c] ? cfg_i.manual_ratio[c] : '0;
       target_visited |= visiting[c] ? target_ratio_i[c] : '0;
     end
@@ -339,12 +335,12 @@ module chb_dvfs_seq
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
   // Wait bounds in visits, elapsed time in ticks
-  logic [VCODE_W:0]     difference;
-  logic [VCODE_W-1:0]   distance;
-  logic [BOUND_W-1:0]   bound;
+  logic [    VCODE_W:0] difference;
+  logic [  VCODE_W-1:0] distance;
+  logic [  BOUND_W-1:0] bound;
   logic [COMPARE_W-1:0] scaled;
   logic                 expired;
-  logic [TIMER_W-1:0]   counted;
+  logic [  TIMER_W-1:0] counted;
 
   always_comb begin
     difference = {1'b0, current.volt_target} - {1'b0, current.vcode};
@@ -380,7 +376,7 @@ module chb_dvfs_seq
   logic rule_lower;
 
   assign rule_raise = !fault_now && (current.vcode < need);
-  assign rule_freq  = (target != current.ratio) && (need <= current.vcode);
+  assign rule_freq = (target != current.ratio) && (need <= current.vcode);
   assign rule_lower = !fault_now && !commit_pending_i && current.lowered && (target == current.ratio)
                     && (current.vcode > need || current.uncertain);
 
@@ -408,14 +404,13 @@ module chb_dvfs_seq
           next.state     = ST_VOLT_DRAIN;
           next.elapsed   = '0;
         end else if (expired) begin
-          timeout_event  = 1'b1;
-          next.vcode     = (current.volt_target < current.vcode) ? current.volt_target
-                                                                 : current.vcode;
+          timeout_event = 1'b1;
+          next.vcode = (current.volt_target < current.vcode) ? current.volt_target : current.vcode;
           next.uncertain = 1'b1;
-          next.retry     = !current.retry;
-          next.fault     = fault_now || current.retry;
-          next.state     = ST_VOLT_DRAIN;
-          next.elapsed   = '0;
+          next.retry = !current.retry;
+          next.fault = fault_now || current.retry;
+          next.state = ST_VOLT_DRAIN;
+          next.elapsed = '0;
         end else begin
           next.elapsed = counted;
         end
@@ -570,10 +565,8 @@ module chb_dvfs_seq
 
   // Written apart from need_code so the checks do not share its structure
   function automatic logic [VCODE_W-1:0] table_need(
-    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
-    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode,
-    input logic [RATIO_W-1:0]                    ratio
-  );
+      input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+      input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode, input logic [RATIO_W-1:0] ratio);
     table_need = op_vcode[TOP_OP];
     for (int i = TOP_OP; i >= 0; i--) begin
       if (op_ratio[i] >= ratio) begin
@@ -591,10 +584,8 @@ module chb_dvfs_seq
     op_vcode_past <= cfg_i.op_vcode;
   end
 
-  function automatic logic table_ordered(
-    input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
-    input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode
-  );
+  function automatic logic table_ordered(input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
+                                         input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode);
     table_ordered = 1'b1;
     for (int i = 0; i < TOP_OP; i++) begin
       table_ordered &= (op_ratio[i] <= op_ratio[i+1]) && (op_vcode[i] <= op_vcode[i+1]);
@@ -616,11 +607,9 @@ module chb_dvfs_seq
 
   // Helper invariants, also stated in the proof harness for k-induction
   // Wait bound in visits of a cluster that is not at the engine
-  function automatic logic [BOUND_W-1:0] held_bound(input state_e             state,
-                                                    input logic               uncertain,
-                                                    input logic [VCODE_W-1:0] request_code,
-                                                    input logic [VCODE_W-1:0] vcode,
-                                                    input logic [SLEW_W-1:0]  request_slew);
+  function automatic logic [BOUND_W-1:0] held_bound(
+      input state_e state, input logic uncertain, input logic [VCODE_W-1:0] request_code,
+      input logic [VCODE_W-1:0] vcode, input logic [SLEW_W-1:0] request_slew);
     logic [VCODE_W-1:0] step;
     if (uncertain) begin
       step = '1;
@@ -657,7 +646,7 @@ module chb_dvfs_seq
   // Bound in ticks of a wait, as the engine evaluates it at a tick visit
   function automatic logic [BOUND_W-1:0] ticks_of(input logic [BOUND_W-1:0] visits);
     logic [BOUND_W:0] rounded;
-    rounded  = ({1'b0, visits} + (BOUND_W + 1)'((2 ** TICK_SHIFT) - 1)) >> TICK_SHIFT;
+    rounded = ({1'b0, visits} + (BOUND_W + 1)'((2 ** TICK_SHIFT) - 1)) >> TICK_SHIFT;
     ticks_of = (rounded > (BOUND_W + 1)'((2 ** TIMER_W) - 1)) ? BOUND_W'((2 ** TIMER_W) - 1)
                                                               : BOUND_W'(rounded);
   endfunction
@@ -667,39 +656,61 @@ module chb_dvfs_seq
     current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN});
 
   for (genvar c = 0; c < NCL; c++) begin : g_assert_cluster
-    logic [INDEX_W:0]   offset;
+    logic [  INDEX_W:0] offset;
     logic [INDEX_W-1:0] position;
 
     // Voltage and frequency ordering
     a_freq_supported :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(freq_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
-      |-> table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]) <= status_o.vcode[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        freq_req_o[c]
+    ) && table_ordered(
+        op_ratio_past, op_vcode_past
+    ) |-> table_need(
+        op_ratio_past, op_vcode_past, freq_ratio_o[c]
+    ) <= status_o.vcode[c]);
 
     a_volt_sufficient :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(volt_req_o[c]) && table_ordered(op_ratio_past, op_vcode_past)
-      |-> volt_target_o[c] >= table_need(op_ratio_past, op_vcode_past, status_o.ratio[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        volt_req_o[c]
+    ) && table_ordered(
+        op_ratio_past, op_vcode_past
+    ) |-> volt_target_o[c] >= table_need(
+        op_ratio_past, op_vcode_past, status_o.ratio[c]
+    ));
 
     a_one_rail :
     assert property (@(posedge clk) disable iff (!rst_n) !(freq_req_o[c] && volt_req_o[c]));
 
     // Four-phase handshakes
     a_volt_rise_ack_low :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(volt_req_o[c]) |-> !$past(volt_done_i[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        volt_req_o[c]
+    ) |-> !$past(
+        volt_done_i[c]
+    ));
 
     a_freq_rise_ack_low :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(freq_req_o[c]) |-> !$past(freq_lock_i[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        freq_req_o[c]
+    ) |-> !$past(
+        freq_lock_i[c]
+    ));
 
     a_volt_payload_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      volt_req_o[c] && $past(volt_req_o[c]) |-> $stable(volt_target_o[c]) && $stable(volt_slew_o[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) volt_req_o[c] && $past(
+        volt_req_o[c]
+    ) |-> $stable(
+        volt_target_o[c]
+    ) && $stable(
+        volt_slew_o[c]
+    ));
 
     a_freq_payload_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      freq_req_o[c] && $past(freq_req_o[c]) |-> $stable(freq_ratio_o[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) freq_req_o[c] && $past(
+        freq_req_o[c]
+    ) |-> $stable(
+        freq_ratio_o[c]
+    ));
 
     // Bounded waits
     a_volt_request_ends :
@@ -723,14 +734,14 @@ module chb_dvfs_seq
       |=> status_o.stuck[c]);
 
     // Pins match the control state wherever it is on the ring
-    assign offset   = (INDEX_W + 1)'(c + NCL) - {1'b0, visit};
+    assign offset = (INDEX_W + 1)'(c + NCL) - {1'b0, visit};
     assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
                                                                 : offset);
 
-    state_e             held_state;
-    logic               held_retry;
-    logic               held_uncertain;
-    logic [TIMER_W-1:0] held_elapsed;
+    state_e               held_state;
+    logic                 held_retry;
+    logic                 held_uncertain;
+    logic   [TIMER_W-1:0] held_elapsed;
 
     assign held_state     = held_control(position).state;
     assign held_retry     = held_control(position).retry;
@@ -750,17 +761,21 @@ module chb_dvfs_seq
                       && (volt_target_o[c] <= status_o.vcode[c]));
 
     a_idle_no_retry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (held_state == ST_IDLE) |-> !held_retry);
+    assert property (@(posedge clk) disable iff (!rst_n) (held_state == ST_IDLE) |-> !held_retry);
 
     a_elapsed_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      timeouts_moved || BOUND_W'(held_elapsed) <= ticks_of(held_bound(held_state, held_uncertain, pins[c].volt_target,
-                                                     pins[c].vcode, pins[c].volt_slew)));
+      timeouts_moved || BOUND_W'(held_elapsed) <= ticks_of(
+        held_bound(
+            held_state, held_uncertain, pins[c].volt_target, pins[c].vcode, pins[c].volt_slew)
+    ));
 
     a_no_lower_while_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(lowering[c]) |-> !$past(commit_pending_i));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        lowering[c]
+    ) |-> !$past(
+        commit_pending_i
+    ));
 
   end
 `endif

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module chb_full_adder (
-    input  logic a_i,
-    input  logic b_i,
-    input  logic carry_i,
-    output logic carry_n_o,
-    output logic sum_n_o
+  input  logic a_i,
+  input  logic b_i,
+  input  logic carry_i,
+  output logic carry_n_o,
+  output logic sum_n_o
 );
 
 `ifdef CHB_ADDER_CELL
@@ -15,11 +15,11 @@ module chb_full_adder (
   // The flow maps no adders to cells, and abc builds a full adder from
   // three or four gates, so the library cell is placed by hand
   FAx1_ASAP7_75t_R u_cell (
-      .A  (a_i),
-      .B  (b_i),
-      .CI (carry_i),
-      .CON(carry_n_o),
-      .SN (sum_n_o)
+    .A  (a_i),
+    .B  (b_i),
+    .CI (carry_i),
+    .CON(carry_n_o),
+    .SN (sum_n_o)
   );
 
 `else

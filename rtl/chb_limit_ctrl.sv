@@ -7,36 +7,36 @@ module chb_limit_ctrl
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                  clk,
+  input logic                               clk,
   // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                  rst_n,
+  input logic                               rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  chb_limit_cfg_t                                        cfg_i,
-  input  logic                                                  manual_i,
-  input  logic              [EPOCH_CYCLE_W-1:0]                 epoch_cycle_i,
-  input  logic                                                  epoch_last_i,
+  input chb_limit_cfg_t                     cfg_i,
+  input logic                               manual_i,
+  input logic           [EPOCH_CYCLE_W-1:0] epoch_cycle_i,
+  input logic                               epoch_last_i,
 
-  input  logic                                                  power_valid_i,
-  input  logic              [CFG.num_clusters-1:0][LNS_W-1:0]   cluster_power_i,
-  input  logic              [LNS_W-1:0]                         die_power_i,
-  input  logic              [CFG.num_clusters-1:0][LNS_W-1:0]   cluster_log_v_i,
-  input  logic              [CFG.num_clusters-1:0]              hot_i,
-  input  logic              [CFG.num_clusters-1:0]              critical_i,
-  input  logic                                                  ext_active_i,
-  input  logic              [CFG.num_clusters-1:0]              fault_i,
+  input logic                                   power_valid_i,
+  input logic [CFG.num_clusters-1:0][LNS_W-1:0] cluster_power_i,
+  input logic [           LNS_W-1:0]            die_power_i,
+  input logic [CFG.num_clusters-1:0][LNS_W-1:0] cluster_log_v_i,
+  input logic [CFG.num_clusters-1:0]            hot_i,
+  input logic [CFG.num_clusters-1:0]            critical_i,
+  input logic                                   ext_active_i,
+  input logic [CFG.num_clusters-1:0]            fault_i,
 
-  output logic                                                  lns_req_valid_o,
-  input  logic                                                  lns_req_ready_i,
-  output chb_lns_req_t                                          lns_req_o,
-  input  logic                                                  lns_rsp_valid_i,
-  input  chb_lns_rsp_t                                          lns_rsp_i,
+  output logic         lns_req_valid_o,
+  input  logic         lns_req_ready_i,
+  output chb_lns_req_t lns_req_o,
+  input  logic         lns_rsp_valid_i,
+  input  chb_lns_rsp_t lns_rsp_i,
 
-  output logic                                                  alog_req_valid_o,
-  input  logic                                                  alog_req_ready_i,
-  output chb_alog_req_t                                         alog_req_o,
-  input  logic                                                  alog_rsp_valid_i,
-  input  chb_alog_rsp_t                                         alog_rsp_i,
+  output logic          alog_req_valid_o,
+  input  logic          alog_req_ready_i,
+  output chb_alog_req_t alog_req_o,
+  input  logic          alog_rsp_valid_i,
+  input  chb_alog_rsp_t alog_rsp_i,
 
   output logic                                                  target_valid_o,
   output logic              [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_o,
@@ -103,116 +103,116 @@ module chb_limit_ctrl
   // ==========================================================================
   // Item list and operand store
   // ==========================================================================
-  logic     [    1:0][LNS_W+LNS_EXT_W-1:0] average;
-  logic     [    1:0][      LNS_EXT_W-1:0] decay_ext;
-  chb_lns_t [NCL-1:0]                      temp;
-  chb_lns_t                                budget;
-  logic                                    error_long;
-  logic     [    1:0][          LNS_W-1:0] headroom;
-  logic     [NCL-1:0]                      clamped;
-  logic     [NCL-1:0]                      current_limited;
+  logic           [    1:0][LNS_W+LNS_EXT_W-1:0] average;
+  logic           [    1:0][      LNS_EXT_W-1:0] decay_ext;
+  chb_lns_t       [NCL-1:0]                      temp;
+  chb_lns_t                                      budget;
+  logic                                          error_long;
+  logic           [    1:0][          LNS_W-1:0] headroom;
+  logic           [NCL-1:0]                      clamped;
+  logic           [NCL-1:0]                      current_limited;
   // The result flag and destination are used by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    result_hit;
-  chb_limit_dst_e                          result_dest;
+  logic                                          result_hit;
+  chb_limit_dst_e                                result_dest;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    step_valid;
-  chb_lns_t                                step;
-  logic                                    budget_empty;
-  logic                                    manual_q;
-  logic                                    at_upper;
-  logic                                    at_lower;
+  logic                                          step_valid;
+  chb_lns_t                                      step;
+  logic                                          budget_empty;
+  logic                                          manual_q;
+  logic                                          at_upper;
+  logic                                          at_lower;
 
   chb_limit_seq #(
-      .CFG(CFG)
+    .CFG(CFG)
   ) u_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_i          (cfg_i),
-      .run_start_i    (run_start),
-      .post_i         (post),
-      .die_power_i    (die_power_i),
-      .cluster_log_v_i(cluster_log_v_i),
-      .power_read_i   (power_read),
-      .power_request_o(power_request),
-      .index_o        (index),
-      .average_i      (average),
-      .decay_ext_i    (decay_ext),
-      .temp_i         (temp),
-      .budget_i       (budget),
-      .clamped_i      (clamped),
-      .error_long_i   (error_long),
-      .lns_req_valid_o(lns_req_valid_o),
-      .lns_req_ready_i(lns_req_ready_i),
-      .lns_req_o      (lns_req_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_i          (cfg_i),
+    .run_start_i    (run_start),
+    .post_i         (post),
+    .die_power_i    (die_power_i),
+    .cluster_log_v_i(cluster_log_v_i),
+    .power_read_i   (power_read),
+    .power_request_o(power_request),
+    .index_o        (index),
+    .average_i      (average),
+    .decay_ext_i    (decay_ext),
+    .temp_i         (temp),
+    .budget_i       (budget),
+    .clamped_i      (clamped),
+    .error_long_i   (error_long),
+    .lns_req_valid_o(lns_req_valid_o),
+    .lns_req_ready_i(lns_req_ready_i),
+    .lns_req_o      (lns_req_o)
   );
 
   chb_limit_store #(
-      .CFG(CFG)
+    .CFG(CFG)
   ) u_store (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .enable_i         (cfg_i.enable),
-      .die_power_i      (die_power_i),
-      .power_read_i     (power_read),
-      .lns_rsp_valid_i  (lns_rsp_valid_i),
-      .lns_rsp_i        (lns_rsp_i),
-      .result_hit_o     (result_hit),
-      .result_dest_o    (result_dest),
-      .result_index_o   (result_index),
-      .manual_i         (manual_q),
-      .at_upper_i       (at_upper),
-      .at_lower_i       (at_lower),
-      .average_o        (average),
-      .decay_ext_o      (decay_ext),
-      .temp_o           (temp),
-      .budget_o         (budget),
-      .error_long_o     (error_long),
-      .headroom_o       (headroom),
-      .clamped_o        (clamped),
-      .current_limited_o(current_limited),
-      .step_valid_o     (step_valid),
-      .step_o           (step),
-      .budget_empty_o   (budget_empty)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enable_i         (cfg_i.enable),
+    .die_power_i      (die_power_i),
+    .power_read_i     (power_read),
+    .lns_rsp_valid_i  (lns_rsp_valid_i),
+    .lns_rsp_i        (lns_rsp_i),
+    .result_hit_o     (result_hit),
+    .result_dest_o    (result_dest),
+    .result_index_o   (result_index),
+    .manual_i         (manual_q),
+    .at_upper_i       (at_upper),
+    .at_lower_i       (at_lower),
+    .average_o        (average),
+    .decay_ext_o      (decay_ext),
+    .temp_o           (temp),
+    .budget_o         (budget),
+    .error_long_o     (error_long),
+    .headroom_o       (headroom),
+    .clamped_o        (clamped),
+    .current_limited_o(current_limited),
+    .step_valid_o     (step_valid),
+    .step_o           (step),
+    .budget_empty_o   (budget_empty)
   );
 
   // ==========================================================================
   // Frequency law and posting
   // ==========================================================================
-  log_t [NCL-1:0]           log_f;
+  log_t [          NCL-1:0] log_f;
   logic [EPOCH_CYCLE_W-1:0] finish_cycle;
 
   chb_limit_law #(
-      .CFG(CFG)
+    .CFG(CFG)
   ) u_law (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_i           (cfg_i),
-      .epoch_cycle_i   (epoch_cycle_i),
-      .run_start_i     (run_start),
-      .manual_i        (manual_i),
-      .hot_i           (hot_i),
-      .critical_i      (critical_i),
-      .ext_active_i    (ext_active_i),
-      .fault_i         (fault_i),
-      .cluster_i       (result_index),
-      .step_valid_i    (step_valid),
-      .step_i          (step),
-      .power_zero_i    (power_read.zero),
-      .budget_empty_i  (budget_empty),
-      .manual_o        (manual_q),
-      .at_upper_o      (at_upper),
-      .at_lower_o      (at_lower),
-      .alog_req_valid_o(alog_req_valid_o),
-      .alog_req_ready_i(alog_req_ready_i),
-      .alog_req_o      (alog_req_o),
-      .alog_rsp_valid_i(alog_rsp_valid_i),
-      .alog_rsp_i      (alog_rsp_i),
-      .post_o          (post),
-      .target_valid_o  (target_valid_o),
-      .target_ratio_o  (target_ratio_o),
-      .log_f_o         (log_f),
-      .finish_cycle_o  (finish_cycle)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_i           (cfg_i),
+    .epoch_cycle_i   (epoch_cycle_i),
+    .run_start_i     (run_start),
+    .manual_i        (manual_i),
+    .hot_i           (hot_i),
+    .critical_i      (critical_i),
+    .ext_active_i    (ext_active_i),
+    .fault_i         (fault_i),
+    .cluster_i       (result_index),
+    .step_valid_i    (step_valid),
+    .step_i          (step),
+    .power_zero_i    (power_read.zero),
+    .budget_empty_i  (budget_empty),
+    .manual_o        (manual_q),
+    .at_upper_o      (at_upper),
+    .at_lower_o      (at_lower),
+    .alog_req_valid_o(alog_req_valid_o),
+    .alog_req_ready_i(alog_req_ready_i),
+    .alog_req_o      (alog_req_o),
+    .alog_rsp_valid_i(alog_rsp_valid_i),
+    .alog_rsp_i      (alog_rsp_i),
+    .post_o          (post),
+    .target_valid_o  (target_valid_o),
+    .target_ratio_o  (target_ratio_o),
+    .log_f_o         (log_f),
+    .finish_cycle_o  (finish_cycle)
   );
 
   // ==========================================================================

@@ -7,53 +7,53 @@ module chb_limit_law
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                    clk,
+  input logic                               clk,
   // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                    rst_n,
+  input logic                               rst_n,
   /* verilator lint_on SYNCASYNCNET */
   // Only the frequency clamps are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_limit_cfg_t                                          cfg_i,
+  input chb_limit_cfg_t                     cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic              [EPOCH_CYCLE_W-1:0]                   epoch_cycle_i,
+  input logic           [EPOCH_CYCLE_W-1:0] epoch_cycle_i,
 
-  input  logic                                                    run_start_i,
-  input  logic                                                    manual_i,
-  input  logic              [CFG.num_clusters-1:0]                hot_i,
-  input  logic              [CFG.num_clusters-1:0]                critical_i,
-  input  logic                                                    ext_active_i,
-  input  logic              [CFG.num_clusters-1:0]                fault_i,
+  input logic                        run_start_i,
+  input logic                        manual_i,
+  input logic [CFG.num_clusters-1:0] hot_i,
+  input logic [CFG.num_clusters-1:0] critical_i,
+  input logic                        ext_active_i,
+  input logic [CFG.num_clusters-1:0] fault_i,
 
-  input  logic              [2:0]                                 cluster_i,
-  input  logic                                                    step_valid_i,
+  input  logic     [2:0] cluster_i,
+  input  logic           step_valid_i,
   // A negative step is a negative budget, which the budget flag already covers
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_lns_t                                                step_i,
+  input  chb_lns_t       step_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                                    power_zero_i,
-  input  logic                                                    budget_empty_i,
-  output logic                                                    manual_o,
-  output logic                                                    at_upper_o,
-  output logic                                                    at_lower_o,
+  input  logic           power_zero_i,
+  input  logic           budget_empty_i,
+  output logic           manual_o,
+  output logic           at_upper_o,
+  output logic           at_lower_o,
 
-  output logic                                                    alog_req_valid_o,
+  output logic          alog_req_valid_o,
   // The controller has the high-priority antilog port, so ready is only asserted on
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                                                    alog_req_ready_i,
+  input  logic          alog_req_ready_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output chb_alog_req_t                                           alog_req_o,
-  input  logic                                                    alog_rsp_valid_i,
+  output chb_alog_req_t alog_req_o,
+  input  logic          alog_rsp_valid_i,
   // The ratio needs neither the low fraction bits nor the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_alog_rsp_t                                           alog_rsp_i,
+  input  chb_alog_rsp_t alog_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                                                    post_o,
-  output logic                                                    target_valid_o,
-  output logic              [CFG.num_clusters-1:0][RATIO_W-1:0]   target_ratio_o,
-  output logic              [CFG.num_clusters-1:0][LNS_LOG_W-1:0] log_f_o,
-  output logic              [EPOCH_CYCLE_W-1:0]                   finish_cycle_o
+  output logic                                       post_o,
+  output logic                                       target_valid_o,
+  output logic [CFG.num_clusters-1:0][  RATIO_W-1:0] target_ratio_o,
+  output logic [CFG.num_clusters-1:0][LNS_LOG_W-1:0] log_f_o,
+  output logic [   EPOCH_CYCLE_W-1:0]                finish_cycle_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
@@ -174,17 +174,17 @@ module chb_limit_law
   end
 
   assign law_clamped = log_t'(law_target);
-  assign log_f_next = manual_q ? log_f_now : law_clamped;
+  assign log_f_next  = manual_q ? log_f_now : law_clamped;
 
   for (genvar c = 0; c < NCL; c++) begin : g_log_f
     logic log_f_clk;
     log_t log_f_entry;
 
     chb_clock_gate u_gate_log_f (
-        .clk      (clk),
-        .en_i     ((step_valid_i && (cluster_i == 3'(c))) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (log_f_clk)
+      .clk      (clk),
+      .en_i     ((step_valid_i && (cluster_i == 3'(c))) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (log_f_clk)
     );
 
     always_ff @(posedge log_f_clk or negedge rst_n) begin
@@ -208,10 +208,10 @@ module chb_limit_law
   logic alog_clk;
 
   chb_clock_gate u_gate_alog (
-      .clk      (clk),
-      .en_i     (step_valid_i || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (alog_clk)
+    .clk      (clk),
+    .en_i     (step_valid_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (alog_clk)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,10 +249,10 @@ module chb_limit_law
     logic [RATIO_W-1:0] ratio_entry;
 
     chb_clock_gate u_gate_ratio (
-        .clk      (clk),
-        .en_i     ((alog_hit && (alog_rsp_i.tag[2:0] == 3'(c))) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (ratio_clk)
+      .clk      (clk),
+      .en_i     ((alog_hit && (alog_rsp_i.tag[2:0] == 3'(c))) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (ratio_clk)
     );
 
     always_ff @(posedge ratio_clk or negedge rst_n) begin

@@ -7,34 +7,34 @@ module chb_limit_seq
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                       clk,
+  input logic           clk,
   // rst_n also opens the clock gate and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                       rst_n,
+  input logic           rst_n,
   /* verilator lint_on SYNCASYNCNET */
   // The enable and the frequency clamps are used elsewhere
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_limit_cfg_t                                             cfg_i,
+  input chb_limit_cfg_t cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                                       run_start_i,
-  input  logic                                                       post_i,
+  input logic           run_start_i,
+  input logic           post_i,
 
-  input  logic              [LNS_W-1:0]                              die_power_i,
-  input  logic              [CFG.num_clusters-1:0][LNS_W-1:0]        cluster_log_v_i,
-  input  chb_lns_t                                                   power_read_i,
-  output logic                                                       power_request_o,
-  output logic              [2:0]                                    index_o,
+  input  logic     [           LNS_W-1:0]            die_power_i,
+  input  logic     [CFG.num_clusters-1:0][LNS_W-1:0] cluster_log_v_i,
+  input  chb_lns_t                                   power_read_i,
+  output logic                                       power_request_o,
+  output logic     [                 2:0]            index_o,
 
-  input  logic              [1:0][LNS_W+LNS_EXT_W-1:0]               average_i,
-  input  logic              [1:0][LNS_EXT_W-1:0]                     decay_ext_i,
-  input  chb_lns_t          [CFG.num_clusters-1:0]                   temp_i,
-  input  chb_lns_t                                                   budget_i,
-  input  logic              [CFG.num_clusters-1:0]                   clamped_i,
-  input  logic                                                       error_long_i,
+  input logic     [                 1:0][LNS_W+LNS_EXT_W-1:0] average_i,
+  input logic     [                 1:0][      LNS_EXT_W-1:0] decay_ext_i,
+  input chb_lns_t [CFG.num_clusters-1:0]                      temp_i,
+  input chb_lns_t                                             budget_i,
+  input logic     [CFG.num_clusters-1:0]                      clamped_i,
+  input logic                                                 error_long_i,
 
-  output logic                                                       lns_req_valid_o,
-  input  logic                                                       lns_req_ready_i,
-  output chb_lns_req_t                                               lns_req_o
+  output logic         lns_req_valid_o,
+  input  logic         lns_req_ready_i,
+  output chb_lns_req_t lns_req_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
@@ -135,7 +135,7 @@ module chb_limit_seq
         index_last = 3'd3;
         phase_next = PH_CAP;
       end
-      PH_CAP: phase_next = PH_AVERAGE;
+      PH_CAP:  phase_next = PH_AVERAGE;
       PH_AVERAGE: begin
         index_last = 3'd1;
         phase_next = PH_ERROR;
@@ -220,7 +220,7 @@ module chb_limit_seq
     end
   end
 
-  assign index_o = index;
+  assign index_o         = index;
 
   // The power port serves the request side only while a term or step item is formed
   assign power_request_o = (gap == '0) && (phase inside {PH_TERM, PH_STEP});
@@ -303,7 +303,7 @@ module chb_limit_seq
         b_source     = clamped_i[index] ? B_BUDGET : B_TEMP;
         b_temp_index = 3'd7;
       end
-      default: ;
+      default:          ;
     endcase
   end
 
@@ -403,26 +403,26 @@ module chb_limit_seq
         request.op  = LNS_OP_SUB;
         request.tag = {LIMIT_DST_TERM, index};
       end
-      PH_TREE1:  request.tag = {LIMIT_DST_TEMP, index[2:1], index[0]};
-      PH_TREE2:  request.tag = {LIMIT_DST_TEMP, index[1], 1'b0, index[0]};
-      PH_TREE3:  request.tag = {LIMIT_DST_TEMP, 2'b00, index[0]};
+      PH_TREE1: request.tag = {LIMIT_DST_TEMP, index[2:1], index[0]};
+      PH_TREE2: request.tag = {LIMIT_DST_TEMP, index[1], 1'b0, index[0]};
+      PH_TREE3: request.tag = {LIMIT_DST_TEMP, 2'b00, index[0]};
       PH_RATIO: begin
         request.op  = LNS_OP_DIV;
         request.tag = {LIMIT_DST_TEMP, 3'd2};
       end
-      PH_SHIFT:  request.tag = {LIMIT_DST_TEMP, 3'd7};
+      PH_SHIFT: request.tag = {LIMIT_DST_TEMP, 3'd7};
       PH_GRANT: begin
         request.op  = LNS_OP_MUL;
         request.tag = {LIMIT_DST_GRANT, index};
       end
-      PH_STEP:   request.op = LNS_OP_DIV;
+      PH_STEP:  request.op = LNS_OP_DIV;
       PH_GAIN: begin
         request.op    = LNS_OP_SCALE;
         request.coef  = cfg_i.gain_coef;
         request.shift = cfg_i.gain_shift;
         request.tag   = {LIMIT_DST_GAIN, index};
       end
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -437,10 +437,10 @@ module chb_limit_seq
   logic request_clk;
 
   chb_clock_gate u_gate_request (
-      .clk      (clk),
-      .en_i     (form || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (request_clk)
+    .clk      (clk),
+    .en_i     (form || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (request_clk)
   );
 
   always_ff @(posedge request_clk) begin
@@ -458,8 +458,7 @@ module chb_limit_seq
   ));
 
   a_no_request_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phase inside {PH_IDLE, PH_POST} |-> !form);
+  assert property (@(posedge clk) disable iff (!rst_n) phase inside {PH_IDLE, PH_POST} |-> !form);
 `endif
 
 endmodule

@@ -7,40 +7,40 @@ module chb_limit_store
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                  clk,
+  input logic                 clk,
   // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                  rst_n,
+  input logic                 rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                                                  enable_i,
-  input  logic              [LNS_W-1:0]                         die_power_i,
-  input  chb_lns_t                                              power_read_i,
+  input logic                 enable_i,
+  input logic     [LNS_W-1:0] die_power_i,
+  input chb_lns_t             power_read_i,
 
-  input  logic                                                  lns_rsp_valid_i,
+  input  logic                 lns_rsp_valid_i,
   // Overflow and underflow are counted by the register block
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_lns_rsp_t                                          lns_rsp_i,
+  input  chb_lns_rsp_t         lns_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                                  result_hit_o,
-  output chb_limit_dst_e                                        result_dest_o,
-  output logic              [2:0]                               result_index_o,
+  output logic                 result_hit_o,
+  output chb_limit_dst_e       result_dest_o,
+  output logic           [2:0] result_index_o,
 
-  input  logic                                                  manual_i,
-  input  logic                                                  at_upper_i,
-  input  logic                                                  at_lower_i,
+  input logic manual_i,
+  input logic at_upper_i,
+  input logic at_lower_i,
 
-  output logic              [1:0][LNS_W+LNS_EXT_W-1:0]          average_o,
-  output logic              [1:0][LNS_EXT_W-1:0]                decay_ext_o,
-  output chb_lns_t          [CFG.num_clusters-1:0]              temp_o,
-  output chb_lns_t                                              budget_o,
-  output logic                                                  error_long_o,
-  output logic              [1:0][LNS_W-1:0]                    headroom_o,
-  output logic              [CFG.num_clusters-1:0]              clamped_o,
-  output logic              [CFG.num_clusters-1:0]              current_limited_o,
+  output logic     [                 1:0][LNS_W+LNS_EXT_W-1:0] average_o,
+  output logic     [                 1:0][      LNS_EXT_W-1:0] decay_ext_o,
+  output chb_lns_t [CFG.num_clusters-1:0]                      temp_o,
+  output chb_lns_t                                             budget_o,
+  output logic                                                 error_long_o,
+  output logic     [                 1:0][          LNS_W-1:0] headroom_o,
+  output logic     [CFG.num_clusters-1:0]                      clamped_o,
+  output logic     [CFG.num_clusters-1:0]                      current_limited_o,
 
-  output logic                                                  step_valid_o,
-  output chb_lns_t                                              step_o,
-  output logic                                                  budget_empty_o
+  output logic     step_valid_o,
+  output chb_lns_t step_o,
+  output logic     budget_empty_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
@@ -91,8 +91,7 @@ module chb_limit_store
   endfunction
 
   // A zero error binds first, then the smaller log, and the short window on a tie
-  assign error_long_o = !temp[4].zero
-                        && (temp[5].zero || (temp[5].log_mag < temp[4].log_mag));
+  assign error_long_o = !temp[4].zero && (temp[5].zero || (temp[5].log_mag < temp[4].log_mag));
 
   // ==========================================================================
   // Flags
@@ -119,8 +118,8 @@ module chb_limit_store
       end
 
       if (hit(LIMIT_DST_BUDGET)) begin
-        over_limit <= error_long_o ? below_one(temp[5].zero, temp[5].log_mag)
-                                   : below_one(temp[4].zero, temp[4].log_mag);
+        over_limit <= error_long_o ? below_one(temp[5].zero, temp[5].log_mag) :
+            below_one(temp[4].zero, temp[4].log_mag);
       end
 
       if (hit(LIMIT_DST_CAP)) begin
@@ -148,23 +147,23 @@ module chb_limit_store
   // Window registers
   // ==========================================================================
   for (genvar w = 0; w < 2; w++) begin : g_window
-    logic                             average_clk;
-    logic                             headroom_clk;
-    logic     [LNS_W+LNS_EXT_W-1:0]   average_entry;
-    chb_lns_t                         headroom_entry;
+    logic                           average_clk;
+    logic                           headroom_clk;
+    logic     [LNS_W+LNS_EXT_W-1:0] average_entry;
+    chb_lns_t                       headroom_entry;
 
     chb_clock_gate u_gate_average (
-        .clk      (clk),
-        .en_i     ((hit(LIMIT_DST_AVERAGE) && result_index[0] == 1'(w)) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (average_clk)
+      .clk      (clk),
+      .en_i     ((hit(LIMIT_DST_AVERAGE) && result_index[0] == 1'(w)) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (average_clk)
     );
 
     chb_clock_gate u_gate_headroom (
-        .clk      (clk),
-        .en_i     ((hit(LIMIT_DST_HEADROOM) && result_index[0] == 1'(w)) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (headroom_clk)
+      .clk      (clk),
+      .en_i     ((hit(LIMIT_DST_HEADROOM) && result_index[0] == 1'(w)) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (headroom_clk)
     );
 
     always_ff @(posedge average_clk or negedge rst_n) begin
@@ -202,10 +201,10 @@ module chb_limit_store
   logic budget_clk;
 
   chb_clock_gate u_gate_budget (
-      .clk      (clk),
-      .en_i     (hit(LIMIT_DST_BUDGET) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (budget_clk)
+    .clk      (clk),
+    .en_i     (hit(LIMIT_DST_BUDGET) || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (budget_clk)
   );
 
   always_ff @(posedge budget_clk) begin
@@ -243,17 +242,17 @@ module chb_limit_store
     assign selected = (result_index == 3'(c));
 
     chb_clock_gate u_gate_cap (
-        .clk      (clk),
-        .en_i     ((hit(LIMIT_DST_CAP) && selected) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (cap_clk)
+      .clk      (clk),
+      .en_i     ((hit(LIMIT_DST_CAP) && selected) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (cap_clk)
     );
 
     chb_clock_gate u_gate_temp (
-        .clk      (clk),
-        .en_i     ((temp_write && selected) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (temp_clk)
+      .clk      (clk),
+      .en_i     ((temp_write && selected) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (temp_clk)
     );
 
     always_ff @(posedge cap_clk) begin
@@ -268,7 +267,7 @@ module chb_limit_store
     assign temp[c] = temp_entry;
   end
 
-  assign temp_o = temp;
+  assign temp_o         = temp;
 
   // ==========================================================================
   // Law step
@@ -286,8 +285,11 @@ module chb_limit_store
     result_hit_o |-> result_dest <= LIMIT_DST_GAIN);
 
   a_step_after_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hit(LIMIT_DST_GRANT) |=> !step_valid_o || result_index_o != $past(result_index));
+  assert property (@(posedge clk) disable iff (!rst_n) hit(
+      LIMIT_DST_GRANT
+  ) |=> !step_valid_o || result_index_o != $past(
+      result_index
+  ));
 `endif
 
 endmodule

@@ -126,14 +126,14 @@ module chb_lns_unit
     end
   end
 
-  assign a_plus_b  = first_x + first_y + PRODUCT_W'(!is_scale && !is_mul);
-  assign b_minus_a = second_x + second_y + MAG_W'(!is_scale);
-  assign a_larger  = !a_plus_b[PRODUCT_W-1];
-  assign magnitude = a_larger ? MAG_W'(a_plus_b) : b_minus_a;
+  assign a_plus_b    = first_x + first_y + PRODUCT_W'(!is_scale && !is_mul);
+  assign b_minus_a   = second_x + second_y + MAG_W'(!is_scale);
+  assign a_larger    = !a_plus_b[PRODUCT_W-1];
+  assign magnitude   = a_larger ? MAG_W'(a_plus_b) : b_minus_a;
 
   // Effective operation
-  assign b_sign    = req_i.b.sign ^ is_sub;
-  assign subtract  = req_i.a.sign != b_sign;
+  assign b_sign      = req_i.b.sign ^ is_sub;
+  assign subtract    = req_i.a.sign != b_sign;
 
   // SCALE terms from radix-4 Booth digits of the coefficient
   assign negated_log = -(LNS_LOG_W + 1)'(req_i.a.log_mag);
@@ -145,11 +145,11 @@ module chb_lns_unit
     logic       single;
 
     for (int digit = 0; digit < BOOTH_DIGITS; digit++) begin
-      window[2:1] = req_i.coef[2*digit+:2];
-      window[0]   = digit == 0 ? 1'b0 : req_i.coef[2*digit-1];
-      negative    = window[2] && window != 3'b111;
-      double      = window == 3'b011 || window == 3'b100;
-      single      = window[1] != window[0];
+      window[2:1]       = req_i.coef[2*digit+:2];
+      window[0]         = digit == 0 ? 1'b0 : req_i.coef[2*digit-1];
+      negative          = window[2] && window != 3'b111;
+      double            = window == 3'b011 || window == 3'b100;
+      single            = window[1] != window[0];
 
       booth_term[digit] = '0;
       if (single) booth_term[digit] = negative ? TERM_W'(negated_log) : TERM_W'(req_i.a.log_mag);
@@ -261,8 +261,8 @@ module chb_lns_unit
   end
 
   assign high_index = coarse[8:5];
-  assign low_index  = coarse[4:0];
-  assign direct     = high_index == '0 || low_index == '0;
+  assign low_index = coarse[4:0];
+  assign direct = high_index == '0 || low_index == '0;
 
   // z = r1 + db(r2) - db(r1), held as the magnitude -z
   assign cotransform_arg = ARG_W'({high_index, 11'd0}) + (ARG_W'(db_low) << NODE_SHIFT)
@@ -404,13 +404,13 @@ module chb_lns_unit
   end
 
   always_ff @(posedge clk) begin
-    s3_src    <= s2_src;
-    s3_tag    <= s2_tag;
-    s3_ext    <= s2_ext;
-    s3_zero   <= s2_zero;
-    s3_sign   <= s2_sign;
+    s3_src <= s2_src;
+    s3_tag <= s2_tag;
+    s3_ext <= s2_ext;
+    s3_zero <= s2_zero;
+    s3_sign <= s2_sign;
     s3_use_db <= s2_use_db;
-    s3_slope  <= SLOPE_W'(lower_active - upper_active);
+    s3_slope <= SLOPE_W'(lower_active - upper_active);
     s3_offset <= s2_offset;
     s3_value  <= s2_scale ? (VALUE_W + 1)'(scale_value)
                           : (VALUE_W + 1)'(s2_value) + near_term + (VALUE_W + 1)'(s2_use_db);
@@ -461,9 +461,9 @@ module chb_lns_unit
   assign final_sum = (FINAL_W'(s4_value) <<< STEP_SHIFT) + step_term + FINAL_W'(!s4_use_db)
                    + (s4_ext ? FINAL_W'(1 << (STEP_SHIFT - 1))
                              : FINAL_W'(1 << (STEP_SHIFT + LNS_EXT_W - 1)));
-  assign total     = (VALUE_W + 1)'(final_sum >>> STEP_SHIFT);
+  assign total = (VALUE_W + 1)'(final_sum >>> STEP_SHIFT);
   assign total_log = total[VALUE_W:LNS_EXT_W];
-  assign overflow  = !s4_zero && total_log > (VALUE_W - LNS_EXT_W + 1)'(LNS_LOG_MAX);
+  assign overflow = !s4_zero && total_log > (VALUE_W - LNS_EXT_W + 1)'(LNS_LOG_MAX);
   assign underflow = !s4_zero && total_log < (VALUE_W - LNS_EXT_W + 1)'(LNS_LOG_MIN);
 
   always_comb begin

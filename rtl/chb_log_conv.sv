@@ -5,15 +5,15 @@
 module chb_log_conv
   import chb_pkg::*;
 #(
-    parameter type req_t = chb_log_req_t,
-    parameter type rsp_t = chb_log_rsp_t
+  parameter type req_t = chb_log_req_t,
+  parameter type rsp_t = chb_log_rsp_t
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic req_valid_i,
-    input  req_t req_i,
-    output logic rsp_valid_o,
-    output rsp_t rsp_o
+  input  logic clk,
+  input  logic rst_n,
+  input  logic req_valid_i,
+  input  req_t req_i,
+  output logic rsp_valid_o,
+  output rsp_t rsp_o
 );
 
   // verilog_format: off
@@ -67,9 +67,9 @@ module chb_log_conv
   assign mantissa = normalized[NORM_W-2-:LINEAR_W];
 
   chb_log_table u_table (
-      .segment_i(mantissa[LINEAR_W-1-:SEGMENT_W]),
-      .lower_o  (lower_node),
-      .delta_o  (delta)
+    .segment_i(mantissa[LINEAR_W-1-:SEGMENT_W]),
+    .lower_o  (lower_node),
+    .delta_o  (delta)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module chb_log_table (
-    input  logic        [4:0] segment_i,
-    output logic        [9:0] lower_o,
-    output logic signed [7:0] delta_o
+  input  logic        [4:0] segment_i,
+  output logic        [9:0] lower_o,
+  output logic signed [7:0] delta_o
 );
 
   // verilog_format: off

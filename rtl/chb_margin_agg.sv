@@ -27,12 +27,12 @@ module chb_margin_agg
   output chb_margin_status_t                                      status_o
 );
 
-  localparam int unsigned NC        = CFG.num_cores;
-  localparam int unsigned NCL       = CFG.num_clusters;
-  localparam int unsigned CPC       = NC / NCL;
+  localparam int unsigned NC = CFG.num_cores;
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned CPC = NC / NCL;
   localparam int unsigned CLUSTER_W = $bits(rec_o.cluster);
-  localparam int unsigned EVENT_W   = DROOP_TIME_W + MARGIN_W;
-  localparam int unsigned COUNT_W   = $bits(cfg_i.debounce);
+  localparam int unsigned EVENT_W = DROOP_TIME_W + MARGIN_W;
+  localparam int unsigned COUNT_W = $bits(cfg_i.debounce);
 
   typedef logic [MARGIN_W-1:0] code_t;
   typedef logic [EVENT_W-1:0] event_t;
@@ -198,11 +198,11 @@ module chb_margin_agg
 
   assign rec_load = (|pending) && (!rec_valid_q || rec_ready_i);
 
-  assign take = rec_load ? first : '0;
+  assign take     = rec_load ? first : '0;
 
   // A record still pending when its cluster starts again is dropped, because
   // the start overwrites the time and minimum that the record is read from
-  assign lost = pending & ~take & event_start;
+  assign lost     = pending & ~take & event_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +268,9 @@ module chb_margin_agg
 
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_o
+  ));
 
   // Ended events not yet accepted as a record or counted as lost
   logic [7:0] records_owed;
@@ -277,14 +279,15 @@ module chb_margin_agg
     if (!rst_n) begin
       records_owed <= '0;
     end else begin
-      records_owed <= records_owed + 8'($countones(event_finish))
-                    - 8'(rec_valid_o && rec_ready_i) - 8'(rec_lost_o);
+      records_owed <= records_owed + 8'($countones(event_finish)) - 8'(rec_valid_o && rec_ready_i) -
+          8'(rec_lost_o);
     end
   end
 
   a_every_record_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    records_owed == 8'($countones(pending)) + 8'(rec_valid_o));
+  assert property (@(posedge clk) disable iff (!rst_n) records_owed == 8'($countones(
+      pending
+  )) + 8'(rec_valid_o));
 
   a_warning_inside_event :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -293,8 +296,11 @@ module chb_margin_agg
   for (genvar c = 0; c < NCL; c++) begin : g_assert
 
     a_warning_follows_raw :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(warning_o[c]) |-> $past(raw_warning[c]) == warning_o[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        warning_o[c]
+    ) |-> $past(
+        raw_warning[c]
+    ) == warning_o[c]);
 
     a_end_pending :
     assert property (@(posedge clk) disable iff (!rst_n)

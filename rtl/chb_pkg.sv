@@ -7,30 +7,30 @@ package chb_pkg;
   // ==========================================================================
   // Product sizes
   // ==========================================================================
-  localparam int unsigned NUM_CORES         = 32;
-  localparam int unsigned NUM_CLUSTERS      = 8;
+  localparam int unsigned NUM_CORES = 32;
+  localparam int unsigned NUM_CLUSTERS = 8;
   localparam int unsigned CORES_PER_CLUSTER = 4;
-  localparam int unsigned NUM_SENSORS       = 8;
-  localparam int unsigned NUM_EVENTS        = 8;
-  localparam int unsigned NUM_OP_POINTS     = 16;
-  localparam int unsigned EPOCH_CYCLES      = 320;
+  localparam int unsigned NUM_SENSORS = 8;
+  localparam int unsigned NUM_EVENTS = 8;
+  localparam int unsigned NUM_OP_POINTS = 16;
+  localparam int unsigned EPOCH_CYCLES = 320;
 
-  localparam int unsigned MARGIN_W          = 6;
-  localparam int unsigned EVENT_INC_W       = 3;
-  localparam int unsigned THROTTLE_W        = 3;
-  localparam int unsigned RATIO_W           = 8;
-  localparam int unsigned VCODE_W           = 8;
-  localparam int unsigned SLEW_W            = 3;
-  localparam int unsigned THERMAL_W         = 10;
-  localparam int unsigned EPOCH_CYCLE_W     = 9;
-  localparam int unsigned TIMESTAMP_W       = 32;
-  localparam int unsigned SLOT_W            = 3;
-  localparam int unsigned ACTIVITY_W        = 24;
-  localparam int unsigned ENERGY_W          = 64;
+  localparam int unsigned MARGIN_W = 6;
+  localparam int unsigned EVENT_INC_W = 3;
+  localparam int unsigned THROTTLE_W = 3;
+  localparam int unsigned RATIO_W = 8;
+  localparam int unsigned VCODE_W = 8;
+  localparam int unsigned SLEW_W = 3;
+  localparam int unsigned THERMAL_W = 10;
+  localparam int unsigned EPOCH_CYCLE_W = 9;
+  localparam int unsigned TIMESTAMP_W = 32;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ACTIVITY_W = 24;
+  localparam int unsigned ENERGY_W = 64;
 
-  localparam int unsigned APB_ADDR_W        = 12;
-  localparam int unsigned APB_DATA_W        = 32;
-  localparam int unsigned TEL_WORD_W        = 6;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned TEL_WORD_W = 6;
 
   // ==========================================================================
   // Configuration
@@ -49,25 +49,25 @@ package chb_pkg;
   } chb_cfg_t;
 
   localparam chb_cfg_t CHB_CFG_DEFAULT = '{
-    num_cores:       NUM_CORES,
-    num_clusters:    NUM_CLUSTERS,
-    num_sensors:     NUM_SENSORS,
-    epoch_cycles:    EPOCH_CYCLES,
-    boot_ratio:      16,
-    boot_vcode:      64,
-    dvfs_tick_shift: 5,
-    dvfs_timer_w:    12
+      num_cores: NUM_CORES,
+      num_clusters: NUM_CLUSTERS,
+      num_sensors: NUM_SENSORS,
+      epoch_cycles: EPOCH_CYCLES,
+      boot_ratio: 16,
+      boot_vcode: 64,
+      dvfs_tick_shift: 5,
+      dvfs_timer_w: 12
   };
 
   // ==========================================================================
   // LNS word
   // ==========================================================================
-  localparam int unsigned LNS_INT_W  = 5;
+  localparam int unsigned LNS_INT_W = 5;
   localparam int unsigned LNS_FRAC_W = 10;
-  localparam int unsigned LNS_LOG_W  = LNS_INT_W + LNS_FRAC_W;
-  localparam int unsigned LNS_W      = LNS_LOG_W + 2;
-  localparam int unsigned LNS_EXT_W  = 6;
-  localparam int unsigned LNS_TAG_W  = 7;
+  localparam int unsigned LNS_LOG_W = LNS_INT_W + LNS_FRAC_W;
+  localparam int unsigned LNS_W = LNS_LOG_W + 2;
+  localparam int unsigned LNS_EXT_W = 6;
+  localparam int unsigned LNS_TAG_W = 7;
   localparam int unsigned LNS_LATENCY_MAX = 8;
 
   localparam logic signed [LNS_LOG_W-1:0] LNS_LOG_MAX = {1'b0, {(LNS_LOG_W - 1) {1'b1}}};
@@ -81,7 +81,7 @@ package chb_pkg;
   } chb_lns_t;
 
   localparam chb_lns_t LNS_ZERO = '{zero: 1'b1, sign: 1'b0, log_mag: '0};
-  localparam chb_lns_t LNS_ONE  = '{zero: 1'b0, sign: 1'b0, log_mag: '0};
+  localparam chb_lns_t LNS_ONE = '{zero: 1'b0, sign: 1'b0, log_mag: '0};
 
   typedef enum logic [2:0] {
     LNS_OP_MUL   = 3'd0,
@@ -119,12 +119,12 @@ package chb_pkg;
   // ==========================================================================
   // Converters
   // ==========================================================================
-  localparam int unsigned LOG_IN_W     = 24;
-  localparam int unsigned LOG_EXP_W    = 6;
-  localparam int unsigned CONV_TAG_W   = 6;
-  localparam int unsigned ALOG_OUT_W   = 48;
-  localparam int unsigned ALOG_FRAC_W  = 16;
-  localparam int unsigned ALOG_SIG_W   = 13;
+  localparam int unsigned LOG_IN_W = 24;
+  localparam int unsigned LOG_EXP_W = 6;
+  localparam int unsigned CONV_TAG_W = 6;
+  localparam int unsigned ALOG_OUT_W = 48;
+  localparam int unsigned ALOG_FRAC_W = 16;
+  localparam int unsigned ALOG_SIG_W = 13;
 
   typedef struct packed {
     logic [CONV_TAG_W-1:0]       tag;
@@ -139,7 +139,7 @@ package chb_pkg;
     logic                  underflow;
   } chb_log_rsp_t;
 
-  localparam logic ALOG_SRC_LIMIT     = 1'b0;
+  localparam logic ALOG_SRC_LIMIT = 1'b0;
   localparam logic ALOG_SRC_TELEMETRY = 1'b1;
 
   typedef struct packed {
@@ -185,7 +185,7 @@ package chb_pkg;
   } chb_thermal_cfg_t;
 
   // External throttle output source select bits
-  localparam int unsigned EXT_OUT_CRIT  = 0;
+  localparam int unsigned EXT_OUT_CRIT = 0;
   localparam int unsigned EXT_OUT_EMERG = 1;
   localparam int unsigned EXT_OUT_LIMIT = 2;
   localparam int unsigned EXT_OUT_FAULT = 3;
@@ -199,36 +199,36 @@ package chb_pkg;
   } chb_act_cfg_t;
 
   typedef struct packed {
-    logic signed [LOG_EXP_W-1:0]          act_exponent;
-    logic [VCODE_W-1:0]                   volt_offset;
-    logic signed [LOG_EXP_W-1:0]          volt_exponent;
-    logic [LNS_W-1:0]                     log_c;
-    logic [LNS_W-1:0]                     leak_a;
-    logic signed [7:0]                    leak_b_coef;
-    logic [3:0]                           leak_b_shift;
-    logic signed [7:0]                    leak_c_coef;
-    logic [3:0]                           leak_c_shift;
+    logic signed [LOG_EXP_W-1:0] act_exponent;
+    logic [VCODE_W-1:0]          volt_offset;
+    logic signed [LOG_EXP_W-1:0] volt_exponent;
+    logic [LNS_W-1:0]            log_c;
+    logic [LNS_W-1:0]            leak_a;
+    logic signed [7:0]           leak_b_coef;
+    logic [3:0]                  leak_b_shift;
+    logic signed [7:0]           leak_c_coef;
+    logic [3:0]                  leak_c_shift;
   } chb_power_cfg_t;
 
   typedef struct packed {
-    logic                                     enable;
-    logic [1:0][LNS_W-1:0]                    limit;
-    logic [1:0][LNS_W-1:0]                    log_alpha;
-    logic [1:0][LNS_W-1:0]                    log_keep;
-    logic [LNS_W-1:0]                         current_max;
-    logic [NUM_CLUSTERS-1:0][LNS_W-1:0]       weight;
-    logic signed [7:0]                        gain_coef;
-    logic [3:0]                               gain_shift;
-    logic [LNS_LOG_W-1:0]                     log_f_min;
-    logic [LNS_LOG_W-1:0]                     log_f_max;
-    logic [LNS_LOG_W-1:0]                     log_f_hot;
-    logic [LNS_LOG_W-1:0]                     log_f_ext;
-    logic [LNS_LOG_W-1:0]                     log_f_safe;
+    logic                               enable;
+    logic [1:0][LNS_W-1:0]              limit;
+    logic [1:0][LNS_W-1:0]              log_alpha;
+    logic [1:0][LNS_W-1:0]              log_keep;
+    logic [LNS_W-1:0]                   current_max;
+    logic [NUM_CLUSTERS-1:0][LNS_W-1:0] weight;
+    logic signed [7:0]                  gain_coef;
+    logic [3:0]                         gain_shift;
+    logic [LNS_LOG_W-1:0]               log_f_min;
+    logic [LNS_LOG_W-1:0]               log_f_max;
+    logic [LNS_LOG_W-1:0]               log_f_hot;
+    logic [LNS_LOG_W-1:0]               log_f_ext;
+    logic [LNS_LOG_W-1:0]               log_f_safe;
   } chb_limit_cfg_t;
 
   // Window index into limit, log_alpha and log_keep
   localparam int unsigned WIN_SHORT = 0;
-  localparam int unsigned WIN_LONG  = 1;
+  localparam int unsigned WIN_LONG = 1;
 
   // Limit controller result destinations, carried in the upper four tag bits
   typedef enum logic [3:0] {
@@ -245,17 +245,17 @@ package chb_pkg;
   } chb_limit_dst_e;
 
   typedef struct packed {
-    logic [NUM_OP_POINTS-1:0][RATIO_W-1:0]  op_ratio;
-    logic [NUM_OP_POINTS-1:0][VCODE_W-1:0]  op_vcode;
-    logic [SLEW_W-1:0]                      volt_slew;
-    logic [15:0]                            volt_timeout;
-    logic [15:0]                            pll_timeout;
-    logic [15:0]                            drain_time;
-    logic [RATIO_W-1:0]                     safe_ratio;
-    logic [RATIO_W-1:0]                     hot_ratio;
-    logic [RATIO_W-1:0]                     ext_ratio;
-    logic                                   manual_enable;
-    logic [NUM_CLUSTERS-1:0][RATIO_W-1:0]   manual_ratio;
+    logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio;
+    logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode;
+    logic [SLEW_W-1:0]                     volt_slew;
+    logic [15:0]                           volt_timeout;
+    logic [15:0]                           pll_timeout;
+    logic [15:0]                           drain_time;
+    logic [RATIO_W-1:0]                    safe_ratio;
+    logic [RATIO_W-1:0]                    hot_ratio;
+    logic [RATIO_W-1:0]                    ext_ratio;
+    logic                                  manual_enable;
+    logic [NUM_CLUSTERS-1:0][RATIO_W-1:0]  manual_ratio;
   } chb_dvfs_cfg_t;
 
   // ==========================================================================
@@ -271,10 +271,10 @@ package chb_pkg;
   } chb_droop_rec_t;
 
   typedef struct packed {
-    logic [NUM_CLUSTERS-1:0]                                      warning;
-    logic [NUM_CLUSTERS-1:0]                                      emergency;
-    logic [NUM_CLUSTERS-1:0]                                      event_end;
-    logic [NUM_CLUSTERS-1:0][DROOP_TIME_W+MARGIN_W-1:0]           last_event;
+    logic [NUM_CLUSTERS-1:0]                            warning;
+    logic [NUM_CLUSTERS-1:0]                            emergency;
+    logic [NUM_CLUSTERS-1:0]                            event_end;
+    logic [NUM_CLUSTERS-1:0][DROOP_TIME_W+MARGIN_W-1:0] last_event;
   } chb_margin_status_t;
 
   typedef struct packed {

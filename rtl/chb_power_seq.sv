@@ -7,59 +7,59 @@ module chb_power_seq
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                   clk,
+  input logic                               clk,
   // rst_n also opens the clock gates and is sampled by assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                   rst_n,
+  input logic                               rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  chb_power_cfg_t                                         cfg_i,
-  input  logic              [EPOCH_CYCLE_W-1:0]                  epoch_cycle_i,
-  input  logic                                                   epoch_last_i,
+  input chb_power_cfg_t                     cfg_i,
+  input logic           [EPOCH_CYCLE_W-1:0] epoch_cycle_i,
+  input logic                               epoch_last_i,
 
-  input  logic                                                   act_valid_i,
-  input  logic              [4:0]                                act_core_i,
-  input  logic              [ACTIVITY_W-1:0]                     act_sum_i,
-  input  logic              [CFG.num_clusters-1:0][VCODE_W-1:0]  vcode_i,
-  input  logic              [CFG.num_sensors-1:0][THERMAL_W-1:0] temperature_i,
+  input logic                                       act_valid_i,
+  input logic [                 4:0]                act_core_i,
+  input logic [      ACTIVITY_W-1:0]                act_sum_i,
+  input logic [CFG.num_clusters-1:0][  VCODE_W-1:0] vcode_i,
+  input logic [ CFG.num_sensors-1:0][THERMAL_W-1:0] temperature_i,
 
-  output logic                                                   log_req_valid_o,
-  output chb_log_req_t                                           log_req_o,
-  input  logic                                                   log_rsp_valid_i,
+  output logic         log_req_valid_o,
+  output chb_log_req_t log_req_o,
+  input  logic         log_rsp_valid_i,
   // Converter and LNS flags are counted by the register block, not here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_log_rsp_t                                           log_rsp_i,
+  input  chb_log_rsp_t log_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                                                   lns_req_valid_o,
-  input  logic                                                   lns_req_ready_i,
-  output chb_lns_req_t                                           lns_req_o,
-  input  logic                                                   lns_rsp_valid_i,
+  output logic         lns_req_valid_o,
+  input  logic         lns_req_ready_i,
+  output chb_lns_req_t lns_req_o,
+  input  logic         lns_rsp_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_lns_rsp_t                                           lns_rsp_i,
+  input  chb_lns_rsp_t lns_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                                                   result_valid_o,
-  output logic              [CFG.num_clusters-1:0][LNS_W-1:0]    cluster_power_o,
-  output logic              [LNS_W-1:0]                          die_power_o,
-  output logic              [CFG.num_clusters-1:0][LNS_W-1:0]    cluster_log_v_o,
-  output chb_power_status_t                                      status_o
+  output logic                                                result_valid_o,
+  output logic              [CFG.num_clusters-1:0][LNS_W-1:0] cluster_power_o,
+  output logic              [           LNS_W-1:0]            die_power_o,
+  output logic              [CFG.num_clusters-1:0][LNS_W-1:0] cluster_log_v_o,
+  output chb_power_status_t                                   status_o
 );
 
-  localparam int unsigned NC  = CFG.num_cores;
+  localparam int unsigned NC = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
-  localparam int unsigned NH  = NC / 2;
+  localparam int unsigned NH = NC / 2;
 
-  localparam logic [EPOCH_CYCLE_W-1:0] RUN_START  = EPOCH_CYCLE_W'(24);
+  localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
   localparam logic [EPOCH_CYCLE_W-1:0] VOLT_START = EPOCH_CYCLE_W'(16);
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
 
   // LNS tag: {first, second, cluster, third, index}, no bank for the die power
-  localparam logic [3:0] WRITE_FIRST   = 4'b1000;
-  localparam logic [3:0] WRITE_SECOND  = 4'b0100;
+  localparam logic [3:0] WRITE_FIRST = 4'b1000;
+  localparam logic [3:0] WRITE_SECOND = 4'b0100;
   localparam logic [3:0] WRITE_CLUSTER = 4'b0010;
-  localparam logic [3:0] WRITE_THIRD   = 4'b0001;
-  localparam logic [3:0] WRITE_DIE     = 4'b0000;
+  localparam logic [3:0] WRITE_THIRD = 4'b0001;
+  localparam logic [3:0] WRITE_DIE = 4'b0000;
 
   typedef enum logic [3:0] {
     RND_IDLE,
@@ -153,10 +153,10 @@ module chb_power_seq
   logic [NCL-1:0][THERMAL_W-1:0] temperature_q;
 
   chb_clock_gate u_gate_sample (
-      .clk      (clk),
-      .en_i     (run_start || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (sample_clk)
+    .clk      (clk),
+    .en_i     (run_start || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (sample_clk)
   );
 
   always_ff @(posedge sample_clk) begin
@@ -177,7 +177,7 @@ module chb_power_seq
   logic [THERMAL_W-1:0] temperature_read;
 
   assign volt_cluster = epoch_cycle_i[2:0];
-  assign volt_value   = {1'b0, vcode_read} + {1'b0, cfg_i.volt_offset};
+  assign volt_value = {1'b0, vcode_read} + {1'b0, cfg_i.volt_offset};
   assign volt_issue   = volt_pending
                         && (epoch_cycle_i[EPOCH_CYCLE_W-1:3] == VOLT_START[EPOCH_CYCLE_W-1:3]);
 
@@ -353,10 +353,10 @@ module chb_power_seq
     assign ring_push = act_push && (log_rsp_i.tag[1] == 1'(r));
 
     chb_clock_gate u_gate (
-        .clk      (clk),
-        .en_i     (ring_push || act_rotate[r] || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (ring_clk)
+      .clk      (clk),
+      .en_i     (ring_push || act_rotate[r] || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (ring_clk)
     );
 
     always_ff @(posedge ring_clk) begin
@@ -394,38 +394,38 @@ module chb_power_seq
     assign selected = result_hit && (result_index == 3'(c));
 
     chb_clock_gate u_gate_volt (
-        .clk      (clk),
-        .en_i     ((log_rsp_valid_i && (log_rsp_i.tag == TAG_VOLT + CONV_TAG_W'(c))) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (volt_clk)
+      .clk      (clk),
+      .en_i     ((log_rsp_valid_i && (log_rsp_i.tag == TAG_VOLT + CONV_TAG_W'(c))) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (volt_clk)
     );
 
     chb_clock_gate u_gate_first (
-        .clk      (clk),
-        .en_i     ((selected && result_banks[3]) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (first_clk)
+      .clk      (clk),
+      .en_i     ((selected && result_banks[3]) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (first_clk)
     );
 
     chb_clock_gate u_gate_second (
-        .clk      (clk),
-        .en_i     ((selected && result_banks[2]) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (second_clk)
+      .clk      (clk),
+      .en_i     ((selected && result_banks[2]) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (second_clk)
     );
 
     chb_clock_gate u_gate_cluster (
-        .clk      (clk),
-        .en_i     ((selected && result_banks[1]) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (cluster_clk)
+      .clk      (clk),
+      .en_i     ((selected && result_banks[1]) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (cluster_clk)
     );
 
     chb_clock_gate u_gate_third (
-        .clk      (clk),
-        .en_i     ((selected && result_banks[0]) || !rst_n),
-        .test_en_i(1'b0),
-        .clk_o    (third_clk)
+      .clk      (clk),
+      .en_i     ((selected && result_banks[0]) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (third_clk)
     );
 
     always_ff @(posedge volt_clk) begin
@@ -458,10 +458,10 @@ module chb_power_seq
   logic die_clk;
 
   chb_clock_gate u_gate_die (
-      .clk      (clk),
-      .en_i     (die_done || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (die_clk)
+    .clk      (clk),
+    .en_i     (die_done || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (die_clk)
   );
 
   always_ff @(posedge die_clk) begin
@@ -631,10 +631,10 @@ module chb_power_seq
   logic request_clk;
 
   chb_clock_gate u_gate_request (
-      .clk      (clk),
-      .en_i     (form || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (request_clk)
+    .clk      (clk),
+    .en_i     (form || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (request_clk)
   );
 
   always_ff @(posedge request_clk) begin
@@ -647,10 +647,10 @@ module chb_power_seq
   logic publish_clk;
 
   chb_clock_gate u_gate_publish (
-      .clk      (clk),
-      .en_i     (publish || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (publish_clk)
+    .clk      (clk),
+    .en_i     (publish || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (publish_clk)
   );
 
   always_ff @(posedge publish_clk or negedge rst_n) begin

@@ -10,9 +10,9 @@ module chb_ram_1r1w #(
   input  logic              clk,
   input  logic              write_en_i,
   input  logic [ADDR_W-1:0] write_addr_i,
-  input  logic [WIDTH-1:0]  write_data_i,
+  input  logic [ WIDTH-1:0] write_data_i,
   input  logic [ADDR_W-1:0] read_addr_i,
-  output logic [WIDTH-1:0]  read_data_o
+  output logic [ WIDTH-1:0] read_data_o
 );
 
   logic [DEPTH-1:0][WIDTH-1:0] storage;

@@ -7,24 +7,24 @@ module chb_regs
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                    clk,
+  input  logic                   clk,
   // The assertion samplers read rst_n as data
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                    rst_n,
+  input  logic                   rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                                    epoch_last_i,
-  input  logic                                    commit_hold_i,
-  output logic                                    commit_pending_o,
-  input  logic [TIMESTAMP_W-1:0]                  timestamp_i,
+  input  logic                   epoch_last_i,
+  input  logic                   commit_hold_i,
+  output logic                   commit_pending_o,
+  input  logic [TIMESTAMP_W-1:0] timestamp_i,
 
-  input  logic                                    bus_setup_i,
-  input  logic                                    bus_write_i,
-  input  logic                                    bus_read_i,
-  input  logic [APB_ADDR_W-1:0]                   bus_addr_i,
-  input  logic [APB_DATA_W-1:0]                   bus_wdata_i,
-  input  logic [APB_DATA_W/8-1:0]                 bus_wstrb_i,
-  output logic [APB_DATA_W-1:0]                   bus_rdata_o,
-  output logic                                    bus_error_o,
+  input  logic                    bus_setup_i,
+  input  logic                    bus_write_i,
+  input  logic                    bus_read_i,
+  input  logic [  APB_ADDR_W-1:0] bus_addr_i,
+  input  logic [  APB_DATA_W-1:0] bus_wdata_i,
+  input  logic [APB_DATA_W/8-1:0] bus_wstrb_i,
+  output logic [  APB_DATA_W-1:0] bus_rdata_o,
+  output logic                    bus_error_o,
 
   output chb_margin_cfg_t                         margin_cfg_o,
   output chb_droop_cfg_t                          droop_cfg_o,
@@ -33,31 +33,31 @@ module chb_regs
   output chb_power_cfg_t                          power_cfg_o,
   output chb_limit_cfg_t                          limit_cfg_o,
   output chb_dvfs_cfg_t                           dvfs_cfg_o,
-  output logic [CFG.num_sensors-1:0]              sensor_clear_o,
-  output logic [CFG.num_clusters-1:0]             fault_clear_o,
+  output logic             [ CFG.num_sensors-1:0] sensor_clear_o,
+  output logic             [CFG.num_clusters-1:0] fault_clear_o,
 
-  input  chb_margin_status_t                      margin_status_i,
-  input  chb_droop_status_t                       droop_status_i,
-  input  chb_thermal_status_t                     thermal_status_i,
-  input  chb_power_status_t                       power_status_i,
-  input  chb_limit_status_t                       limit_status_i,
-  input  chb_dvfs_status_t                        dvfs_status_i,
-  input  chb_lns_status_t                         lns_status_i,
+  input chb_margin_status_t  margin_status_i,
+  input chb_droop_status_t   droop_status_i,
+  input chb_thermal_status_t thermal_status_i,
+  input chb_power_status_t   power_status_i,
+  input chb_limit_status_t   limit_status_i,
+  input chb_dvfs_status_t    dvfs_status_i,
+  input chb_lns_status_t     lns_status_i,
 
-  output logic                                    telemetry_setup_o,
-  output logic                                    telemetry_read_o,
-  output logic                                    telemetry_write_o,
-  output logic [TEL_WORD_W-1:0]                   telemetry_word_o,
-  output logic [APB_DATA_W-1:0]                   telemetry_wdata_o,
-  input  logic [APB_DATA_W-1:0]                   telemetry_rdata_i,
-  input  logic                                    telemetry_error_i,
-  input  logic                                    log_level_i,
-  input  logic                                    log_drop_i,
-  output logic                                    irq_o
+  output logic                  telemetry_setup_o,
+  output logic                  telemetry_read_o,
+  output logic                  telemetry_write_o,
+  output logic [TEL_WORD_W-1:0] telemetry_word_o,
+  output logic [APB_DATA_W-1:0] telemetry_wdata_o,
+  input  logic [APB_DATA_W-1:0] telemetry_rdata_i,
+  input  logic                  telemetry_error_i,
+  input  logic                  log_level_i,
+  input  logic                  log_drop_i,
+  output logic                  irq_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
-  localparam int unsigned NS  = CFG.num_sensors;
+  localparam int unsigned NS = CFG.num_sensors;
 
   localparam int unsigned BYTES_PER_WORD = APB_DATA_W / RATIO_W;
 
@@ -71,26 +71,26 @@ module chb_regs
   // ==========================================================================
   // Read-only word layout
   // ==========================================================================
-  localparam int unsigned S_ID            = 0;
-  localparam int unsigned S_TIMESTAMP     = 1;
-  localparam int unsigned S_MARGIN_STATE  = 2;
-  localparam int unsigned S_LAST_EVENT    = 3;
-  localparam int unsigned S_DROOP_LEVEL   = S_LAST_EVENT + NUM_CLUSTERS;
-  localparam int unsigned S_STRETCH       = S_DROOP_LEVEL + 1;
-  localparam int unsigned S_TEMPERATURE   = S_STRETCH + 1;
+  localparam int unsigned S_ID = 0;
+  localparam int unsigned S_TIMESTAMP = 1;
+  localparam int unsigned S_MARGIN_STATE = 2;
+  localparam int unsigned S_LAST_EVENT = 3;
+  localparam int unsigned S_DROOP_LEVEL = S_LAST_EVENT + NUM_CLUSTERS;
+  localparam int unsigned S_STRETCH = S_DROOP_LEVEL + 1;
+  localparam int unsigned S_TEMPERATURE = S_STRETCH + 1;
   localparam int unsigned S_THERMAL_STATE = S_TEMPERATURE + NUM_SENSORS;
   localparam int unsigned S_CLUSTER_POWER = S_THERMAL_STATE + 1;
-  localparam int unsigned S_DIE_POWER     = S_CLUSTER_POWER + NUM_CLUSTERS;
-  localparam int unsigned S_POWER_STATE   = S_DIE_POWER + 1;
-  localparam int unsigned S_AVERAGE       = S_POWER_STATE + 1;
-  localparam int unsigned S_HEADROOM      = S_AVERAGE + 2;
-  localparam int unsigned S_LIMIT_STATE   = S_HEADROOM + 2;
-  localparam int unsigned S_LIMIT_FINISH  = S_LIMIT_STATE + 1;
-  localparam int unsigned S_LOG_F         = S_LIMIT_FINISH + 1;
-  localparam int unsigned S_DVFS_RATIO    = S_LOG_F + NUM_CLUSTERS;
-  localparam int unsigned S_DVFS_VCODE    = S_DVFS_RATIO + 2;
-  localparam int unsigned S_DVFS_STATE    = S_DVFS_VCODE + 2;
-  localparam int unsigned NUM_STATUS      = S_DVFS_STATE + 1;
+  localparam int unsigned S_DIE_POWER = S_CLUSTER_POWER + NUM_CLUSTERS;
+  localparam int unsigned S_POWER_STATE = S_DIE_POWER + 1;
+  localparam int unsigned S_AVERAGE = S_POWER_STATE + 1;
+  localparam int unsigned S_HEADROOM = S_AVERAGE + 2;
+  localparam int unsigned S_LIMIT_STATE = S_HEADROOM + 2;
+  localparam int unsigned S_LIMIT_FINISH = S_LIMIT_STATE + 1;
+  localparam int unsigned S_LOG_F = S_LIMIT_FINISH + 1;
+  localparam int unsigned S_DVFS_RATIO = S_LOG_F + NUM_CLUSTERS;
+  localparam int unsigned S_DVFS_VCODE = S_DVFS_RATIO + 2;
+  localparam int unsigned S_DVFS_STATE = S_DVFS_VCODE + 2;
+  localparam int unsigned NUM_STATUS = S_DVFS_STATE + 1;
 
   function automatic addr_t [NUM_STATUS-1:0] status_addresses();
     addr_t [NUM_STATUS-1:0] address;
@@ -111,34 +111,34 @@ module chb_regs
       address[S_LOG_F+c]         = 12'h820 + addr_t'(4 * c);
     end
     for (int s = 0; s < NUM_SENSORS; s++) begin
-      address[S_TEMPERATURE+s]   = 12'h680 + addr_t'(4 * s);
+      address[S_TEMPERATURE+s] = 12'h680 + addr_t'(4 * s);
     end
     for (int w = 0; w < 2; w++) begin
-      address[S_AVERAGE+w]       = 12'h800 + addr_t'(4 * w);
-      address[S_HEADROOM+w]      = 12'h808 + addr_t'(4 * w);
-      address[S_DVFS_RATIO+w]    = 12'h900 + addr_t'(4 * w);
-      address[S_DVFS_VCODE+w]    = 12'h908 + addr_t'(4 * w);
+      address[S_AVERAGE+w]    = 12'h800 + addr_t'(4 * w);
+      address[S_HEADROOM+w]   = 12'h808 + addr_t'(4 * w);
+      address[S_DVFS_RATIO+w] = 12'h900 + addr_t'(4 * w);
+      address[S_DVFS_VCODE+w] = 12'h908 + addr_t'(4 * w);
     end
     return address;
   endfunction
 
   localparam addr_t [NUM_STATUS-1:0] STATUS_ADDR = status_addresses();
 
-  logic                          full_strobe;
-  logic                          write_accept;
-  logic [15:0]                   page_select;
-  logic [7:0]                    block_select;
-  logic [7:0]                    word_select;
-  logic                          settings_hit;
-  logic                          events_hit;
-  logic                          status_hit;
-  logic                          writable_hit;
-  logic                          telemetry_hit;
-  data_t                         settings_rdata;
-  data_t                         events_rdata;
-  data_t                         status_rdata;
-  data_t [NUM_STATUS-1:0]        status_value;
-  logic  [NUM_STATUS-1:0]        status_select;
+  logic                   full_strobe;
+  logic                   write_accept;
+  logic  [          15:0] page_select;
+  logic  [           7:0] block_select;
+  logic  [           7:0] word_select;
+  logic                   settings_hit;
+  logic                   events_hit;
+  logic                   status_hit;
+  logic                   writable_hit;
+  logic                   telemetry_hit;
+  data_t                  settings_rdata;
+  data_t                  events_rdata;
+  data_t                  status_rdata;
+  data_t [NUM_STATUS-1:0] status_value;
+  logic  [NUM_STATUS-1:0] status_select;
 
   // ==========================================================================
   // Address predecode
@@ -156,7 +156,7 @@ module chb_regs
   // ==========================================================================
   // Access checks
   // ==========================================================================
-  assign full_strobe  = &bus_wstrb_i;
+  assign full_strobe = &bus_wstrb_i;
   assign write_accept = bus_write_i && full_strobe;
   assign writable_hit = settings_hit || events_hit;
 
@@ -168,11 +168,11 @@ module chb_regs
   // ==========================================================================
   // Telemetry page
   // ==========================================================================
-  assign telemetry_hit     = page_select[TELEMETRY_PAGE];
+  assign telemetry_hit = page_select[TELEMETRY_PAGE];
   assign telemetry_setup_o = bus_setup_i && telemetry_hit;
-  assign telemetry_read_o  = bus_read_i && telemetry_hit;
+  assign telemetry_read_o = bus_read_i && telemetry_hit;
   assign telemetry_write_o = write_accept && telemetry_hit;
-  assign telemetry_word_o  = bus_addr_i[TEL_WORD_W+1:2];
+  assign telemetry_word_o = bus_addr_i[TEL_WORD_W+1:2];
   assign telemetry_wdata_o = bus_wdata_i;
 
   // ==========================================================================
@@ -242,11 +242,11 @@ module chb_regs
   // Read-only words
   // ==========================================================================
   always_comb begin
-    status_value = '0;
+    status_value                        = '0;
 
     // Global
-    status_value[S_ID]        = ID_VALUE;
-    status_value[S_TIMESTAMP] = timestamp_i;
+    status_value[S_ID]                  = ID_VALUE;
+    status_value[S_TIMESTAMP]           = timestamp_i;
 
     // Margin and droop
     status_value[S_MARGIN_STATE][7:0]   = margin_status_i.warning;
@@ -337,12 +337,12 @@ module chb_regs
   assert property (@(posedge clk) disable iff (!rst_n) !(bus_write_i && bus_read_i));
 
   a_one_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({settings_hit, events_hit, status_hit, telemetry_hit}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {settings_hit, events_hit, status_hit, telemetry_hit}
+  ));
 
   a_refused_write_is_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bus_write_i && !full_strobe |-> bus_error_o);
+  assert property (@(posedge clk) disable iff (!rst_n) bus_write_i && !full_strobe |-> bus_error_o);
 `endif
 
 endmodule

@@ -5,12 +5,12 @@
 module chb_regs_decode
   import chb_pkg::*;
 #(
-  parameter int unsigned                          NUM_WORDS = 1,
-  parameter logic [NUM_WORDS-1:0][APB_ADDR_W-1:0] ADDR      = '0
+  parameter int unsigned                                 NUM_WORDS = 1,
+  parameter logic        [NUM_WORDS-1:0][APB_ADDR_W-1:0] ADDR      = '0
 ) (
-  input  logic [15:0]          page_i,
-  input  logic [7:0]           block_i,
-  input  logic [7:0]           word_i,
+  input  logic [         15:0] page_i,
+  input  logic [          7:0] block_i,
+  input  logic [          7:0] word_i,
   output logic [NUM_WORDS-1:0] select_o
 );
 

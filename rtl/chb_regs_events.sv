@@ -7,46 +7,46 @@ module chb_regs_events
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                          clk,
+  input logic clk,
   // The assertion samplers read rst_n as data
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                          rst_n,
+  input logic rst_n,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  logic                          write_i,
-  input  logic [15:0]                   page_i,
-  input  logic [7:0]                    block_i,
-  input  logic [7:0]                    word_i,
+  input  logic                  write_i,
+  input  logic [          15:0] page_i,
+  input  logic [           7:0] block_i,
+  input  logic [           7:0] word_i,
   // Only the low bits are defined in this group of registers
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [APB_DATA_W-1:0]         wdata_i,
+  input  logic [APB_DATA_W-1:0] wdata_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [APB_DATA_W-1:0]         rdata_o,
-  output logic                          hit_o,
+  output logic [APB_DATA_W-1:0] rdata_o,
+  output logic                  hit_o,
 
-  input  logic [NUM_CLUSTERS-1:0]       droop_end_i,
-  input  logic [NUM_CLUSTERS-1:0]       emergency_i,
-  input  logic                          hot_rise_i,
-  input  logic                          crit_rise_i,
-  input  logic                          invalid_rise_i,
-  input  logic [CFG.num_sensors-1:0]    sensor_invalid_i,
-  input  logic                          power_overrun_i,
-  input  logic                          limit_overrun_i,
-  input  logic                          limit_exceeded_rise_i,
-  input  logic [CFG.num_clusters-1:0]   dvfs_fault_i,
-  input  logic                          dvfs_fault_rise_i,
-  input  logic                          dvfs_timeout_i,
-  input  logic                          lns_overflow_i,
-  input  logic                          lns_underflow_i,
-  input  logic                          log_level_i,
-  input  logic                          log_drop_i,
+  input logic [    NUM_CLUSTERS-1:0] droop_end_i,
+  input logic [    NUM_CLUSTERS-1:0] emergency_i,
+  input logic                        hot_rise_i,
+  input logic                        crit_rise_i,
+  input logic                        invalid_rise_i,
+  input logic [ CFG.num_sensors-1:0] sensor_invalid_i,
+  input logic                        power_overrun_i,
+  input logic                        limit_overrun_i,
+  input logic                        limit_exceeded_rise_i,
+  input logic [CFG.num_clusters-1:0] dvfs_fault_i,
+  input logic                        dvfs_fault_rise_i,
+  input logic                        dvfs_timeout_i,
+  input logic                        lns_overflow_i,
+  input logic                        lns_underflow_i,
+  input logic                        log_level_i,
+  input logic                        log_drop_i,
 
-  output logic [CFG.num_sensors-1:0]    sensor_clear_o,
-  output logic [CFG.num_clusters-1:0]   fault_clear_o,
-  output logic                          irq_o
+  output logic [ CFG.num_sensors-1:0] sensor_clear_o,
+  output logic [CFG.num_clusters-1:0] fault_clear_o,
+  output logic                        irq_o
 );
 
-  localparam int unsigned NS  = CFG.num_sensors;
+  localparam int unsigned NS = CFG.num_sensors;
   localparam int unsigned NCL = CFG.num_clusters;
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
@@ -55,41 +55,41 @@ module chb_regs_events
   // ==========================================================================
   // Addresses
   // ==========================================================================
-  localparam addr_t IRQ_STATUS_ADDR     = 12'h010;
-  localparam addr_t IRQ_ENABLE_ADDR     = 12'h014;
-  localparam addr_t LNS_STATUS_ADDR     = 12'h018;
-  localparam addr_t COUNT_BASE_ADDR     = 12'h040;
+  localparam addr_t IRQ_STATUS_ADDR = 12'h010;
+  localparam addr_t IRQ_ENABLE_ADDR = 12'h014;
+  localparam addr_t LNS_STATUS_ADDR = 12'h018;
+  localparam addr_t COUNT_BASE_ADDR = 12'h040;
   localparam addr_t SENSOR_INVALID_ADDR = 12'h6A4;
-  localparam addr_t DVFS_FAULT_ADDR     = 12'h914;
+  localparam addr_t DVFS_FAULT_ADDR = 12'h914;
 
-  localparam int unsigned NUM_IRQ      = 14;
+  localparam int unsigned NUM_IRQ = 14;
   localparam int unsigned NUM_COUNTERS = NUM_CLUSTERS + 3;
-  localparam int unsigned COUNT_W      = 16;
+  localparam int unsigned COUNT_W = 16;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_DROOP_END      = 0;
-  localparam int unsigned IRQ_EMERGENCY      = 1;
-  localparam int unsigned IRQ_HOT            = 2;
-  localparam int unsigned IRQ_CRITICAL       = 3;
+  localparam int unsigned IRQ_DROOP_END = 0;
+  localparam int unsigned IRQ_EMERGENCY = 1;
+  localparam int unsigned IRQ_HOT = 2;
+  localparam int unsigned IRQ_CRITICAL = 3;
   localparam int unsigned IRQ_SENSOR_INVALID = 4;
-  localparam int unsigned IRQ_POWER_OVERRUN  = 5;
-  localparam int unsigned IRQ_LIMIT_OVERRUN  = 6;
+  localparam int unsigned IRQ_POWER_OVERRUN = 5;
+  localparam int unsigned IRQ_LIMIT_OVERRUN = 6;
   localparam int unsigned IRQ_LIMIT_EXCEEDED = 7;
-  localparam int unsigned IRQ_DVFS_FAULT     = 8;
-  localparam int unsigned IRQ_DVFS_TIMEOUT   = 9;
-  localparam int unsigned IRQ_LNS_OVERFLOW   = 10;
-  localparam int unsigned IRQ_LNS_UNDERFLOW  = 11;
-  localparam int unsigned IRQ_LOG_LEVEL      = 12;
-  localparam int unsigned IRQ_LOG_DROP       = 13;
+  localparam int unsigned IRQ_DVFS_FAULT = 8;
+  localparam int unsigned IRQ_DVFS_TIMEOUT = 9;
+  localparam int unsigned IRQ_LNS_OVERFLOW = 10;
+  localparam int unsigned IRQ_LNS_UNDERFLOW = 11;
+  localparam int unsigned IRQ_LOG_LEVEL = 12;
+  localparam int unsigned IRQ_LOG_DROP = 13;
 
   // Decoder select order
-  localparam int unsigned D_IRQ_STATUS     = 0;
-  localparam int unsigned D_IRQ_ENABLE     = 1;
-  localparam int unsigned D_LNS_STATUS     = 2;
+  localparam int unsigned D_IRQ_STATUS = 0;
+  localparam int unsigned D_IRQ_ENABLE = 1;
+  localparam int unsigned D_LNS_STATUS = 2;
   localparam int unsigned D_SENSOR_INVALID = 3;
-  localparam int unsigned D_DVFS_FAULT     = 4;
-  localparam int unsigned D_COUNT          = 5;
-  localparam int unsigned NUM_WORDS        = D_COUNT + NUM_COUNTERS;
+  localparam int unsigned D_DVFS_FAULT = 4;
+  localparam int unsigned D_COUNT = 5;
+  localparam int unsigned NUM_WORDS = D_COUNT + NUM_COUNTERS;
 
   function automatic addr_t [NUM_WORDS-1:0] word_addresses();
     addr_t [NUM_WORDS-1:0] address;
@@ -104,14 +104,14 @@ module chb_regs_events
     return address;
   endfunction
 
-  logic [NUM_WORDS-1:0]                 select;
-  logic [NUM_WORDS-1:0]                 write_select;
+  logic [   NUM_WORDS-1:0]              select;
+  logic [   NUM_WORDS-1:0]              write_select;
 
   logic [NUM_CLUSTERS-1:0]              emergency_prev;
-  logic [NUM_IRQ-1:0]                   irq_source;
-  logic [NUM_IRQ-1:0]                   irq_status;
-  logic [NUM_IRQ-1:0]                   irq_enable;
-  logic [1:0]                           lns_status;
+  logic [     NUM_IRQ-1:0]              irq_source;
+  logic [     NUM_IRQ-1:0]              irq_status;
+  logic [     NUM_IRQ-1:0]              irq_enable;
+  logic [             1:0]              lns_status;
   logic [NUM_COUNTERS-1:0]              count_event;
   logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count;
 
@@ -180,9 +180,9 @@ module chb_regs_events
       end
       lns_status     <= (lns_status & ~({2{write_select[D_LNS_STATUS]}} & wdata_i[1:0]))
                         | {lns_underflow_i, lns_overflow_i};
-      irq_o          <= |(irq_status & irq_enable);
+      irq_o <= |(irq_status & irq_enable);
       sensor_clear_o <= {NS{write_select[D_SENSOR_INVALID]}} & wdata_i[NS-1:0];
-      fault_clear_o  <= {NCL{write_select[D_DVFS_FAULT]}} & wdata_i[NCL-1:0];
+      fault_clear_o <= {NCL{write_select[D_DVFS_FAULT]}} & wdata_i[NCL-1:0];
     end
   end
 
@@ -198,7 +198,7 @@ module chb_regs_events
     logic               clear;
     logic               load;
     logic               count_clk;
-    logic [COUNT_W:0]   next;
+    logic [  COUNT_W:0] next;
     logic [COUNT_W-1:0] value;
 
     // The carry out marks a saturated counter
@@ -246,12 +246,16 @@ module chb_regs_events
   // ==========================================================================
 `ifndef SYNTHESIS
   a_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    |irq_source |=> (irq_status & $past(irq_source)) == $past(irq_source));
+  assert property (@(posedge clk) disable iff (!rst_n) |irq_source |=> (irq_status & $past(
+      irq_source
+  )) == $past(
+      irq_source
+  ));
 
   a_irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    1'b1 |=> irq_o == $past(|(irq_status & irq_enable)));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq_o == $past(
+      |(irq_status & irq_enable)
+  ));
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter_check
     a_counter_saturates :
@@ -260,8 +264,11 @@ module chb_regs_events
 
     a_counter_steps :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !write_select[D_COUNT+k] |=> count[k] == $past(count[k])
-                                   || count[k] == $past(count[k]) + 1'b1);
+      !write_select[D_COUNT+k] |=> count[k] == $past(
+        count[k]
+    ) || count[k] == $past(
+        count[k]
+    ) + 1'b1);
 
     a_counter_clears :
     assert property (@(posedge clk) disable iff (!rst_n)

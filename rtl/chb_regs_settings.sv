@@ -7,30 +7,30 @@ module chb_regs_settings
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                  clk,
+  input  logic clk,
   // The assertion samplers read rst_n as data
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                  rst_n,
+  input  logic rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                  epoch_last_i,
-  input  logic                  commit_hold_i,
-  output logic                  commit_pending_o,
+  input  logic epoch_last_i,
+  input  logic commit_hold_i,
+  output logic commit_pending_o,
 
   input  logic                  write_i,
-  input  logic [15:0]           page_i,
-  input  logic [7:0]            block_i,
-  input  logic [7:0]            word_i,
+  input  logic [          15:0] page_i,
+  input  logic [           7:0] block_i,
+  input  logic [           7:0] word_i,
   input  logic [APB_DATA_W-1:0] wdata_i,
   output logic [APB_DATA_W-1:0] rdata_o,
   output logic                  hit_o,
 
-  output chb_margin_cfg_t       margin_cfg_o,
-  output chb_droop_cfg_t        droop_cfg_o,
-  output chb_thermal_cfg_t      thermal_cfg_o,
-  output chb_act_cfg_t          act_cfg_o,
-  output chb_power_cfg_t        power_cfg_o,
-  output chb_limit_cfg_t        limit_cfg_o,
-  output chb_dvfs_cfg_t         dvfs_cfg_o
+  output chb_margin_cfg_t  margin_cfg_o,
+  output chb_droop_cfg_t   droop_cfg_o,
+  output chb_thermal_cfg_t thermal_cfg_o,
+  output chb_act_cfg_t     act_cfg_o,
+  output chb_power_cfg_t   power_cfg_o,
+  output chb_limit_cfg_t   limit_cfg_o,
+  output chb_dvfs_cfg_t    dvfs_cfg_o
 );
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
@@ -48,66 +48,66 @@ module chb_regs_settings
   localparam addr_t CTRL_ADDR = 12'h004;
 
   // Fast-path words, single copy
-  localparam int unsigned F_DEBOUNCE     = 0;
-  localparam int unsigned F_THRESHOLD    = 1;
-  localparam int unsigned F_DROOP_LEVEL  = F_THRESHOLD + NUM_CLUSTERS;
+  localparam int unsigned F_DEBOUNCE = 0;
+  localparam int unsigned F_THRESHOLD = 1;
+  localparam int unsigned F_DROOP_LEVEL = F_THRESHOLD + NUM_CLUSTERS;
   localparam int unsigned F_DROOP_TIMING = F_DROOP_LEVEL + 1;
-  localparam int unsigned F_DROOP_SLOT   = F_DROOP_TIMING + 1;
+  localparam int unsigned F_DROOP_SLOT = F_DROOP_TIMING + 1;
   localparam int unsigned F_THERMAL_CTRL = F_DROOP_SLOT + 1;
-  localparam int unsigned F_THERMAL_HOT  = F_THERMAL_CTRL + 1;
+  localparam int unsigned F_THERMAL_HOT = F_THERMAL_CTRL + 1;
   localparam int unsigned F_THERMAL_CRIT = F_THERMAL_HOT + 1;
-  localparam int unsigned NUM_FAST       = F_THERMAL_CRIT + 1;
+  localparam int unsigned NUM_FAST = F_THERMAL_CRIT + 1;
 
   // Computation words, programming and active copies
-  localparam int unsigned C_ACT_MANTISSA  = 0;
-  localparam int unsigned C_ACT_SHIFT     = 1;
-  localparam int unsigned C_POWER_SCALE   = 2;
-  localparam int unsigned C_POWER_LEAK    = 3;
-  localparam int unsigned C_LOG_C         = 4;
-  localparam int unsigned C_LEAK_A        = C_LOG_C + 1;
-  localparam int unsigned C_LIMIT_CTRL    = C_LEAK_A + 1;
-  localparam int unsigned C_LIMIT         = C_LIMIT_CTRL + 1;
-  localparam int unsigned C_ALPHA         = C_LIMIT + 2;
-  localparam int unsigned C_KEEP          = C_ALPHA + 2;
-  localparam int unsigned C_CURRENT_MAX   = C_KEEP + 2;
-  localparam int unsigned C_LIMIT_GAIN    = C_CURRENT_MAX + 1;
-  localparam int unsigned C_LOG_F_HOT     = C_LIMIT_GAIN + 1;
-  localparam int unsigned C_LOG_F_EXT     = C_LOG_F_HOT + 1;
-  localparam int unsigned C_LOG_F_SAFE    = C_LOG_F_EXT + 1;
-  localparam int unsigned C_WEIGHT        = C_LOG_F_SAFE + 1;
-  localparam int unsigned C_LOG_F_MIN     = C_WEIGHT + NUM_CLUSTERS;
-  localparam int unsigned C_LOG_F_MAX     = C_LOG_F_MIN + 1;
-  localparam int unsigned C_DVFS_CTRL     = C_LOG_F_MAX + 1;
-  localparam int unsigned C_DVFS_TIMEOUT  = C_DVFS_CTRL + 1;
-  localparam int unsigned C_DVFS_DRAIN    = C_DVFS_TIMEOUT + 1;
-  localparam int unsigned C_CAP_RATIO     = C_DVFS_DRAIN + 1;
-  localparam int unsigned C_MANUAL_RATIO  = C_CAP_RATIO + 1;
-  localparam int unsigned C_OP_POINT      = C_MANUAL_RATIO + 2;
-  localparam int unsigned NUM_COMP        = C_OP_POINT + NUM_OP_POINTS;
+  localparam int unsigned C_ACT_MANTISSA = 0;
+  localparam int unsigned C_ACT_SHIFT = 1;
+  localparam int unsigned C_POWER_SCALE = 2;
+  localparam int unsigned C_POWER_LEAK = 3;
+  localparam int unsigned C_LOG_C = 4;
+  localparam int unsigned C_LEAK_A = C_LOG_C + 1;
+  localparam int unsigned C_LIMIT_CTRL = C_LEAK_A + 1;
+  localparam int unsigned C_LIMIT = C_LIMIT_CTRL + 1;
+  localparam int unsigned C_ALPHA = C_LIMIT + 2;
+  localparam int unsigned C_KEEP = C_ALPHA + 2;
+  localparam int unsigned C_CURRENT_MAX = C_KEEP + 2;
+  localparam int unsigned C_LIMIT_GAIN = C_CURRENT_MAX + 1;
+  localparam int unsigned C_LOG_F_HOT = C_LIMIT_GAIN + 1;
+  localparam int unsigned C_LOG_F_EXT = C_LOG_F_HOT + 1;
+  localparam int unsigned C_LOG_F_SAFE = C_LOG_F_EXT + 1;
+  localparam int unsigned C_WEIGHT = C_LOG_F_SAFE + 1;
+  localparam int unsigned C_LOG_F_MIN = C_WEIGHT + NUM_CLUSTERS;
+  localparam int unsigned C_LOG_F_MAX = C_LOG_F_MIN + 1;
+  localparam int unsigned C_DVFS_CTRL = C_LOG_F_MAX + 1;
+  localparam int unsigned C_DVFS_TIMEOUT = C_DVFS_CTRL + 1;
+  localparam int unsigned C_DVFS_DRAIN = C_DVFS_TIMEOUT + 1;
+  localparam int unsigned C_CAP_RATIO = C_DVFS_DRAIN + 1;
+  localparam int unsigned C_MANUAL_RATIO = C_CAP_RATIO + 1;
+  localparam int unsigned C_OP_POINT = C_MANUAL_RATIO + 2;
+  localparam int unsigned NUM_COMP = C_OP_POINT + NUM_OP_POINTS;
 
   localparam int unsigned RATIOS_PER_WORD = APB_DATA_W / RATIO_W;
 
   // ==========================================================================
   // Masks and reset values
   // ==========================================================================
-  localparam data_t LNS_MASK   = 32'h0001_FFFF;
-  localparam data_t LOG_MASK   = 32'h0000_7FFF;
+  localparam data_t LNS_MASK = 32'h0001_FFFF;
+  localparam data_t LOG_MASK = 32'h0000_7FFF;
   localparam data_t LNS_ZERO_W = 32'h0001_0000;
-  localparam data_t LNS_ONE_W  = 32'h0000_0000;
+  localparam data_t LNS_ONE_W = 32'h0000_0000;
 
-  localparam data_t BOOT_RATIO  = data_t'(CFG.boot_ratio);
-  localparam data_t BOOT_VCODE  = data_t'(CFG.boot_vcode);
+  localparam data_t BOOT_RATIO = data_t'(CFG.boot_ratio);
+  localparam data_t BOOT_VCODE = data_t'(CFG.boot_vcode);
   localparam data_t BOOT_RATIOS = {RATIOS_PER_WORD{BOOT_RATIO[RATIO_W-1:0]}};
-  localparam data_t CAP_RESET   = BOOT_RATIOS & 32'h00FF_FFFF;
-  localparam data_t OP_RESET    = (BOOT_VCODE << RATIO_W) | 32'h0000_00FF;
+  localparam data_t CAP_RESET = BOOT_RATIOS & 32'h00FF_FFFF;
+  localparam data_t OP_RESET = (BOOT_VCODE << RATIO_W) | 32'h0000_00FF;
 
   // The boot log frequency is exact only for a power-of-two boot ratio
-  localparam data_t LOG_F_BOOT  = data_t'($clog2(CFG.boot_ratio)) << LNS_FRAC_W;
-  localparam data_t LOG_F_TOP   = data_t'(8) << LNS_FRAC_W;
+  localparam data_t LOG_F_BOOT = data_t'($clog2(CFG.boot_ratio)) << LNS_FRAC_W;
+  localparam data_t LOG_F_TOP = data_t'(8) << LNS_FRAC_W;
 
   function automatic word_t [NUM_FAST-1:0] fast_words();
     word_t [NUM_FAST-1:0] words;
-    words[F_DEBOUNCE]     = '{addr: 12'h100, mask: 32'h0000_00FF, reset: 32'h0000_0004};
+    words[F_DEBOUNCE] = '{addr: 12'h100, mask: 32'h0000_00FF, reset: 32'h0000_0004};
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       words[F_THRESHOLD+c] = '{addr: 12'h120 + addr_t'(4 * c), mask: 32'h0000_3F3F, reset: '0};
     end
@@ -130,17 +130,17 @@ module chb_regs_settings
     words[C_LEAK_A]       = '{addr: 12'h340, mask: LNS_MASK, reset: LNS_ZERO_W};
     words[C_LIMIT_CTRL]   = '{addr: 12'h400, mask: 32'h0000_0001, reset: '0};
     for (int w = 0; w < 2; w++) begin
-      words[C_LIMIT+w]     = '{addr: 12'h404 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
-      words[C_ALPHA+w]     = '{addr: 12'h40C + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
-      words[C_KEEP+w]      = '{addr: 12'h414 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ONE_W};
+      words[C_LIMIT+w] = '{addr: 12'h404 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
+      words[C_ALPHA+w] = '{addr: 12'h40C + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
+      words[C_KEEP+w]  = '{addr: 12'h414 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ONE_W};
     end
-    words[C_CURRENT_MAX]  = '{addr: 12'h41C, mask: LNS_MASK, reset: LNS_ZERO_W};
-    words[C_LIMIT_GAIN]   = '{addr: 12'h420, mask: 32'h0000_0FFF, reset: '0};
-    words[C_LOG_F_HOT]    = '{addr: 12'h424, mask: LOG_MASK, reset: LOG_F_BOOT};
-    words[C_LOG_F_EXT]    = '{addr: 12'h428, mask: LOG_MASK, reset: LOG_F_BOOT};
-    words[C_LOG_F_SAFE]   = '{addr: 12'h42C, mask: LOG_MASK, reset: LOG_F_BOOT};
+    words[C_CURRENT_MAX] = '{addr: 12'h41C, mask: LNS_MASK, reset: LNS_ZERO_W};
+    words[C_LIMIT_GAIN]  = '{addr: 12'h420, mask: 32'h0000_0FFF, reset: '0};
+    words[C_LOG_F_HOT]   = '{addr: 12'h424, mask: LOG_MASK, reset: LOG_F_BOOT};
+    words[C_LOG_F_EXT]   = '{addr: 12'h428, mask: LOG_MASK, reset: LOG_F_BOOT};
+    words[C_LOG_F_SAFE]  = '{addr: 12'h42C, mask: LOG_MASK, reset: LOG_F_BOOT};
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      words[C_WEIGHT+c]    = '{addr: 12'h440 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ONE_W};
+      words[C_WEIGHT+c] = '{addr: 12'h440 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ONE_W};
     end
     words[C_LOG_F_MIN]    = '{addr: 12'h460, mask: LOG_MASK, reset: '0};
     words[C_LOG_F_MAX]    = '{addr: 12'h480, mask: LOG_MASK, reset: LOG_F_TOP};
@@ -152,7 +152,7 @@ module chb_regs_settings
       words[C_MANUAL_RATIO+w] = '{addr: 12'h510 + addr_t'(4 * w), mask: '1, reset: BOOT_RATIOS};
     end
     for (int i = 0; i < NUM_OP_POINTS; i++) begin
-      words[C_OP_POINT+i]     = '{addr: 12'h540 + addr_t'(4 * i), mask: 32'hFFFF, reset: OP_RESET};
+      words[C_OP_POINT+i] = '{addr: 12'h540 + addr_t'(4 * i), mask: 32'hFFFF, reset: OP_RESET};
     end
     return words;
   endfunction
@@ -179,8 +179,8 @@ module chb_regs_settings
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic [NUM_FAST-1:0]  fast_select;
-  logic [NUM_COMP-1:0]  comp_select;
+  logic  [NUM_FAST-1:0] fast_select;
+  logic  [NUM_COMP-1:0] comp_select;
   logic                 ctrl_select;
   data_t [NUM_FAST-1:0] fast_value;
   data_t [NUM_COMP-1:0] program_value;
@@ -357,7 +357,7 @@ module chb_regs_settings
   end
 
   always_comb begin
-    limit_cfg_o.enable      = active_value[C_LIMIT_CTRL][0];
+    limit_cfg_o.enable = active_value[C_LIMIT_CTRL][0];
     for (int w = 0; w < 2; w++) begin
       limit_cfg_o.limit[w]     = active_value[C_LIMIT+w][LNS_W-1:0];
       limit_cfg_o.log_alpha[w] = active_value[C_ALPHA+w][LNS_W-1:0];
@@ -400,26 +400,28 @@ module chb_regs_settings
   // ==========================================================================
 `ifndef SYNTHESIS
   a_one_word_selected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({ctrl_select, fast_select, comp_select}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ctrl_select, fast_select, comp_select}
+  ));
 
   a_commit_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit && !(write_i && ctrl_select && wdata_i[0]) |=> !commit_pending);
 
   a_commit_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit |=> active_value == $past(program_value));
+  assert property (@(posedge clk) disable iff (!rst_n) commit |=> active_value == $past(
+      program_value
+  ));
 
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_pending && epoch_last_i && commit_hold_i |=> commit_pending);
 
   a_active_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !commit |=> $stable(active_value));
+  assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_value));
 
-  c_limit_written_mid_epoch : cover property (@(posedge clk) disable iff (!rst_n)
+  c_limit_written_mid_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
     write_i && (comp_select[C_LIMIT] || comp_select[C_LIMIT+1]) && !epoch_last_i);
 `endif
 

@@ -3,13 +3,13 @@
 // ============================================================================
 
 module chb_ripple_adder #(
-    parameter int unsigned A_W   = 8,
-    parameter int unsigned B_W   = 8,
-    parameter bit          PHASE = 1'b0
+  parameter int unsigned A_W   = 8,
+  parameter int unsigned B_W   = 8,
+  parameter bit          PHASE = 1'b0
 ) (
-    input  logic [A_W-1:0] a_i,
-    input  logic [B_W-1:0] b_i,
-    output logic [  A_W:0] sum_o
+  input  logic [A_W-1:0] a_i,
+  input  logic [B_W-1:0] b_i,
+  output logic [  A_W:0] sum_o
 );
 
   // Carries alternate in polarity from bit to bit because the cell inverts
@@ -29,22 +29,22 @@ module chb_ripple_adder #(
 
       if ((bit_index % 2 == 1) != PHASE) begin : g_true
         chb_full_adder u_cell (
-            .a_i      (a_i[bit_index]),
-            .b_i      (b_i[bit_index]),
-            .carry_i  (carry[bit_index]),
-            .carry_n_o(carry_n),
-            .sum_n_o  (sum_n)
+          .a_i      (a_i[bit_index]),
+          .b_i      (b_i[bit_index]),
+          .carry_i  (carry[bit_index]),
+          .carry_n_o(carry_n),
+          .sum_n_o  (sum_n)
         );
 
         assign carry[bit_index+1] = !carry_n;
         assign sum_o[bit_index]   = !sum_n;
       end else begin : g_inverted
         chb_full_adder u_cell (
-            .a_i      (!a_i[bit_index]),
-            .b_i      (!b_i[bit_index]),
-            .carry_i  (!carry[bit_index]),
-            .carry_n_o(carry_n),
-            .sum_n_o  (sum_n)
+          .a_i      (!a_i[bit_index]),
+          .b_i      (!b_i[bit_index]),
+          .carry_i  (!carry[bit_index]),
+          .carry_n_o(carry_n),
+          .sum_n_o  (sum_n)
         );
 
         assign carry[bit_index+1] = carry_n;

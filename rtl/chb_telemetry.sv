@@ -8,57 +8,57 @@ module chb_telemetry
   parameter chb_cfg_t    CFG    = CHB_CFG_DEFAULT,
   parameter int unsigned LOST_W = 4
 ) (
-  input  logic                                    clk,
+  input logic clk,
   // The assertion samplers read rst_n as data
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                    rst_n,
+  input logic rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                                    epoch_last_i,
+  input logic epoch_last_i,
 
-  input  logic [CFG.num_clusters-1:0][LNS_W-1:0]  cluster_power_i,
-  output logic                                    alog_req_valid_o,
-  input  logic                                    alog_req_ready_i,
-  output chb_alog_req_t                           alog_req_o,
-  input  logic                                    alog_rsp_valid_i,
+  input  logic          [CFG.num_clusters-1:0][LNS_W-1:0] cluster_power_i,
+  output logic                                            alog_req_valid_o,
+  input  logic                                            alog_req_ready_i,
+  output chb_alog_req_t                                   alog_req_o,
+  input  logic                                            alog_rsp_valid_i,
   // Results stay below 2^32 and the sign of a power is not used
   /* verilator lint_off UNUSEDSIGNAL */
-  input  chb_alog_rsp_t                           alog_rsp_i,
+  input  chb_alog_rsp_t                                   alog_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic                                    rec_valid_i,
-  input  chb_droop_rec_t                          rec_i,
-  input  logic [LOST_W-1:0]                       rec_lost_i,
+  input logic                        rec_valid_i,
+  input chb_droop_rec_t              rec_i,
+  input logic           [LOST_W-1:0] rec_lost_i,
 
-  input  logic                                    bus_setup_i,
-  input  logic                                    bus_read_i,
-  input  logic                                    bus_write_i,
-  input  logic [TEL_WORD_W-1:0]                   bus_word_i,
+  input  logic                  bus_setup_i,
+  input  logic                  bus_read_i,
+  input  logic                  bus_write_i,
+  input  logic [TEL_WORD_W-1:0] bus_word_i,
   // Only the low bits of the level register are defined
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [APB_DATA_W-1:0]                   bus_wdata_i,
+  input  logic [APB_DATA_W-1:0] bus_wdata_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [APB_DATA_W-1:0]                   bus_rdata_o,
-  output logic                                    bus_error_o,
+  output logic [APB_DATA_W-1:0] bus_rdata_o,
+  output logic                  bus_error_o,
 
-  output logic                                    log_level_o,
-  output logic                                    log_drop_o
+  output logic log_level_o,
+  output logic log_drop_o
 );
 
-  localparam int unsigned NCL       = CFG.num_clusters;
+  localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned CLUSTER_W = $bits(rec_i.cluster);
-  localparam int unsigned HALF_W    = ENERGY_W / 2;
+  localparam int unsigned HALF_W = ENERGY_W / 2;
   localparam int unsigned LOG_DEPTH = 32;
-  localparam int unsigned PTR_W     = $clog2(LOG_DEPTH);
-  localparam int unsigned COUNT_W   = PTR_W + 1;
-  localparam int unsigned LEVEL_W   = 6;
-  localparam int unsigned DROPS_W   = 16;
-  localparam int unsigned RECORD_W  = $bits(chb_droop_rec_t);
+  localparam int unsigned PTR_W = $clog2(LOG_DEPTH);
+  localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned LEVEL_W = 6;
+  localparam int unsigned DROPS_W = 16;
+  localparam int unsigned RECORD_W = $bits(chb_droop_rec_t);
 
-  localparam logic [CLUSTER_W-1:0] CLUSTER_LAST  = CLUSTER_W'(NCL - 1);
-  localparam logic [LEVEL_W-1:0]   LEVEL_RESET   = LEVEL_W'(16);
+  localparam logic [CLUSTER_W-1:0] CLUSTER_LAST = CLUSTER_W'(NCL - 1);
+  localparam logic [LEVEL_W-1:0] LEVEL_RESET = LEVEL_W'(16);
 
   // Word offsets in the telemetry page
-  localparam logic [TEL_WORD_W-1:0] W_POP   = TEL_WORD_W'(16);
+  localparam logic [TEL_WORD_W-1:0] W_POP = TEL_WORD_W'(16);
   localparam logic [TEL_WORD_W-1:0] W_COUNT = TEL_WORD_W'(17);
   localparam logic [TEL_WORD_W-1:0] W_DROPS = TEL_WORD_W'(18);
   localparam logic [TEL_WORD_W-1:0] W_LEVEL = TEL_WORD_W'(19);
@@ -75,12 +75,12 @@ module chb_telemetry
   logic drops_hit;
   logic level_hit;
 
-  assign energy_hit     = (bus_word_i[TEL_WORD_W-1:4] == '0);
+  assign energy_hit = (bus_word_i[TEL_WORD_W-1:4] == '0);
   assign energy_low_hit = energy_hit && !bus_word_i[0];
-  assign pop_hit        = (bus_word_i == W_POP);
-  assign count_hit      = (bus_word_i == W_COUNT);
-  assign drops_hit      = (bus_word_i == W_DROPS);
-  assign level_hit      = (bus_word_i == W_LEVEL);
+  assign pop_hit = (bus_word_i == W_POP);
+  assign count_hit = (bus_word_i == W_COUNT);
+  assign drops_hit = (bus_word_i == W_DROPS);
+  assign level_hit = (bus_word_i == W_LEVEL);
 
   assign bus_error_o = (bus_read_i && !(energy_hit || pop_hit || count_hit || drops_hit || level_hit))
                     || (bus_write_i && !(drops_hit || level_hit));
@@ -118,18 +118,18 @@ module chb_telemetry
   // The 64-bit add is split over two cycles. The low half is added in the
   // response cycle and the high half takes the carry one cycle later, when
   // both halves are written together.
-  logic [NCL-1:0][ENERGY_W-1:0] energy;
-  logic [CLUSTER_W-1:0]         ring_position;
+  logic [      NCL-1:0][ENERGY_W-1:0] energy;
+  logic [CLUSTER_W-1:0]               ring_position;
 
-  logic                         response_hit;
-  logic [HALF_W-1:0]            response_low;
-  logic [HALF_W:0]              low_sum;
+  logic                               response_hit;
+  logic [   HALF_W-1:0]               response_low;
+  logic [     HALF_W:0]               low_sum;
 
-  logic                         sum_valid;
-  logic [HALF_W-1:0]            sum_low;
-  logic                         sum_carry;
-  logic [HALF_W-1:0]            sum_high;
-  logic [ENERGY_W-1:0]          energy_next;
+  logic                               sum_valid;
+  logic [   HALF_W-1:0]               sum_low;
+  logic                               sum_carry;
+  logic [   HALF_W-1:0]               sum_high;
+  logic [ ENERGY_W-1:0]               energy_next;
 
   assign response_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
 
@@ -195,7 +195,7 @@ module chb_telemetry
     end
 
     if (slot > 0) begin : g_shift
-      assign ring_in[slot - 1] = ~stored;
+      assign ring_in[slot-1] = ~stored;
     end
 
     assign energy[slot] = INVERTED ? ~stored : stored;
@@ -209,17 +209,17 @@ module chb_telemetry
   // Loaded on the edge that ends the setup phase of a low-word read, the same
   // edge on which the APB slave samples the low word
   logic [CLUSTER_W-1:0] bus_cluster;
-  logic [CLUSTER_W:0]   bus_offset;
+  logic [  CLUSTER_W:0] bus_offset;
   logic [CLUSTER_W-1:0] bus_slot;
-  logic [NCL-1:0]       bus_select;
-  logic [ENERGY_W-1:0]  bus_energy;
+  logic [      NCL-1:0] bus_select;
+  logic [ ENERGY_W-1:0] bus_energy;
   logic                 hold_load;
   logic                 hold_clk;
-  logic [HALF_W-1:0]    hold_n;
-  logic [HALF_W-1:0]    hold;
+  logic [   HALF_W-1:0] hold_n;
+  logic [   HALF_W-1:0] hold;
 
   assign bus_cluster = bus_word_i[CLUSTER_W:1];
-  assign bus_offset  = {1'b0, bus_cluster} - {1'b0, ring_position};
+  assign bus_offset = {1'b0, bus_cluster} - {1'b0, ring_position};
   assign bus_slot    = bus_offset[CLUSTER_W] ? bus_offset[CLUSTER_W-1:0] + CLUSTER_W'(NCL)
                                              : bus_offset[CLUSTER_W-1:0];
 
@@ -256,20 +256,20 @@ module chb_telemetry
   // ==========================================================================
   // Droop log
   // ==========================================================================
-  logic [PTR_W:0]    head;
-  logic [PTR_W:0]    tail;
-  logic [COUNT_W-1:0] log_count;
-  logic              log_empty;
-  logic              log_full;
-  logic              pop_armed;
-  logic              pop;
-  logic              log_write;
-  logic              record_dropped;
+  logic [     PTR_W:0] head;
+  logic [     PTR_W:0] tail;
+  logic [ COUNT_W-1:0] log_count;
+  logic                log_empty;
+  logic                log_full;
+  logic                pop_armed;
+  logic                pop;
+  logic                log_write;
+  logic                record_dropped;
   logic [RECORD_W-1:0] head_entry;
 
-  assign log_count = COUNT_W'(tail - head);
-  assign log_empty = (head == tail);
-  assign log_full  = log_count[PTR_W];
+  assign log_count      = COUNT_W'(tail - head);
+  assign log_empty      = (head == tail);
+  assign log_full       = log_count[PTR_W];
 
   // A pop removes the entry only if the log held one when the read data was
   // sampled, so a read that returned 0 never removes a later record
@@ -308,8 +308,8 @@ module chb_telemetry
   // ==========================================================================
   // Lost records
   // ==========================================================================
-  logic [LOST_W:0]    lost_count;
-  logic [DROPS_W:0]   drops_sum;
+  logic [   LOST_W:0] lost_count;
+  logic [  DROPS_W:0] drops_sum;
   logic               drops_clear;
   logic               drops_clk;
   logic [DROPS_W-1:0] drops_n;
@@ -396,7 +396,9 @@ module chb_telemetry
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     alog_req_valid_o && !alog_req_ready_i && !epoch_last_i
-    |=> alog_req_valid_o && $stable(alog_req_o));
+    |=> alog_req_valid_o && $stable(
+      alog_req_o
+  ));
 
   a_requests_end_in_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_last_i |-> !request_active);
@@ -429,8 +431,13 @@ module chb_telemetry
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !log_empty);
 
   a_count_follows_traffic :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    1'b1 |=> log_count == $past(log_count) + COUNT_W'($past(log_write)) - COUNT_W'($past(pop)));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> log_count == $past(
+      log_count
+  ) + COUNT_W'($past(
+      log_write
+  )) - COUNT_W'($past(
+      pop
+  )));
 
   a_drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) record_dropped |-> log_full && !pop);
@@ -443,13 +450,13 @@ module chb_telemetry
   assert property (@(posedge clk) disable iff (!rst_n) !hold_load |=> $stable(hold));
 
   a_hold_matches_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_load |=> hold == $past(bus_energy[ENERGY_W-1:HALF_W]));
+  assert property (@(posedge clk) disable iff (!rst_n) hold_load |=> hold == $past(
+      bus_energy[ENERGY_W-1:HALF_W]
+  ));
 
   // Drop counter
   a_drops_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    drops == '1 && !drops_clear |=> drops == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) drops == '1 && !drops_clear |=> drops == '1);
 `endif
 
 endmodule

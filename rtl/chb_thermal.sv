@@ -28,12 +28,12 @@ module chb_thermal
   output chb_thermal_status_t                                       status_o
 );
 
-  localparam int unsigned NS         = CFG.num_sensors;
-  localparam int unsigned NCL        = CFG.num_clusters;
-  localparam int unsigned SENSOR_W   = (NS > 1) ? $clog2(NS) : 1;
+  localparam int unsigned NS = CFG.num_sensors;
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned SENSOR_W = (NS > 1) ? $clog2(NS) : 1;
   localparam int unsigned FRACTION_W = 7;
-  localparam int unsigned FILTER_W   = THERMAL_W + FRACTION_W;
-  localparam int unsigned COUNT_W    = $bits(cfg_i.invalid_limit);
+  localparam int unsigned FILTER_W = THERMAL_W + FRACTION_W;
+  localparam int unsigned COUNT_W = $bits(cfg_i.invalid_limit);
 
   typedef logic [SENSOR_W-1:0] sensor_index_t;
   typedef logic [THERMAL_W-1:0] code_t;
@@ -47,7 +47,7 @@ module chb_thermal
   } hidden_t;
 
   localparam sensor_index_t SENSOR_LAST = SENSOR_W'(NS - 1);
-  localparam filter_t       HALF        = filter_t'(1) << (FRACTION_W - 1);
+  localparam filter_t HALF = filter_t'(1) << (FRACTION_W - 1);
 
   // Every sensor bank has its own gated clock. Temperatures are stored inverted,
   // so the QN-only flops give the true code to the ports without inverters.
@@ -108,33 +108,33 @@ module chb_thermal
   // had a valid sample yet.
   localparam bit RING_FLIP = ((NS - 1) % 2) == 1;
 
-  hidden_t                        hidden_old;
-  code_t                          temperature_old;
-  logic                           hot_old;
-  logic                           critical_old;
-  logic                           invalid_old;
-  logic                           clear_old;
-  logic                           primed_old;
-  filter_t                        filter_old;
-  filter_t                        filter_sample;
-  filter_t                        filter_new;
-  logic signed [    FILTER_W:0]   filter_delta;
-  logic signed [    FILTER_W:0]   filter_step;
-  logic        [FRACTION_W-1:0]   shifted_out;
-  logic                           round_up;
+  hidden_t                      hidden_old;
+  code_t                        temperature_old;
+  logic                         hot_old;
+  logic                         critical_old;
+  logic                         invalid_old;
+  logic                         clear_old;
+  logic                         primed_old;
+  filter_t                      filter_old;
+  filter_t                      filter_sample;
+  filter_t                      filter_new;
+  logic signed [    FILTER_W:0] filter_delta;
+  logic signed [    FILTER_W:0] filter_step;
+  logic        [FRACTION_W-1:0] shifted_out;
+  logic                         round_up;
   /* verilator lint_off UNUSEDSIGNAL */
   // The sum lies between the old value and the sample, so its sign bit is
   // always 0. The low bit of the carry sum only brings in the round-up.
-  logic signed [    FILTER_W:0]   filter_sum;
-  logic        [  FILTER_W+1:0]   carry_sum;
+  logic signed [    FILTER_W:0] filter_sum;
+  logic        [  FILTER_W+1:0] carry_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  code_t                          temperature;
-  count_t                         count_next;
-  logic                           hot_new;
-  logic                           critical_new;
-  logic                           invalid_new;
-  count_t                         invalid_count_new;
-  logic        [        NS-1:0]   clear_pending_q;
+  code_t                        temperature;
+  count_t                       count_next;
+  logic                         hot_new;
+  logic                         critical_new;
+  logic                         invalid_new;
+  count_t                       invalid_count_new;
+  logic        [        NS-1:0] clear_pending_q;
 
   always_comb begin
     temperature_old = ~temperature_n_q[0];
@@ -154,9 +154,9 @@ module chb_thermal
   end
 
   // Ring head, complemented once per hop
-  assign hidden_old = RING_FLIP ? ~ring_q[0] : ring_q[0];
-  assign primed_old = (temperature_old != '0);
-  assign filter_old = {temperature_old, hidden_old.fraction};
+  assign hidden_old    = RING_FLIP ? ~ring_q[0] : ring_q[0];
+  assign primed_old    = (temperature_old != '0);
+  assign filter_old    = {temperature_old, hidden_old.fraction};
 
   assign filter_sample = {sample_code, FRACTION_W'(0)} | HALF;
   assign filter_delta  = $signed({1'b0, filter_sample}) - $signed({1'b0, filter_old});
@@ -176,8 +176,8 @@ module chb_thermal
   assign round_up    = !filter_delta[FILTER_W] && (shifted_out != '0);
 
   // The round-up enters as a carry through an extra low bit, which keeps one adder
-  assign carry_sum  = {1'b0, filter_old, round_up} + {filter_step, round_up};
-  assign filter_sum = carry_sum[FILTER_W+1:1];
+  assign carry_sum   = {1'b0, filter_old, round_up} + {filter_step, round_up};
+  assign filter_sum  = carry_sum[FILTER_W+1:1];
 
   always_comb begin
     filter_new = filter_old;
@@ -306,12 +306,12 @@ module chb_thermal
       ext_active_q    <= 1'b0;
       ext_out_q       <= 1'b0;
     end else begin
-      hot_rise_q      <= sample_live && hot_new && !hot_old;
+      hot_rise_q <= sample_live && hot_new && !hot_old;
       critical_rise_q <= sample_live && (critical_new || invalid_new)
                       && !(critical_old || invalid_old);
-      invalid_rise_q  <= sample_live && invalid_new && !invalid_old;
-      ext_active_q    <= ext_in_i && cfg_i.ext_in_enable;
-      ext_out_q       <= ext_out_next;
+      invalid_rise_q <= sample_live && invalid_new && !invalid_old;
+      ext_active_q <= ext_in_i && cfg_i.ext_in_enable;
+      ext_out_q <= ext_out_next;
     end
   end
 
@@ -361,7 +361,8 @@ module chb_thermal
   assert property (@(posedge clk) disable iff (!rst_n)
     sample_live && !invalid_old |-> hidden_old.invalid_count != '1);
 
-  c_invalid_at_critical : cover property (@(posedge clk) disable iff (!rst_n)
+  c_invalid_at_critical :
+  cover property (@(posedge clk) disable iff (!rst_n)
     sample_live && !sample_ok && critical_old && temperature_old == cfg_i.crit_set);
 `endif
 

@@ -7,56 +7,56 @@ module chb_top
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB4 slave
-  input  logic [APB_ADDR_W-1:0]                                 paddr,
-  input  logic                                                  psel,
-  input  logic                                                  penable,
-  input  logic                                                  pwrite,
-  input  logic [APB_DATA_W-1:0]                                 pwdata,
-  input  logic [APB_DATA_W/8-1:0]                               pstrb,
-  input  logic [2:0]                                            pprot,
-  output logic                                                  pready,
-  output logic [APB_DATA_W-1:0]                                 prdata,
-  output logic                                                  pslverr,
+  input  logic [  APB_ADDR_W-1:0] paddr,
+  input  logic                    psel,
+  input  logic                    penable,
+  input  logic                    pwrite,
+  input  logic [  APB_DATA_W-1:0] pwdata,
+  input  logic [APB_DATA_W/8-1:0] pstrb,
+  input  logic [             2:0] pprot,
+  output logic                    pready,
+  output logic [  APB_DATA_W-1:0] prdata,
+  output logic                    pslverr,
 
   // Cores
-  input  logic [CFG.num_cores-1:0][MARGIN_W-1:0]                margin_code,
+  input  logic [CFG.num_cores-1:0][  MARGIN_W-1:0]                  margin_code,
   input  logic [CFG.num_cores-1:0][NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc,
-  output logic [CFG.num_cores-1:0][THROTTLE_W-1:0]              issue_throttle,
+  output logic [CFG.num_cores-1:0][THROTTLE_W-1:0]                  issue_throttle,
 
   // Clusters
-  output logic [CFG.num_clusters-1:0]                           clock_stretch,
-  output logic [CFG.num_clusters-1:0][RATIO_W-1:0]              freq_ratio,
-  output logic [CFG.num_clusters-1:0]                           freq_req,
-  input  logic [CFG.num_clusters-1:0]                           freq_lock,
-  output logic [CFG.num_clusters-1:0][VCODE_W-1:0]              volt_target,
-  output logic [CFG.num_clusters-1:0][SLEW_W-1:0]               volt_slew,
-  output logic [CFG.num_clusters-1:0]                           volt_req,
-  input  logic [CFG.num_clusters-1:0]                           volt_done,
+  output logic [CFG.num_clusters-1:0]              clock_stretch,
+  output logic [CFG.num_clusters-1:0][RATIO_W-1:0] freq_ratio,
+  output logic [CFG.num_clusters-1:0]              freq_req,
+  input  logic [CFG.num_clusters-1:0]              freq_lock,
+  output logic [CFG.num_clusters-1:0][VCODE_W-1:0] volt_target,
+  output logic [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew,
+  output logic [CFG.num_clusters-1:0]              volt_req,
+  input  logic [CFG.num_clusters-1:0]              volt_done,
 
   // Thermal sensors
-  input  logic [CFG.num_sensors-1:0][THERMAL_W-1:0]             thermal_code,
-  input  logic [CFG.num_sensors-1:0]                            thermal_valid,
+  input logic [CFG.num_sensors-1:0][THERMAL_W-1:0] thermal_code,
+  input logic [CFG.num_sensors-1:0]                thermal_valid,
 
   // Platform
-  input  logic                                                  ext_throttle_in,
-  output logic                                                  ext_throttle_out,
-  output logic                                                  irq
+  input  logic ext_throttle_in,
+  output logic ext_throttle_out,
+  output logic irq
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
-  localparam int unsigned NS  = CFG.num_sensors;
+  localparam int unsigned NS = CFG.num_sensors;
 
   // ==========================================================================
   // Reset and synchronizers
   // ==========================================================================
-  logic                rst_sync_n;
-  logic                ext_throttle_sync;
-  logic [NCL-1:0]      freq_lock_sync;
-  logic [NCL-1:0]      volt_done_sync;
+  logic           rst_sync_n;
+  logic           ext_throttle_sync;
+  logic [NCL-1:0] freq_lock_sync;
+  logic [NCL-1:0] volt_done_sync;
 
   chb_reset_sync u_reset_sync (
     .clk    (clk),
@@ -96,17 +96,17 @@ module chb_top
   // Epoch, timestamp and release slots
   // ==========================================================================
   localparam logic [EPOCH_CYCLE_W-1:0] EPOCH_LAST = EPOCH_CYCLE_W'(CFG.epoch_cycles - 1);
-  localparam logic [SLOT_W-1:0]        SLOT_LAST  = SLOT_W'(NCL - 1);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(NCL - 1);
 
-  logic [EPOCH_CYCLE_W-1:0] epoch_cycle;
-  logic                     epoch_last;
-  logic [TIMESTAMP_W-1:0]   timestamp;
-  logic [7:0]               slot_count;
-  logic [SLOT_W-1:0]        slot_index;
-  logic                     slot_start;
-  logic                     slot_end;
+  logic           [EPOCH_CYCLE_W-1:0] epoch_cycle;
+  logic                               epoch_last;
+  logic           [  TIMESTAMP_W-1:0] timestamp;
+  logic           [              7:0] slot_count;
+  logic           [       SLOT_W-1:0] slot_index;
+  logic                               slot_start;
+  logic                               slot_end;
 
-  chb_droop_cfg_t           droop_cfg;
+  chb_droop_cfg_t                     droop_cfg;
 
   assign epoch_last = (epoch_cycle == EPOCH_LAST);
 
@@ -142,43 +142,43 @@ module chb_top
   // ==========================================================================
   // Register block
   // ==========================================================================
-  logic                     bus_setup;
-  logic                     bus_write;
-  logic                     bus_read;
-  logic [APB_ADDR_W-1:0]    bus_addr;
-  logic [APB_DATA_W-1:0]    bus_wdata;
-  logic [APB_DATA_W/8-1:0]  bus_wstrb;
-  logic [APB_DATA_W-1:0]    bus_rdata;
-  logic                     bus_error;
+  logic                                   bus_setup;
+  logic                                   bus_write;
+  logic                                   bus_read;
+  logic                [  APB_ADDR_W-1:0] bus_addr;
+  logic                [  APB_DATA_W-1:0] bus_wdata;
+  logic                [APB_DATA_W/8-1:0] bus_wstrb;
+  logic                [  APB_DATA_W-1:0] bus_rdata;
+  logic                                   bus_error;
 
-  chb_margin_cfg_t          margin_cfg;
-  chb_thermal_cfg_t         thermal_cfg;
-  chb_act_cfg_t             act_cfg;
-  chb_power_cfg_t           power_cfg;
-  chb_limit_cfg_t           limit_cfg;
-  chb_dvfs_cfg_t            dvfs_cfg;
-  logic [NS-1:0]            sensor_clear;
-  logic [NCL-1:0]           fault_clear;
-  logic                     commit_pending;
-  logic                     commit_hold;
+  chb_margin_cfg_t                        margin_cfg;
+  chb_thermal_cfg_t                       thermal_cfg;
+  chb_act_cfg_t                           act_cfg;
+  chb_power_cfg_t                         power_cfg;
+  chb_limit_cfg_t                         limit_cfg;
+  chb_dvfs_cfg_t                          dvfs_cfg;
+  logic                [          NS-1:0] sensor_clear;
+  logic                [         NCL-1:0] fault_clear;
+  logic                                   commit_pending;
+  logic                                   commit_hold;
 
-  chb_margin_status_t       margin_status;
-  chb_droop_status_t        droop_status;
-  chb_thermal_status_t      thermal_status;
-  chb_power_status_t        power_status;
-  chb_limit_status_t        limit_status;
-  chb_dvfs_status_t         dvfs_status;
-  chb_lns_status_t          lns_status;
+  chb_margin_status_t                     margin_status;
+  chb_droop_status_t                      droop_status;
+  chb_thermal_status_t                    thermal_status;
+  chb_power_status_t                      power_status;
+  chb_limit_status_t                      limit_status;
+  chb_dvfs_status_t                       dvfs_status;
+  chb_lns_status_t                        lns_status;
 
-  logic                     telemetry_setup;
-  logic                     telemetry_read;
-  logic                     telemetry_write;
-  logic [TEL_WORD_W-1:0]    telemetry_word;
-  logic [APB_DATA_W-1:0]    telemetry_wdata;
-  logic [APB_DATA_W-1:0]    telemetry_rdata;
-  logic                     telemetry_error;
-  logic                     log_level;
-  logic                     log_drop;
+  logic                                   telemetry_setup;
+  logic                                   telemetry_read;
+  logic                                   telemetry_write;
+  logic                [  TEL_WORD_W-1:0] telemetry_word;
+  logic                [  APB_DATA_W-1:0] telemetry_wdata;
+  logic                [  APB_DATA_W-1:0] telemetry_rdata;
+  logic                                   telemetry_error;
+  logic                                   log_level;
+  logic                                   log_drop;
 
   chb_apb_slave u_apb_slave (
     .clk        (clk),
@@ -206,36 +206,36 @@ module chb_top
   chb_regs #(
     .CFG(CFG)
   ) u_regs (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .epoch_last_i    (epoch_last),
-    .commit_hold_i   (commit_hold),
-    .commit_pending_o(commit_pending),
-    .timestamp_i     (timestamp),
-    .bus_setup_i     (bus_setup),
-    .bus_write_i     (bus_write),
-    .bus_read_i      (bus_read),
-    .bus_addr_i      (bus_addr),
-    .bus_wdata_i     (bus_wdata),
-    .bus_wstrb_i     (bus_wstrb),
-    .bus_rdata_o     (bus_rdata),
-    .bus_error_o     (bus_error),
-    .margin_cfg_o    (margin_cfg),
-    .droop_cfg_o     (droop_cfg),
-    .thermal_cfg_o   (thermal_cfg),
-    .act_cfg_o       (act_cfg),
-    .power_cfg_o     (power_cfg),
-    .limit_cfg_o     (limit_cfg),
-    .dvfs_cfg_o      (dvfs_cfg),
-    .sensor_clear_o  (sensor_clear),
-    .fault_clear_o   (fault_clear),
-    .margin_status_i (margin_status),
-    .droop_status_i  (droop_status),
-    .thermal_status_i(thermal_status),
-    .power_status_i  (power_status),
-    .limit_status_i  (limit_status),
-    .dvfs_status_i   (dvfs_status),
-    .lns_status_i    (lns_status),
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .epoch_last_i     (epoch_last),
+    .commit_hold_i    (commit_hold),
+    .commit_pending_o (commit_pending),
+    .timestamp_i      (timestamp),
+    .bus_setup_i      (bus_setup),
+    .bus_write_i      (bus_write),
+    .bus_read_i       (bus_read),
+    .bus_addr_i       (bus_addr),
+    .bus_wdata_i      (bus_wdata),
+    .bus_wstrb_i      (bus_wstrb),
+    .bus_rdata_o      (bus_rdata),
+    .bus_error_o      (bus_error),
+    .margin_cfg_o     (margin_cfg),
+    .droop_cfg_o      (droop_cfg),
+    .thermal_cfg_o    (thermal_cfg),
+    .act_cfg_o        (act_cfg),
+    .power_cfg_o      (power_cfg),
+    .limit_cfg_o      (limit_cfg),
+    .dvfs_cfg_o       (dvfs_cfg),
+    .sensor_clear_o   (sensor_clear),
+    .fault_clear_o    (fault_clear),
+    .margin_status_i  (margin_status),
+    .droop_status_i   (droop_status),
+    .thermal_status_i (thermal_status),
+    .power_status_i   (power_status),
+    .limit_status_i   (limit_status),
+    .dvfs_status_i    (dvfs_status),
+    .lns_status_i     (lns_status),
     .telemetry_setup_o(telemetry_setup),
     .telemetry_read_o (telemetry_read),
     .telemetry_write_o(telemetry_write),
@@ -243,41 +243,41 @@ module chb_top
     .telemetry_wdata_o(telemetry_wdata),
     .telemetry_rdata_i(telemetry_rdata),
     .telemetry_error_i(telemetry_error),
-    .log_level_i     (log_level),
-    .log_drop_i      (log_drop),
-    .irq_o           (irq)
+    .log_level_i      (log_level),
+    .log_drop_i       (log_drop),
+    .irq_o            (irq)
   );
 
   // ==========================================================================
   // Fast path
   // ==========================================================================
-  logic [NCL-1:0]           emergency;
-  logic [NCL-1:0]           warning;
-  logic                     droop_rec_valid;
-  chb_droop_rec_t           droop_rec;
-  logic [DROOP_LOST_W-1:0]  droop_rec_lost;
-  logic [NCL-1:0]           hot;
-  logic [NCL-1:0]           critical;
-  logic                     ext_active;
-  logic [NS-1:0][THERMAL_W-1:0] temperature;
-  logic [NCL-1:0]           dvfs_fault;
-  logic [NCL-1:0]           dvfs_stuck;
+  logic           [         NCL-1:0]                emergency;
+  logic           [         NCL-1:0]                warning;
+  logic                                             droop_rec_valid;
+  chb_droop_rec_t                                   droop_rec;
+  logic           [DROOP_LOST_W-1:0]                droop_rec_lost;
+  logic           [         NCL-1:0]                hot;
+  logic           [         NCL-1:0]                critical;
+  logic                                             ext_active;
+  logic           [          NS-1:0][THERMAL_W-1:0] temperature;
+  logic           [         NCL-1:0]                dvfs_fault;
+  logic           [         NCL-1:0]                dvfs_stuck;
 
   chb_margin_agg #(
     .CFG(CFG)
   ) u_margin_agg (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .cfg_i       (margin_cfg),
-    .code_i      (margin_code),
-    .timestamp_i (timestamp),
-    .emergency_o (emergency),
-    .warning_o   (warning),
-    .rec_valid_o (droop_rec_valid),
-    .rec_o       (droop_rec),
-    .rec_ready_i (1'b1),
-    .rec_lost_o  (droop_rec_lost),
-    .status_o    (margin_status)
+    .clk        (clk),
+    .rst_n      (rst_sync_n),
+    .cfg_i      (margin_cfg),
+    .code_i     (margin_code),
+    .timestamp_i(timestamp),
+    .emergency_o(emergency),
+    .warning_o  (warning),
+    .rec_valid_o(droop_rec_valid),
+    .rec_o      (droop_rec),
+    .rec_ready_i(1'b1),
+    .rec_lost_o (droop_rec_lost),
+    .status_o   (margin_status)
   );
 
   chb_droop_seq #(
@@ -322,31 +322,31 @@ module chb_top
   // ==========================================================================
   // Epoch path: activity, power model, shared arithmetic
   // ==========================================================================
-  logic                     act_valid;
-  logic [4:0]               act_core;
-  logic [ACTIVITY_W-1:0]    act_sum;
+  logic                                       act_valid;
+  logic         [           4:0]              act_core;
+  logic         [ACTIVITY_W-1:0]              act_sum;
 
-  logic                     log_req_valid;
-  chb_log_req_t             log_req;
-  logic                     log_rsp_valid;
-  chb_log_rsp_t             log_rsp;
+  logic                                       log_req_valid;
+  chb_log_req_t                               log_req;
+  logic                                       log_rsp_valid;
+  chb_log_rsp_t                               log_rsp;
 
-  logic                     power_lns_valid;
-  logic                     power_lns_ready;
-  chb_lns_req_t             power_lns_req;
-  logic                     limit_lns_valid;
-  logic                     limit_lns_ready;
-  chb_lns_req_t             limit_lns_req;
-  logic                     lns_req_valid;
-  chb_lns_req_t             lns_req;
-  logic                     lns_rsp_valid;
-  chb_lns_rsp_t             lns_rsp;
+  logic                                       power_lns_valid;
+  logic                                       power_lns_ready;
+  chb_lns_req_t                               power_lns_req;
+  logic                                       limit_lns_valid;
+  logic                                       limit_lns_ready;
+  chb_lns_req_t                               limit_lns_req;
+  logic                                       lns_req_valid;
+  chb_lns_req_t                               lns_req;
+  logic                                       lns_rsp_valid;
+  chb_lns_rsp_t                               lns_rsp;
 
-  logic                     power_valid;
-  logic [NCL-1:0][LNS_W-1:0] cluster_power;
-  logic [LNS_W-1:0]         die_power;
-  logic [NCL-1:0][LNS_W-1:0] cluster_log_v;
-  logic [NCL-1:0][VCODE_W-1:0] applied_vcode;
+  logic                                       power_valid;
+  logic         [       NCL-1:0][  LNS_W-1:0] cluster_power;
+  logic         [     LNS_W-1:0]              die_power;
+  logic         [       NCL-1:0][  LNS_W-1:0] cluster_log_v;
+  logic         [       NCL-1:0][VCODE_W-1:0] applied_vcode;
 
   // Status fields, sized for the product, carry the applied codes and flags
   assign applied_vcode = dvfs_status.vcode[NCL-1:0];
@@ -438,18 +438,18 @@ module chb_top
   // ==========================================================================
   // Control path: limit controller, antilog, DVFS
   // ==========================================================================
-  logic                     limit_alog_valid;
-  logic                     limit_alog_ready;
-  chb_alog_req_t            limit_alog_req;
-  logic                     alog_req_valid;
-  chb_alog_req_t            alog_req;
-  logic                     alog_rsp_valid;
-  chb_alog_rsp_t            alog_rsp;
-  logic                     target_valid;
-  logic [NCL-1:0][RATIO_W-1:0] target_ratio;
-  logic                     telemetry_alog_valid;
-  logic                     telemetry_alog_ready;
-  chb_alog_req_t            telemetry_alog_req;
+  logic                                 limit_alog_valid;
+  logic                                 limit_alog_ready;
+  chb_alog_req_t                        limit_alog_req;
+  logic                                 alog_req_valid;
+  chb_alog_req_t                        alog_req;
+  logic                                 alog_rsp_valid;
+  chb_alog_rsp_t                        alog_rsp;
+  logic                                 target_valid;
+  logic          [NCL-1:0][RATIO_W-1:0] target_ratio;
+  logic                                 telemetry_alog_valid;
+  logic                                 telemetry_alog_ready;
+  chb_alog_req_t                        telemetry_alog_req;
 
   chb_limit_ctrl #(
     .CFG(CFG)
@@ -589,13 +589,19 @@ module chb_top
 
     a_lower_meets_table :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-      volt_req[c] && (volt_target[c] <= dvfs_status.vcode[c]) && $past(volt_req[c])
-      |-> volt_target[c] >= table_need);
+      volt_req[c] && (volt_target[c] <= dvfs_status.vcode[c]) && $past(
+        volt_req[c]
+    ) |-> volt_target[c] >= table_need);
   end
 
   a_table_held_under_lower :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-    $past(commit_hold) |-> $stable(dvfs_cfg.op_ratio) && $stable(dvfs_cfg.op_vcode));
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $past(
+      commit_hold
+  ) |-> $stable(
+      dvfs_cfg.op_ratio
+  ) && $stable(
+      dvfs_cfg.op_vcode
+  ));
 
   a_lns_one_grant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
@@ -607,10 +613,14 @@ module chb_top
 
   // The limit stage reads one set of powers for a whole epoch
   a_powers_change_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-    !$stable({cluster_power, die_power}) |-> $past(epoch_last));
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !$stable(
+      {cluster_power, die_power}
+  ) |-> $past(
+      epoch_last
+  ));
 
-  c_emergency_during_volt_request : cover property (@(posedge clk) disable iff (!rst_sync_n)
+  c_emergency_during_volt_request :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
     |(emergency & volt_req & ~volt_done_sync));
 `endif
 

@@ -168,4 +168,3 @@ Each line below is a missed target, a feature not yet built or a known weakness.
 - The architecture changes made for area after the plan review (the settings shared across
   clusters, the partial-sum ring, the complement storage in the register block) have not had an
   independent review of their own.
-- The RTL is not yet formatted with `make format`, so the Verible check in `make lint` fails.

@@ -26,7 +26,7 @@ TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 
-.PHONY: all lint test elab synth synth-units pnr tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
+.PHONY: all lint test elab synth synth-units pnr gate gate-x gate-test tables formal mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
@@ -182,6 +182,35 @@ pnr:
 	  STA_CORNER=$$corner sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
 	done > $(BUILD)/flow/sta_routed.log
 	$(PYTHON) syn/pnr_report.py $(BUILD)/flow $(BUILD)/flow/sta_routed.log
+
+# ============================================================================
+# Gate-level simulation of the netlist (outside CI)
+# ============================================================================
+NETLIST    ?= $(SYNTH_NETLIST)
+CELL_DIR   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELLS      := $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+GATE_TEST  ?= dv/tests/test_fast_path.py
+GATE_CASE  ?= EmergencyEveryChannel
+GATE_DIR   := $(BUILD)/gate/$(basename $(notdir $(NETLIST)))
+
+gate: gate-x gate-test
+
+# Icarus prints "sorry" for the ifnone paths of the flop models. The runs are
+# zero-delay, so the specify blocks are not used.
+gate-x: $(NETLIST)
+	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(CELLS)
+	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_check.log 2>&1; status=$$?; \
+	  cat $(GATE_DIR)/x_check.log; \
+	  test $$status -eq 0 && grep -q "^chb_gate_tb: PASS" $(GATE_DIR)/x_check.log
+
+# Zero-delay functional run of one top-level test, with every flop starting at X
+gate-test: $(NETLIST)
+	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py --simulator icarus --top $(TOP) \
+	  --sources $(NETLIST) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
+	  --build $(GATE_DIR)/test
 
 clean:
 	rm -rf $(BUILD)

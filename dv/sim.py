@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # ============================================================================
-# sim.py : build and run one cocotb testbench on Verilator
+# sim.py : build and run one cocotb testbench
 # ============================================================================
-"""Usage: sim.py --top TOP --sources FILE... --tests MODULE... --build DIR"""
+"""Usage: sim.py --top TOP --sources FILE... --tests MODULE... --build DIR [--simulator icarus]"""
 
 import argparse
 import os
@@ -29,24 +29,31 @@ def expand(root, sources):
     return files
 
 
+VERILATOR_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+]
+
+
 def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="1",
-        plusargs=(), waves=False, rtl_root=None):
+        plusargs=(), waves=False, rtl_root=None, simulator="verilator"):
     build_dir = root / build
-    runner = get_runner("verilator")
+    runner = get_runner(simulator)
+    if simulator == "verilator":
+        build_args = VERILATOR_ARGS + ["-j", os.environ.get("SIM_JOBS", "2")]
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    else:
+        build_args = []
     runner.build(
         sources=expand(Path(rtl_root) if rtl_root else root, sources),
         hdl_toplevel=top,
         build_dir=build_dir,
         defines=dict(item.split("=", 1) if "=" in item else (item, 1) for item in defines),
-        build_args=[
-            "--assert",
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-j", os.environ.get("SIM_JOBS", "2"),
-        ],
+        build_args=build_args,
         timescale=("1ns", "1ps"),
         waves=waves,
     )
@@ -61,7 +68,7 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
         build_dir=build_dir,
         test_dir=build_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        plusargs=list(plusargs),
         extra_env={"PYTHONPATH": python_path, "CHB_ROOT": str(root)},
         waves=waves,
     )
@@ -87,10 +94,11 @@ def main():
     parser.add_argument("--plusargs", nargs="*", default=[])
     parser.add_argument("--waves", action="store_true")
     parser.add_argument("--rtl-root", default=None, help="tree the sources are taken from")
+    parser.add_argument("--simulator", default="verilator", choices=("verilator", "icarus"))
     args = parser.parse_args()
     return run(args.top, args.sources, args.tests, args.build, testcase=args.testcase,
                defines=args.define, seed=args.seed, plusargs=args.plusargs, waves=args.waves,
-               rtl_root=args.rtl_root)
+               rtl_root=args.rtl_root, simulator=args.simulator)
 
 
 if __name__ == "__main__":

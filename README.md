@@ -47,7 +47,7 @@ flow.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, table generators in `rtl/gen/` |
-| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/` |
+| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/` |
 | `doc/` | `interface.rst` (ports, registers and behaviour) and `design_review.rst` |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
 | `sw/` | C register header `chb_regs.h` and its generator |
@@ -60,7 +60,10 @@ and the reset and register tests run again at seed 5 (`make top-seed5`), a seed 
 state puts a rising clock edge at time zero. Verilator 5.052, Yosys with the slang front
 end and slang must be on the path. Other targets are `make formal` (SymbiYosys proofs),
 `make tables` (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole
-block) and `make pnr` (the whole flow, not yet run).
+block), `make pnr` (the whole flow, not yet run) and `make gate`. The last runs the netlist of
+`make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models, zero-delay and with every flop
+starting at X. It checks that every output is known after reset and runs one top-level test.
+`NETLIST=` selects another netlist, such as the routed one.
 
 ## Measured results
 
@@ -87,10 +90,12 @@ The figures below were measured on this tree. Each names the make target that pr
 | Whole block, cells | 40,000 | 40,039 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 594.2 ps, 943.5 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
+| Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
+| Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
 
 The slack figures come from the synthesized netlist before placement, with ideal clocks, no wire
 load and the reset tree not yet built, so only data pins are timed. The layout flow (`make pnr`)
-and the gate-level simulation have not been run.
+has not been run.
 
 The cells per unit from the hierarchical run of `make synth-units` are listed below against the
 unit budgets.
@@ -135,7 +140,8 @@ Each line below is a missed target, a feature not yet built or a known weakness.
 - Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
 - Line and branch coverage is not measured yet, and there is no coverage target.
-- `make pnr` and the gate-level simulation from unknown state have not been run.
+- `make pnr` has not been run, so the gate-level checks of `make gate` have run on the synthesized
+  netlist only, without wire or cell delays.
 - The activity accumulator keeps its partial sums in a ring that shifts every cycle. This saves the
   clock gates and the select logic but toggles 768 flops every cycle in the always-on island.
 - The architecture changes made for area after the plan review (the settings shared across

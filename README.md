@@ -3,25 +3,26 @@
 Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
 eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
 cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log, with a zero
-flag), holds the die under two running-average power limits and a current limit, and moves each
-cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
+flag), holds the die under two running-average power limits and a current limit, moves each
+cluster's frequency and voltage in a safe order, and keeps energy counters and a droop log for
+firmware. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
 ## Block diagram
 
 ```
- margin codes ---> [margin aggregator] --emergency, warning--> [droop sequencer] ---> issue throttle
-                         |                                       ^  ^  ^                clock stretch
- thermal codes --> [thermal, ext throttle] --critical, ext-------+  |  |
- ext throttle in -->     | hot, critical, temperature               |  +-- stuck acknowledge fault
-                         v                                          |
- event incs ----> [activity accumulator] -> [log conv] -> [power sequencer] <--> [LNS unit]
-                                                                |                    ^
-                                                                v                    |
-                                                        [limit controller] ----------+
-                                                          |  ^ [antilog conv]
-                                                          v
- APB4 <---> [register block]                       [DVFS sequencer] ---> voltage and PLL requests
+ margin codes --> [margin aggregator] --emergency, warning--> [droop sequencer] --> issue throttle,
+                                                                ^   ^               clock stretch
+ thermal codes --> [thermal, ext throttle] --critical, ext------+   +-- stuck acknowledge fault
+ ext throttle in -->  | hot, critical, temperature
+                      v
+ event incs --> [activity accumulator] --> [log conv] --> [power sequencer] <--> [LNS unit]
+                                                               | cluster and die powers  ^
+                                                               v                         |
+ droop records --> [telemetry] <--- [antilog conv] <--> [limit controller] --------------+
+                        ^                                      | frequency targets
+                        v                                      v
+ APB4 <--> [register block]                             [DVFS sequencer] --> voltage, PLL requests
 ```
 
 ## Features
@@ -30,17 +31,21 @@ flow.
   register, two from the port, on every channel, also during a DVFS transaction and a release ramp.
 - Per-cluster warning debounce, droop event records with the minimum code, and a droop sequencer that
   holds and then releases one eighth of issue rate per step, one cluster per release slot.
-- Thermal filtering with seven fraction bits, hot and critical thresholds with hysteresis, invalid
-  sensor handling, and an external throttle input and output.
+- Thermal filtering that reaches a steady code exactly at every filter shift, hot and critical
+  thresholds with hysteresis, invalid sensor handling, and an external throttle input and output.
 - One weighting engine for 256 event counters, with shift-and-add event weights.
 - One shared, pipelined LNS arithmetic unit (MUL, DIV, ADD, SUB, SCALE, with an extended fraction for
   the running averages), log and antilog converters, all table-interpolated.
 - Power model, two running-average limits, current limit, weighted budget split with a returned and
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state.
 - DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
-  down, four-phase handshakes, timeout, one retry, fault and stuck-acknowledge detection.
+  down, four-phase handshakes, timeouts on a shared timebase, one retry, fault and stuck-acknowledge
+  detection, and no voltage lower while a settings commit waits.
+- Telemetry: a 64-bit energy counter per cluster with an atomic two-word read, a 32-entry droop log
+  read through a pop register, a saturating lost-record counter that accounts for every ended droop
+  event, and log-level and lost-record interrupts.
 - APB4 register block with shadowed computation settings that change only at a committed epoch
-  boundary.
+  boundary, and a C header generated from the same register list.
 
 ## Layout
 

@@ -3,25 +3,26 @@
 Chambal-PCU is the droop response and power-capping controller of a 32-core server CPU die built as
 eight clusters of four cores. It watches 32 timing-margin channels, counts core activity, models
 cluster and die power in a 16-bit logarithmic number system (sign and a Q5.10 log, with a zero
-flag), holds the die under two running-average power limits and a current limit, and moves each
-cluster's frequency and voltage in a safe order. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
+flag), holds the die under two running-average power limits and a current limit, moves each
+cluster's frequency and voltage in a safe order, and keeps energy counters and a droop log for
+firmware. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
 ## Block diagram
 
 ```
- margin codes ---> [margin aggregator] --emergency, warning--> [droop sequencer] ---> issue throttle
-                         |                                       ^  ^  ^                clock stretch
- thermal codes --> [thermal, ext throttle] --critical, ext-------+  |  |
- ext throttle in -->     | hot, critical, temperature               |  +-- stuck acknowledge fault
-                         v                                          |
- event incs ----> [activity accumulator] -> [log conv] -> [power sequencer] <--> [LNS unit]
-                                                                |                    ^
-                                                                v                    |
-                                                        [limit controller] ----------+
-                                                          |  ^ [antilog conv]
-                                                          v
- APB4 <---> [register block]                       [DVFS sequencer] ---> voltage and PLL requests
+ margin codes --> [margin aggregator] --emergency, warning--> [droop sequencer] --> issue throttle,
+                                                                ^   ^               clock stretch
+ thermal codes --> [thermal, ext throttle] --critical, ext------+   +-- stuck acknowledge fault
+ ext throttle in -->  | hot, critical, temperature
+                      v
+ event incs --> [activity accumulator] --> [log conv] --> [power sequencer] <--> [LNS unit]
+                                                               | cluster and die powers  ^
+                                                               v                         |
+ droop records --> [telemetry] <--- [antilog conv] <--> [limit controller] --------------+
+                        ^                                      | frequency targets
+                        v                                      v
+ APB4 <--> [register block]                             [DVFS sequencer] --> voltage, PLL requests
 ```
 
 ## Features
@@ -30,24 +31,28 @@ flow.
   register, two from the port, on every channel, also during a DVFS transaction and a release ramp.
 - Per-cluster warning debounce, droop event records with the minimum code, and a droop sequencer that
   holds and then releases one eighth of issue rate per step, one cluster per release slot.
-- Thermal filtering with seven fraction bits, hot and critical thresholds with hysteresis, invalid
-  sensor handling, and an external throttle input and output.
+- Thermal filtering that reaches a steady code exactly at every filter shift, hot and critical
+  thresholds with hysteresis, invalid sensor handling, and an external throttle input and output.
 - One weighting engine for 256 event counters, with shift-and-add event weights.
 - One shared, pipelined LNS arithmetic unit (MUL, DIV, ADD, SUB, SCALE, with an extended fraction for
   the running averages), log and antilog converters, all table-interpolated.
 - Power model, two running-average limits, current limit, weighted budget split with a returned and
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state.
 - DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
-  down, four-phase handshakes, timeout, one retry, fault and stuck-acknowledge detection.
+  down, four-phase handshakes, timeouts on a shared timebase, one retry, fault and stuck-acknowledge
+  detection, and no voltage lower while a settings commit waits.
+- Telemetry: a 64-bit energy counter per cluster with an atomic two-word read, a 32-entry droop log
+  read through a pop register, a saturating lost-record counter that accounts for every ended droop
+  event, and log-level and lost-record interrupts.
 - APB4 register block with shadowed computation settings that change only at a committed epoch
-  boundary.
+  boundary, and a C header generated from the same register list.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, table generators in `rtl/gen/` |
-| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/` |
+| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/` |
 | `doc/` | `interface.rst` (ports, registers and behaviour) and `design_review.rst` |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
 | `sw/` | C register header `chb_regs.h` and its generator |
@@ -61,8 +66,11 @@ tests run at simulator seed 1, and the reset and register tests run again at see
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on
 the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
-(function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block) and
-`make pnr` (the whole flow, not yet run).
+(function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
+`make pnr` (the whole flow, not yet run) and `make gate`. The last runs the netlist of
+`make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models, zero-delay and with every flop
+starting at X. It checks that every output is known after reset and runs one top-level test.
+`NETLIST=` selects another netlist, such as the routed one.
 
 ## Coverage
 
@@ -113,10 +121,12 @@ The figures below were measured on this tree. Each names the make target that pr
 | Whole block, cells | 40,000 | 40,039 | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 594.2 ps, 943.5 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
+| Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
+| Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
 
 The slack figures come from the synthesized netlist before placement, with ideal clocks, no wire
 load and the reset tree not yet built, so only data pins are timed. The layout flow (`make pnr`)
-and the gate-level simulation have not been run.
+has not been run.
 
 The cells per unit from the hierarchical run of `make synth-units` are listed below against the
 unit budgets.
@@ -162,7 +172,8 @@ Each line below is a missed target, a feature not yet built or a known weakness.
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
 - Verilator 5.052 never counts a case item that returns from a function. No RTL uses that form
   now, and a new one would show as unhit lines although it runs.
-- `make pnr` and the gate-level simulation from unknown state have not been run.
+- `make pnr` has not been run, so the gate-level checks of `make gate` have run on the synthesized
+  netlist only, without wire or cell delays.
 - The activity accumulator keeps its partial sums in a ring that shifts every cycle. This saves the
   clock gates and the select logic but toggles 768 flops every cycle in the always-on island.
 - The architecture changes made for area after the plan review (the settings shared across

@@ -62,7 +62,9 @@ flow.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. The top-level
+target. On a clean clone with an empty home folder it took 14 minutes on an 8-core machine (lint
+9 s, test 315 s, elab 4 s, coverage 1 s, formal 237 s, mutants 268 s, the rest installing the
+Python packages). The top-level
 tests run at simulator seed 1, and the reset and register tests run again at seed 5
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on

@@ -207,7 +207,7 @@ cases through it. The following table gives each finding with the test that cove
      - medium
      - Cluster and die powers are published together at the boundary and hold for the next epoch.
        The reworked power sequencer keeps this, and an assertion checks it.
-     - ``test_publish.PublishedPowersHoldTest`` and the publish assertion of ``chb_power_seq`` in every top-level test
+     - ``test_publish.PublishedPowersHoldTest`` and the assertion ``a_powers_change_at_boundary`` of ``chb_top`` in every top-level test
    * - DR-17
      - All 8 clusters end a droop in cycle t and restart in cycle t + 4. Clusters 4 to 7 lose their
        waiting records in one cycle, and a drop counter that adds 1 loses three events without
@@ -285,8 +285,8 @@ finding with the test that covers it.
      - The update cycle of an energy counter was not given, so a read meeting the update could not
        be placed.
      - low
-     - Counter ``n`` is updated in cycle ``n + 4`` of the epoch while the limit stage leaves the
-       converter free.
+     - Counter ``n`` is updated on the edge that ends cycle ``n + 3`` of the epoch while the limit
+       stage leaves the converter free.
      - ``test_telemetry.EnergyCarryAndUpdateCycle``
    * - RV-7
      - A negative published power had no stated energy outcome.

@@ -19,7 +19,8 @@ one cluster per release slot. The epoch path runs once per epoch of 320 cycles (
 are weighted into per-core activities, the power model turns them into cluster and die power, and
 the limit controller compares the power against two running-average limits and a current limit
 and moves each cluster's frequency target. The DVFS sequencer carries the targets to the cluster
-voltage regulators and PLLs in a safe order.
+voltage regulators and PLLs in a safe order. Telemetry adds each cluster's power to its energy
+counter every epoch and keeps a log of droop events for firmware.
 
 All power arithmetic uses one 17-bit logarithmic number format and one shared pipelined LNS
 arithmetic unit. The power model and the limit controller are two stages of a software pipeline
@@ -30,16 +31,16 @@ The following figure shows the units and their main connections.
 ::
 
    margin codes --> [margin aggregator] --emergency, warning--> [droop sequencer] --> issue throttle,
-                          | droop records                         ^    ^               clock stretch
+                                                                  ^    ^               clock stretch
    thermal codes --> [thermal and external throttle] --critical, ext, stuck fault
    ext throttle in -->    | hot, critical, ext, temperature
                           v
    event incs --> [activity accumulator] --> [log conv] --> [power sequencer] <--> [LNS unit]
                                                                  | powers              ^
                                                                  v                     |
-                                                          [limit controller] ----------+
-                                                                 | targets  <--> [antilog conv]
-                                                                 v
+   droop records --> [telemetry] <---- [antilog conv] <--> [limit controller] ---------+
+                          ^                                      | targets
+                          v                                      v
    APB4 <--> [register block]                             [DVFS sequencer] --> voltage and PLL requests
 
 Ports

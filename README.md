@@ -166,7 +166,13 @@ Each line below is a missed target or a known weakness.
   accumulator's pipeline flops and tried the area mapping script of abc, which saved 122 cells and
   was not kept. Seven units remain over their guidance (table above). Writing the accumulator's
   adders as plain RTL instead of hand-placed full adder cells costs 2,185 cells, so the cells stay.
-- LAYOUT_STATUS
+- `make pnr` has not completed, so this tree is not a release, and the gate-level checks have run on
+  the synthesized netlist only, without wire or cell delays. The first layout run aborted in hold
+  repair after clock tree synthesis (next item). The second, with that repair skipped, ran on logic
+  identical to this tree. After global routing it had 53,013 cells at 57.6% utilization, a worst
+  setup slack of +116.6 ps and a worst hold slack of -2.1 ps (an `event_inc` input to an activity
+  counter at the slow corner). Detailed routing had 20,533 violations after its first pass and was
+  still running when it was stopped.
 - Hold repair after clock tree synthesis aborts on the hand-placed full adder cells (OpenROAD
   ODB-1200 on the second output pin of a two-output cell), so `syn/config.mk` skips it and hold is
   repaired after global routing only.

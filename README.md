@@ -51,8 +51,8 @@ flow.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, table generators in `rtl/gen/` |
-| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/` |
+| `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, formatter flags `verible.flags`, table generators in `rtl/gen/` |
+| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/`, coverage report and exclusions in `dv/coverage.py` and `dv/coverage_waivers.txt` |
 | `doc/` | `interface.rst` (ports, registers and behaviour) and `design_review.rst` |
 | `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
 | `sw/` | C register header `chb_regs.h` and its generator |

@@ -299,3 +299,78 @@ finding with the test that covers it.
      - low
      - An entry is removed only in the access phase of a pop, so that record is dropped.
      - ``test_telemetry.LogPopMeetsWrite``
+
+Review of the area changes
+==========================
+
+The changes made for area after the revised plan (the energy counter ring, the DVFS sequencer
+reading the limit controller's held targets, the DVFS tick timebase and commit hold, the recomputed
+budgets and the per-cluster power store) were read by a reviewer with no part in them, after their
+RTL was written, with only the requirements and the specification. RV-15 was a gap in the
+specification only, and the design already resets that state. The other findings are open and
+stand in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-9
+     - Cluster 2 at ratio 20 and code 100 raises its frequency to 24, which the old table allows at
+       code 100. A commit that raises ratio 24's need to 110 lands at the next boundary while the
+       PLL request is in flight, so the cluster runs at 24 on a rail the active table calls too low
+       until the following voltage raise completes.
+     - high
+     - Open. Hold the commit while a frequency raise is in flight as well, and start no raise while
+       a commit waits.
+     - None yet
+   * - RV-10
+     - A voltage raise for ratio 40 completes while the hot cap has lowered the target to 24. The
+       frequency goes to 24 as a raise, and no rule lowers the rail from 120 to the 90 that ratio 24
+       needs while the cap holds.
+     - medium
+     - Open. Lower the rail whenever the frequency is at its target and the voltage is above its
+       need.
+     - None yet
+   * - RV-11
+     - A commit changes a timeout setting while a request waits, so the request ends by the new
+       setting and its bound is neither the old nor the new one.
+     - medium
+     - Open. State the bound with the largest timeout in force since the request rose.
+     - None yet
+   * - RV-12
+     - The limit controller's flop table says the DVFS sequencer copies the targets at the posting
+       pulse, while the DVFS section says it reads them live at each visit.
+     - medium
+     - Open. The design reads them live. The limit section must be reworded.
+     - None yet
+   * - RV-13
+     - One voltage lower in flight holds back every computation setting, so a limit written
+       mid-epoch can wait for a whole request lifetime.
+     - medium
+     - Open. Give the operating-point table its own commit.
+     - None yet
+   * - RV-14
+     - Leaving manual mode resumes the law from the log frequency held before manual mode, unclamped
+       by settings committed meanwhile, and DVFS can act on that target before the first clamped
+       post.
+     - medium
+     - Open. Load the log frequency from the applied ratio when manual mode ends.
+     - None yet
+   * - RV-15
+     - The telemetry reset list left out the counter ring position and the request and adder
+       stages, which keep the ring aligned with the clusters.
+     - low
+     - The specification lists them. The design already resets them.
+     - ``test_telemetry.TelemetryResetInTraffic``
+   * - RV-16
+     - The overrun paths are unreachable while the LNS unit answers within 8 cycles, but a late
+       limit run would read the next epoch's powers for its remaining items, and a lost response
+       would stop the limit stage for good.
+     - low
+     - Open. Abort a late run at the boundary and end a run with a missing response.
+     - None yet

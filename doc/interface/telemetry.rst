@@ -257,8 +257,9 @@ Write of ``DROOP_LOG_LEVEL`` and a record       The new level applies from the n
 Reset
 ~~~~~
 
-Reset clears every energy counter, the holding register, the log pointers and count and the drop
-counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
+Reset clears every energy counter, the counter ring position, the antilog request and adder
+stages with their count of outstanding requests, the holding register, the log pointers and count
+and the drop counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
 are never visible, because an empty log returns 0. A transfer whose access phase falls in the
 first cycle out of reset spans reset and has no effect, and no record is taken before the first
 cycle out of reset.

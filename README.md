@@ -201,6 +201,13 @@ Each line below is a missed target or a known weakness.
   clusters, the partial-sum ring, the complement storage, the energy counter ring and the DVFS
   sequencer reading the limit controller's held targets) have not had an independent review of
   their own.
+- A review of the area changes after their RTL (RV-9 to RV-16 in `doc/design_review.rst`) left
+  seven findings open. The most severe (RV-9) is a settings commit that can land while a frequency
+  raise is in flight, so a cluster can run for one request lifetime on a rail below the need of the
+  newly committed operating-point table. The others are a rail left high when a hot cap lowers the
+  target during a raise, the request bound when a timeout setting changes mid-request, a wording
+  conflict on how the DVFS sequencer reads targets, one lower holding back every setting, the
+  return from manual mode, and the overrun paths.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its

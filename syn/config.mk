@@ -30,7 +30,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # after global routing only
 export SKIP_CTS_REPAIR_TIMING = 1
 
-export CORE_UTILIZATION    = 50
+# Hold buffers on the input paths (about 2,400 at the last run) are added
+# after global routing, so the core is left room for them and the router
+export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.60
+export PLACE_DENSITY       = 0.55
+
+# No hold repair follows detailed routing, so the repair after global routing
+# overfixes by a few picoseconds to absorb the change in extracted wires
+export HOLD_SLACK_MARGIN   = 15

@@ -37,14 +37,11 @@ state listed in the following table.
      - 1
      - 0
      - The request that just timed out is raised once more after its drain
-   * - lowered
-     - 1
-     - 0
-     - A frequency lower has locked and the voltage may follow it down
    * - L
      - 1
      - 0
-     - A voltage lower is in flight (see table commit during a lower)
+     - A request decided under the active table is in flight (see table commit during a
+       request)
    * - fault, stuck
      - 1, 1
      - 0, 0
@@ -132,21 +129,22 @@ otherwise, and V = need(X). A ready cluster takes the first rule of the followin
      - F is clear and VL < V
      - Voltage request to V
    * - 2
-     - T differs from R and V <= VL
+     - T differs from R, V <= VL, and T is below R or ``commit_pending_i`` is low
      - Frequency request to T
    * - 3
-     - F is clear, lowered is set, T equals R, VL > V or U is set, and ``commit_pending_i`` is low
+     - F is clear, T equals R, VL > V or U is set, and ``commit_pending_i`` is low
      - Voltage request to V, a lower
    * - 4
      - none of the above
      - No request
 
 A voltage request drives ``volt_target_o[c]`` with its code and ``volt_slew_o[c]`` with
-``VOLT_SLEW``, raises ``volt_req_o[c]``, clears E and clears lowered. A frequency request drives
-``freq_ratio_o[c]`` with T, raises ``freq_req_o[c]`` and clears E, and it clears lowered when T is
-above R. Payloads stay unchanged until the next request of the same rail. The voltage is therefore
-never lowered except right after a frequency lower, and a target that changes while a transaction
-runs is taken up at the next ready visit.
+``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A frequency request drives
+``freq_ratio_o[c]`` with T, raises ``freq_req_o[c]`` and clears E. Payloads stay unchanged until
+the next request of the same rail. The voltage is lowered only while the frequency is at its
+target, whether that target was reached by a frequency lower or by a raise that a cap cut short,
+so the rail follows the running ratio down. A target that changes while a transaction runs is
+taken up at the next ready visit.
 
 Handshakes
 ~~~~~~~~~~
@@ -165,8 +163,7 @@ the effects in the following table and then lowers the request on edge t.
    * - Voltage
      - VL takes ``volt_target_o[c]``, and U and retry clear
    * - Frequency
-     - lowered is set if ``freq_ratio_o[c]`` is below R, then R takes ``freq_ratio_o[c]`` and retry
-       clears
+     - R takes ``freq_ratio_o[c]`` and retry clears
 
 After a request falls, whether by acknowledge or by timeout, the cluster waits for the acknowledge
 of that rail to be low (the drain wait) and E is cleared on the same edge. At the first visit that
@@ -209,6 +206,12 @@ N x 2^K x Bt cycles and for at most N x 2^K x (Bt + 1) cycles, so a timeout is e
 tick and never early. In the product B is at most 98,175 visits and Bt at most 3,068 ticks, so the
 limit of 2^W - 1 ticks is never reached.
 
+A commit can change a timeout setting while a wait runs. The wait is then checked against the new
+bound from the next tick visit, and E is not restarted. Its length still lies within the limits
+above when Bt is taken as the smallest bound in force since the wait started for the lower limit
+and as the largest one for the upper limit. A wait whose new bound is at or below its E expires at
+the next tick visit.
+
 A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
 rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
 min(VL, P) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). The first timeout
@@ -233,31 +236,39 @@ same visit can set them again, so a stuck acknowledge that is still high sets st
 next drain wait expires. VL, U and R keep the uncertainty of a timeout until a later acknowledge
 completes a request on that rail.
 
-Table commit during a lower
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Table commit during a request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A voltage request cannot be withdrawn once it is raised. If a commit raised the need of the present
-ratio while a lower to the old need was in flight, the cluster would run below its table voltage
-until the lower completed. The register block and the sequencer therefore keep the table unchanged
-under a lowering rail.
+A request cannot be withdrawn once it is raised. Two requests are decided on the need of the
+active table and would leave the cluster below the need of a new table if that table became active
+while they ran: a voltage lower (rule 3), which takes the rail down to the old need, and a frequency
+raise (rule 2 with T above R), which takes the cluster to a ratio whose old need VL meets. The
+register block and the sequencer therefore keep the operating-point table unchanged while either
+is in flight. Voltage raises and frequency lowers only raise the margin of the rail, so they run
+across a table commit.
 
-A voltage request raised by rule 3 is a lower. Cluster c has a lower in flight (L set) from the
-edge that raises it until the edge on which it completes by acknowledge, or on which its second
-timeout faults the cluster, or on which a pending retry is dropped or its drain wait expires. The
-first timeout does not clear L, because the retry belongs to the same lower. While
-``commit_pending_i`` is high no cluster starts a lower, and a retry of a lower already in flight is
-still raised. ``commit_hold_o`` is high in every cycle in which any cluster has L set.
+Cluster c has such a request in flight (L set) from the edge that raises it until the edge on which
+it completes by acknowledge, or on which its second timeout faults the cluster, or on which a
+pending retry is dropped or its drain wait expires. The first timeout does not clear L, because the
+retry belongs to the same request. While ``commit_pending_i`` is high no cluster starts a lower or
+a frequency raise, and a retry of one already in flight is still raised. ``commit_hold_o`` is high
+in every cycle in which any cluster has L set.
 
-The register block makes a pending commit on the edge that ends cycle 319 only when
-``commit_hold_o`` is low in that cycle, and otherwise keeps it pending to a later boundary (see the
-settings commit of the register block). Because no new lower starts while the commit is pending,
-the wait is bounded by the lifetime of the longest lower in flight (request, timeout, drain, retry,
-second timeout) and one epoch. Rule 1 then raises the voltage at the first visit after the commit
-if the new table needs it.
+``commit_pending_i`` is the pending commit of the operating-point table in the register block, and
+``commit_hold_o`` holds back that commit only (see the settings commit of the register block). The
+table commit is made on the edge that ends cycle 319 only when ``commit_hold_o`` is low in that
+cycle, and otherwise it stays pending to a later boundary. Because no new lower or frequency raise
+starts while it is pending, the wait is bounded by the lifetime of the longest such request in
+flight (request, timeout, drain, retry, second timeout) and one epoch. Rule 1 then raises the
+voltage at the first visit after the commit if the new table needs it, before any frequency raise.
 
 For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
-table in which ratio 30 needs 110 while the request is high. The commit waits until the lower has
-completed at 100, and the next visit after the commit raises the rail to 110.
+table in which ratio 30 needs 110 while the request is high. The table commit waits until the lower
+has completed at 100, and the next visit after the commit raises the rail to 110. In a second
+example cluster 2 runs at ratio 20 on code 100 and raises its frequency to 24, which the active
+table allows at code 100. A table that raises the need of ratio 24 to 110 is committed while the
+PLL request is high. The table commit waits until the PLL has locked, and the next visit raises
+the rail to 110. No frequency raise starts between the write of ``COMMIT`` and the table commit.
 
 Ordering invariants
 ~~~~~~~~~~~~~~~~~~~
@@ -269,10 +280,13 @@ assertions and by the formal proof.
   VL.
 - A voltage request that rises on edge t has a code at least need(R) in the table of cycle t.
 - At most one request of a cluster is high.
-- A request never stays high for more than N x 2^K x (Bt + 1) cycles.
-- A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the drain
-  bound in ticks.
+- A request never stays high for more than N x 2^K x (Bt + 1) cycles, with Bt the largest bound
+  in force since it rose.
+- A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the largest
+  drain bound in ticks in force since it started.
 - While a cluster has a lower in flight, its code is at least need(R) in the active table.
+- While a cluster has a frequency raise in flight, the need of its payload in the active table is
+  at most VL.
 
 Ports and status
 ~~~~~~~~~~~~~~~~
@@ -298,11 +312,11 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
    * - ``commit_pending_i``
      - 1
      - in
-     - ``CTRL.COMMIT`` of the register block, a settings commit is pending
+     - A commit of the operating-point table is pending in the register block
    * - ``commit_hold_o``
      - 1
      - out
-     - A voltage lower is in flight, the register block defers its commit
+     - A lower or a frequency raise is in flight, the register block defers the table commit
    * - ``hot_i``, ``critical_i``
      - N, N
      - in

@@ -325,7 +325,7 @@ The frequency law applies the first rule that matches, in the order of the follo
    * - Case
      - New ``log_f_c``
    * - Manual mode sampled
-     - ``log_f_c`` unchanged, without clamps
+     - ``log_f_c`` clamped, without a step
    * - ``P_c`` zero
      - ``log_f_c`` clamped
    * - ``g_c`` zero or negative
@@ -396,9 +396,13 @@ even when it received part of the pool. ``P_c > I_c`` is the current-limit test
 Overrun
 ~~~~~~~
 
-A run still active in cycle 319 has overrun. ``status_o.overrun`` is high for one cycle, in cycle 0
-after that boundary, and the run due to start in that cycle is skipped. The late run completes
-and posts as usual, and it reads the powers published at the boundary it crossed.
+A run still active in cycle 319 has overrun and is aborted on the boundary edge, whether it is
+late or waits for a response that never comes. ``status_o.overrun`` is high for one cycle, in cycle
+0 after that boundary, and the run due to start in that cycle is skipped. Results that arrived
+before the boundary keep their effect (averages, ``log_f_c`` and the ratios already taken), no
+later result is used, and ``target_valid_o`` does not pulse for the aborted run. Skipping the next
+start lets the responses of the aborted run drain from the LNS unit and the antilog converter
+before the next run issues its first request, so no run ever uses the powers of two epochs.
 
 Status
 ~~~~~~
@@ -503,7 +507,7 @@ hold multiplexer per bit. The flops are listed in the following table.
    * - ``target_ratio_o``, 8 x 8
      - 64
      - yes
-     - Posted ratios, copied by the DVFS sequencer at the posting pulse
+     - Posted ratios, held between posts and read live by the DVFS sequencer at each visit
    * - Posting pulse, antilog count, finish cycle
      - 14
      - no

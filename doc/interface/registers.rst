@@ -55,8 +55,8 @@ of ``chb_regs`` towards the other units are listed in the following table.
 Port                       Dir    Description
 ========================== ====== ===================================================================
 ``epoch_last_i``           in     High in cycle 319, selects the boundary edge for a commit
-``commit_hold_i``          in     A DVFS voltage lower is in flight, a commit waits
-``commit_pending_o``       out    ``CTRL.COMMIT``, towards the DVFS sequencer
+``commit_hold_i``          in     A DVFS lower or frequency raise is in flight, the table waits
+``commit_pending_o``       out    A table commit is pending, towards the DVFS sequencer
 ``timestamp_i``            in     Cycle timestamp, read through ``TIMESTAMP``
 ``margin_cfg_o``           out    Margin settings, single copy
 ``droop_cfg_o``            out    Droop settings, single copy
@@ -191,27 +191,37 @@ a write is seen by the units from the cycle after its access phase. Computation 
 power, limit and DVFS registers at 0x200 to 0x5FF, access RWS) have a programming copy and an
 active copy. Firmware writes the programming copies and then writes 1 to ``CTRL.COMMIT``.
 
-``CTRL.COMMIT`` reads 1 from the cycle after the write until a commit has taken place. A commit
-takes place at the first boundary at which ``COMMIT`` is set and ``commit_hold_i`` is low in cycle
-319. Every active copy then loads its programming copy on the boundary edge and ``COMMIT`` clears
-on that same edge, so the units see all new values from cycle 0 of the next epoch. While
-``commit_hold_i`` is high in cycle 319, nothing is copied and ``COMMIT`` stays set.
+The active copies form two banks. The operating-point table (``OP_POINT0-15``) is the table bank,
+and every other computation setting is in the main bank. A write of 1 to ``COMMIT`` makes a main
+commit pending, and it also makes a table commit pending when an ``OP_POINT`` register has been
+written since the last table commit. ``CTRL.COMMIT`` reads 1 from the cycle after the write until
+both pending commits have taken place.
 
-``commit_pending_o`` is ``COMMIT`` and ``commit_hold_i`` comes from the DVFS sequencer, which starts
-no voltage lower while a commit is pending and holds the commit while a lower is in flight (see the
-table commit during a lower in the DVFS sequencer). A commit is therefore made at most one DVFS
-request lifetime and one epoch after ``COMMIT`` is set. The following rules apply to writes in the
-boundary cycle (cycle 319):
+A main commit takes place at the first boundary after the write. Every active copy of the main bank
+loads its programming copy on the boundary edge, so the units see the new values from cycle 0 of
+the next epoch. A table commit takes place at the first boundary at which ``commit_hold_i`` is low
+in cycle 319, and the table bank is loaded on that boundary edge. While ``commit_hold_i`` is high in
+cycle 319 the table bank is not copied and the table commit stays pending, and the main commit is
+made as usual.
+
+``commit_pending_o`` is the pending table commit and ``commit_hold_i`` comes from the DVFS
+sequencer, which starts no voltage lower and no frequency raise while a table commit is pending and
+holds the table commit while one is in flight (see the table commit during a request in the DVFS
+sequencer). A table commit is therefore made at most one DVFS request lifetime and one epoch after
+``COMMIT`` is set, and a main commit always one epoch after at most. The following rules apply to
+writes in the boundary cycle (cycle 319):
 
 * A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320
-  cycles later. If a commit was already pending, that commit still happens on the boundary edge
-  (unless held) and ``COMMIT`` reads 1 again from cycle 0.
+  cycles later. Commits already pending still happen on the boundary edge (a table commit unless
+  held) and ``COMMIT`` reads 1 again from cycle 0.
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
-  edge. It joins the next commit.
+  edge. It joins the next commit, and an ``OP_POINT`` write in cycle 319 counts as written since
+  the last table commit even when the table bank is loaded on that edge.
 
-A write of a programming copy while ``COMMIT`` reads 1 joins the pending commit. Firmware must
-therefore wait for ``COMMIT`` to read 0 before it writes the next group, so that a half-written
-group never meets a pending commit.
+A write of a programming copy while ``COMMIT`` reads 1 joins the pending commit of its bank, and
+an ``OP_POINT`` write while only a main commit is pending waits for the next write of ``COMMIT``.
+Firmware must therefore wait for ``COMMIT`` to read 0 before it writes the next group, so that a
+half-written group never meets a pending commit.
 
 The active copies have no reset of their own. They load the programming copies on every clock edge
 while ``rst_n`` is low, so they hold the reset values when reset is released. The reset

@@ -251,6 +251,12 @@ cycle, in cycle 0 after that boundary, no run starts at that boundary, and the l
 at the first boundary after it completes. Because the list above has a fixed length, a
 run can overrun only when the LNS unit fails to answer within 8 cycles.
 
+The power stage has no abort, unlike the limit stage. The LNS unit is a pipeline with neither a
+stall nor a drop path, so it answers every accepted request after its fixed latency, and the
+assertions ``a_latency`` and ``a_no_extra`` of ``chb_lns_unit`` check that every response comes
+exactly then. A response therefore cannot be lost, and a late run can come only from a fault of
+the unit itself.
+
 Reset
 ~~~~~
 

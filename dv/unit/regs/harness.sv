@@ -23,6 +23,8 @@ module chb_regs_harness
 
   output logic [EPOCH_CYCLE_W-1:0]            epoch_cycle,
   output logic                                epoch_last,
+  input  logic                                commit_hold,
+  output logic                                commit_pending,
 
   output chb_margin_cfg_t                     margin_cfg,
   output chb_droop_cfg_t                      droop_cfg,
@@ -108,9 +110,8 @@ module chb_regs_harness
     .rst_n           (rst_n),
     .epoch_last_i    (epoch_last),
     .timestamp_i     (timestamp),
-    // No voltage lower is ever in flight here, so no commit is held
-    .commit_hold_i   (1'b0),
-    .commit_pending_o(),
+    .commit_hold_i   (commit_hold),
+    .commit_pending_o(commit_pending),
     .bus_setup_i     (bus_setup),
     .bus_write_i     (bus_write),
     .bus_read_i      (bus_read),

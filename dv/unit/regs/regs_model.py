@@ -257,3 +257,60 @@ def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
         | dvfs["timeout_pulse"] << 24 | dvfs["fault_rise"] << 25)
     put("DVFS_FAULT", 0, dvfs["fault"])
     return words
+
+
+# ============================================================================
+# Settings commit
+# ============================================================================
+CTRL_OFFSET = BY_NAME["CTRL"].offset
+TABLE_OFFSETS = frozenset(BY_NAME["OP_POINT"].offsets())
+MAIN_OFFSETS = frozenset(offset for register in regmap.REGISTERS if register.access == "RWS"
+                         for offset in register.offsets()) - TABLE_OFFSETS
+
+
+class CommitModel:
+    """Programming and active copies of the two commit banks, one step per clock edge."""
+
+    def __init__(self):
+        self.assert_reset()
+        self.active = dict(self.program)
+
+    def assert_reset(self):
+        self.program = reset_image()
+        self.main_pending = False
+        self.table_pending = False
+        self.table_written = False
+
+    def commit_reads(self):
+        return int(self.main_pending or self.table_pending)
+
+    def settings(self):
+        return expected_settings(self.active)
+
+    def step(self, in_reset, epoch_last, hold, offset=None, data=0):
+        """Advance over one edge. offset is the register of a write whose access phase ends there."""
+        if in_reset:
+            self.assert_reset()
+            self.active = dict(self.program)
+            return
+
+        main_commit = self.main_pending and epoch_last
+        table_commit = self.table_pending and epoch_last and not hold
+
+        # The copies take the programming copies as they were before this edge
+        for bank, commit in ((MAIN_OFFSETS, main_commit), (TABLE_OFFSETS, table_commit)):
+            if commit:
+                for item in bank:
+                    self.active[item] = self.program[item]
+
+        error = 1
+        if offset is not None:
+            error, self.program = write_outcome(self.program, offset, data)
+        commit_write = not error and offset == CTRL_OFFSET and bool(data & 1)
+        table_write = not error and offset in TABLE_OFFSETS
+
+        # A write in cycle 319 counts as made after the copies of this edge
+        written = self.table_written and not table_commit
+        self.table_pending = (self.table_pending and not table_commit) or (commit_write and written)
+        self.main_pending = (self.main_pending and not epoch_last) or commit_write
+        self.table_written = written or table_write

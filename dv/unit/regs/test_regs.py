@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 import regs_model as model
@@ -15,6 +15,7 @@ from regs_model import BY_NAME, regmap
 SEED_READBACK = 0x5EED_0A01
 SEED_STATUS = 0x5EED_0A02
 SEED_COMMIT = 0x5EED_0A03
+SEED_BANKS = 0x5EED_0A04
 
 EPOCH_CYCLES = 320
 CLOCK_NS = 10
@@ -37,6 +38,7 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         dut.pprot.value = 0
+        dut.commit_hold.value = 0
         for name in STATUS_PORTS:
             getattr(dut, name).value = 0
         await self.reset()
@@ -688,3 +690,339 @@ async def test_clear_pulses(dut):
         assert error == 0
         await FallingEdge(dut.clk)
         assert bench.output(port) == 0, "a write of 0 gives no pulse"
+
+
+# ============================================================================
+# Commit banks
+# ============================================================================
+class CommitMonitor:
+    """Checks the computation settings and commit_pending against the commit model every cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = model.CommitModel()
+        self.cycles = 0
+
+    def check(self):
+        dut = self.dut
+        expected = self.model.settings()
+        for name in model.COMPUTATION_STRUCTS:
+            assert int(getattr(dut, name).value) == expected[name], \
+                f"{name} differs from the commit model after {self.cycles} cycles"
+        assert int(dut.commit_pending.value) == int(self.model.table_pending), \
+            f"commit_pending differs from the commit model after {self.cycles} cycles"
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            in_reset = not int(dut.rst_n.value)
+            if in_reset:
+                self.model.assert_reset()
+            self.check()
+
+            offset = None
+            data = 0
+            access = int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value)
+            if access and int(dut.pwrite.value) and int(dut.pstrb.value) == model.FULL_STROBE:
+                offset = int(dut.paddr.value)
+                data = int(dut.pwdata.value)
+            self.model.step(in_reset, bool(int(dut.epoch_last.value)),
+                            bool(int(dut.commit_hold.value)), offset, data)
+            self.cycles += 1
+
+
+class BankBench(Bench):
+    async def start(self):
+        await super().start()
+        self.monitor = CommitMonitor(self.dut)
+        cocotb.start_soon(self.monitor.run())
+
+    async def write_in_cycle(self, cycle, offset, data):
+        """Write whose access phase falls in the given epoch cycle."""
+        await self.wait_epoch_cycle((cycle - 1) % EPOCH_CYCLES)
+        _, error, access_cycle = await self.transfer(offset, True, data)
+        assert (error, access_cycle) == (0, cycle)
+
+    async def hold_at_boundary(self, held, others=None):
+        """Drive commit_hold for cycle 319 and, if given, the cycles around it; return in cycle 0."""
+        if others is not None:
+            await self.wait_epoch_cycle(318)
+            self.dut.commit_hold.value = int(others)
+        await self.wait_epoch_cycle(319)
+        self.dut.commit_hold.value = int(held)
+        assert await self.cycle() == 0
+        if others is not None:
+            self.dut.commit_hold.value = int(others)
+
+    async def commit_reads(self):
+        value, error = await self.read(BY_NAME["CTRL"].offset)
+        assert error == 0
+        return value
+
+    async def pending(self):
+        await FallingEdge(self.dut.clk)
+        return int(self.dut.commit_pending.value)
+
+    def limits(self):
+        return model.LIMIT_CFG.unpack(self.output("limit_cfg"))["limit"]
+
+    def dvfs(self):
+        return model.DVFS_CFG.unpack(self.output("dvfs_cfg"))
+
+    def op_point(self, index):
+        fields = self.dvfs()
+        return fields["op_vcode"][index] << 8 | fields["op_ratio"][index]
+
+
+OP_RESET = BY_NAME["OP_POINT"].reset()
+
+
+def op_offset(index):
+    return BY_NAME["OP_POINT"].offset + 4 * index
+
+
+def random_op_point(rng):
+    while True:
+        value = rng.getrandbits(16)
+        if value != OP_RESET:
+            return value
+
+
+@cocotb.test()
+async def test_main_commit_while_held(dut):
+    """A commit without an OP_POINT write loads the main bank on a held boundary."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS)
+    ctrl = BY_NAME["CTRL"].offset
+    limit = rng.getrandbits(17)
+    timeout = rng.getrandbits(32)
+
+    dut.commit_hold.value = 1
+    await bench.write(BY_NAME["LIMIT_SHORT"].offset, limit)
+    await bench.write(BY_NAME["DVFS_TIMEOUT"].offset, timeout)
+    await bench.write_in_cycle(100, ctrl, 1)
+    assert await bench.cycle() == 101
+    assert await bench.pending() == 0, "no table commit without an OP_POINT write"
+    assert await bench.commit_reads() == 1
+
+    await bench.hold_at_boundary(held=True)
+    assert bench.limits()[0] == limit, "main bank loads while the hold is high"
+    assert bench.dvfs()["volt_timeout"] == timeout & 0xFFFF
+    assert bench.dvfs()["pll_timeout"] == timeout >> 16
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0, "COMMIT clears once the main commit is made"
+
+
+@cocotb.test()
+async def test_table_commit_held(dut):
+    """A held table commit waits several boundaries while the main bank commits at the first."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS + 1)
+    point = random_op_point(rng)
+    limit = rng.getrandbits(17)
+
+    dut.commit_hold.value = 1
+    await bench.write(op_offset(3), point)
+    await bench.write(BY_NAME["LIMIT_LONG"].offset, limit)
+    await bench.write_in_cycle(40, BY_NAME["CTRL"].offset, 1)
+    assert await bench.cycle() == 41
+    assert await bench.pending() == 1, "a table commit is pending from the cycle after the write"
+
+    # Held in cycle 319 only, then throughout, then in cycle 319 only again
+    for others in (True, False, True):
+        await bench.hold_at_boundary(held=True, others=others)
+        assert bench.limits()[1] == limit, "main bank loads at the first boundary"
+        assert bench.op_point(3) == OP_RESET, "table bank waits while held"
+        assert await bench.pending() == 1
+        assert await bench.commit_reads() == 1, "COMMIT reads 1 until the table commits"
+
+    # Released in cycle 319 only
+    await bench.hold_at_boundary(held=False, others=True)
+    assert bench.op_point(3) == point
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+    assert bench.limits()[1] == limit
+
+
+@cocotb.test()
+async def test_commit_in_boundary_cycle(dut):
+    """COMMIT written in cycle 319 with no commit, with both commits and with a held table pending."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS + 2)
+    ctrl = BY_NAME["CTRL"].offset
+    limit_short = BY_NAME["LIMIT_SHORT"].offset
+    limit_long = BY_NAME["LIMIT_LONG"].offset
+
+    # Nothing pending: both banks wait a whole epoch
+    first_point = random_op_point(rng)
+    first_limit = rng.getrandbits(17)
+    await bench.write(op_offset(0), first_point)
+    await bench.write(limit_short, first_limit)
+    await bench.write_in_cycle(319, ctrl, 1)
+    assert await bench.cycle() == 0
+    assert bench.limits()[0] == regmap.LNS_ZERO
+    assert bench.op_point(0) == OP_RESET
+    assert await bench.pending() == 1
+    assert await bench.commit_reads() == 1
+    await bench.hold_at_boundary(held=False)
+    assert bench.limits()[0] == first_limit
+    assert bench.op_point(0) == first_point
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+
+    # Both pending: both commit on the edge, and only the main commit is pending again
+    second_point = random_op_point(rng)
+    second_limit = rng.getrandbits(17)
+    await bench.write(op_offset(1), second_point)
+    await bench.write(limit_short, second_limit)
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 1
+    await bench.write_in_cycle(319, ctrl, 1)
+    assert await bench.cycle() == 0
+    assert bench.limits()[0] == second_limit
+    assert bench.op_point(1) == second_point
+    assert await bench.pending() == 0, "the table bank was loaded after its last OP_POINT write"
+    assert await bench.commit_reads() == 1, "the main commit written in cycle 319 is pending"
+    await bench.hold_at_boundary(held=True)
+    assert await bench.commit_reads() == 0
+
+    # Table held in the same cycle: the main bank loads and the table stays pending
+    third_point = random_op_point(rng)
+    third_limit = rng.getrandbits(17)
+    await bench.write(op_offset(2), third_point)
+    await bench.write(limit_long, third_limit)
+    await bench.write(ctrl, 1)
+    await bench.wait_epoch_cycle(300)
+    dut.commit_hold.value = 1
+    await bench.write_in_cycle(319, ctrl, 1)
+    assert await bench.cycle() == 0
+    dut.commit_hold.value = 0
+    assert bench.limits()[1] == third_limit
+    assert bench.op_point(2) == OP_RESET
+    assert await bench.pending() == 1
+    assert await bench.commit_reads() == 1
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(2) == third_point
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+
+
+@cocotb.test()
+async def test_op_point_in_boundary_cycle(dut):
+    """An OP_POINT write in cycle 319 misses that edge and joins the next table commit."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS + 3)
+    ctrl = BY_NAME["CTRL"].offset
+
+    # Table commit made on the edge: the new value waits for the next COMMIT
+    old = random_op_point(rng)
+    new = random_op_point(rng)
+    await bench.write(op_offset(4), old)
+    await bench.write(ctrl, 1)
+    await bench.write_in_cycle(319, op_offset(4), new)
+    assert await bench.cycle() == 0
+    assert bench.op_point(4) == old
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+    value, _ = await bench.read(op_offset(4))
+    assert value == new
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(4) == old, "no table commit without a COMMIT write"
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 1, "the write in cycle 319 counts as written since the table commit"
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(4) == new
+    assert await bench.pending() == 0
+
+    # Table commit held on the edge: the new value joins the pending commit
+    old = random_op_point(rng)
+    new = random_op_point(rng)
+    await bench.write(op_offset(5), old)
+    await bench.write(ctrl, 1)
+    await bench.wait_epoch_cycle(300)
+    dut.commit_hold.value = 1
+    await bench.write_in_cycle(319, op_offset(5), new)
+    assert await bench.cycle() == 0
+    dut.commit_hold.value = 0
+    assert bench.op_point(5) == OP_RESET
+    assert await bench.pending() == 1
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(5) == new
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+
+
+@cocotb.test()
+async def test_op_point_waits_for_commit(dut):
+    """An OP_POINT write while only a main commit is pending waits for the next COMMIT."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS + 4)
+    ctrl = BY_NAME["CTRL"].offset
+    point = random_op_point(rng)
+    limit = rng.getrandbits(17)
+
+    await bench.write(BY_NAME["LIMIT_SHORT"].offset, limit)
+    await bench.write_in_cycle(20, ctrl, 1)
+    await bench.write(op_offset(6), point)
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 1
+
+    await bench.hold_at_boundary(held=False)
+    assert bench.limits()[0] == limit
+    assert bench.op_point(6) == OP_RESET
+    assert await bench.pending() == 0
+    assert await bench.commit_reads() == 0
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(6) == OP_RESET
+
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 1
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(6) == point
+    assert await bench.pending() == 0
+
+
+@cocotb.test()
+async def test_reset_with_table_pending(dut):
+    """Reset drops a held table commit and the record of OP_POINT writes."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_BANKS + 5)
+    ctrl = BY_NAME["CTRL"].offset
+    point = random_op_point(rng)
+    limit = rng.getrandbits(17)
+
+    dut.commit_hold.value = 1
+    await bench.write(op_offset(7), point)
+    await bench.write(BY_NAME["LIMIT_SHORT"].offset, limit)
+    await bench.write(ctrl, 1)
+    await bench.hold_at_boundary(held=True)
+    assert bench.limits()[0] == limit
+    assert await bench.pending() == 1
+
+    await bench.wait_epoch_cycle(150)
+    await bench.reset()
+    assert await bench.pending() == 0
+    expected = model.expected_settings(model.reset_image())
+    for name in model.COMPUTATION_STRUCTS:
+        assert bench.output(name) == expected[name], f"{name} after reset"
+    assert await bench.commit_reads() == 0
+    value, _ = await bench.read(op_offset(7))
+    assert value == OP_RESET
+
+    dut.commit_hold.value = 0
+    await bench.hold_at_boundary(held=False)
+    assert bench.op_point(7) == OP_RESET
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 0, "no OP_POINT write since reset"
+    assert await bench.commit_reads() == 1
+    await bench.hold_at_boundary(held=False)
+    assert await bench.commit_reads() == 0
+    assert bench.monitor.cycles > 3 * EPOCH_CYCLES

@@ -19,6 +19,8 @@
 #define CHB_CTRL_RESET                        0x00000000u
 #define CHB_CTRL_COMMIT_SHIFT                 0u
 #define CHB_CTRL_COMMIT_MASK                  0x00000001u
+#define CHB_CTRL_TABLE_SHIFT                  1u
+#define CHB_CTRL_TABLE_MASK                   0x00000002u
 
 #define CHB_TIMESTAMP                         0x008u
 #define CHB_TIMESTAMP_RESET                   0x00000000u

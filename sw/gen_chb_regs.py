@@ -89,7 +89,7 @@ COUNT = [Field("COUNT", 0, 16)]
 REGISTERS = [
     # Global
     Register("ID", 0x000, "RO", [Field("ID", 0, 32, 0x43484201)]),
-    Register("CTRL", 0x004, "W1S", [Field("COMMIT", 0, 1)]),
+    Register("CTRL", 0x004, "W1S", [Field("COMMIT", 0, 1), Field("TABLE", 1, 1)]),
     Register("TIMESTAMP", 0x008, "RO", [Field("TIMESTAMP", 0, 32)]),
     Register("IRQ_STATUS", 0x010, "W1C", IRQ_FIELDS),
     Register("IRQ_ENABLE", 0x014, "RW", IRQ_FIELDS),

@@ -195,7 +195,9 @@ The active copies form two banks. The operating-point table (``OP_POINT0-15``) i
 and every other computation setting is in the main bank. A write of 1 to ``COMMIT`` makes a main
 commit pending, and it also makes a table commit pending when an ``OP_POINT`` register has been
 written since the last table commit. ``CTRL.COMMIT`` reads 1 from the cycle after the write until
-both pending commits have taken place.
+the main commit has taken place, and ``CTRL.TABLE`` reads 1 while the table commit is pending. Only
+an applied write counts as an ``OP_POINT`` write, so a write refused with PSLVERR does not. Reset
+clears both pending commits and the record of ``OP_POINT`` writes.
 
 A main commit takes place at the first boundary after the write. Every active copy of the main bank
 loads its programming copy on the boundary edge, so the units see the new values from cycle 0 of
@@ -204,24 +206,26 @@ in cycle 319, and the table bank is loaded on that boundary edge. While ``commit
 cycle 319 the table bank is not copied and the table commit stays pending, and the main commit is
 made as usual.
 
-``commit_pending_o`` is the pending table commit and ``commit_hold_i`` comes from the DVFS
-sequencer, which starts no voltage lower and no frequency raise while a table commit is pending and
-holds the table commit while one is in flight (see the table commit during a request in the DVFS
-sequencer). A table commit is therefore made at most one DVFS request lifetime and one epoch after
-``COMMIT`` is set, and a main commit always one epoch after at most. The following rules apply to
-writes in the boundary cycle (cycle 319):
+``commit_pending_o`` is ``CTRL.TABLE`` and ``commit_hold_i`` comes from the DVFS sequencer, which
+starts no voltage lower and no frequency raise while a table commit is pending and holds the table
+commit while one is in flight (see the table commit during a request in the DVFS sequencer). A
+table commit is therefore made at most one DVFS request lifetime and one epoch after ``COMMIT`` is
+set, and a main commit at most one epoch after. The following rules apply to writes in the boundary
+cycle (cycle 319):
 
 * A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320
   cycles later. Commits already pending still happen on the boundary edge (a table commit unless
-  held) and ``COMMIT`` reads 1 again from cycle 0.
+  held) and ``COMMIT`` reads 1 again from cycle 0. A table commit made on that edge counts as the
+  last table commit for this write, which therefore makes no new table commit pending.
 * A write of a programming copy accepted in cycle 319 is not part of a commit on that boundary
   edge. It joins the next commit, and an ``OP_POINT`` write in cycle 319 counts as written since
   the last table commit even when the table bank is loaded on that edge.
 
-A write of a programming copy while ``COMMIT`` reads 1 joins the pending commit of its bank, and
-an ``OP_POINT`` write while only a main commit is pending waits for the next write of ``COMMIT``.
-Firmware must therefore wait for ``COMMIT`` to read 0 before it writes the next group, so that a
-half-written group never meets a pending commit.
+A write of a programming copy joins the pending commit of its bank. A main-bank write while only a
+table commit is pending, and an ``OP_POINT`` write while only a main commit is pending, wait for the
+next write of ``COMMIT``. Firmware must therefore wait for ``COMMIT`` to read 0 before it writes the
+next main-bank group, and for ``TABLE`` to read 0 before it writes ``OP_POINT`` registers again, so
+that a half-written group never meets a pending commit.
 
 The active copies have no reset of their own. They load the programming copies on every clock edge
 while ``rst_n`` is low, so they hold the reset values when reset is released. The reset
@@ -301,7 +305,8 @@ The fields of the global registers are listed in the following table.
 Register             Bits   Field          Access Reset      Meaning
 ==================== ====== ============== ====== ========== ===============================================
 ``ID``               31:0   ``ID``         RO     0x43484201 Constant
-``CTRL``             0      ``COMMIT``     W1S    0          Commit pending
+``CTRL``             0      ``COMMIT``     W1S    0          Main commit pending
+``CTRL``             1      ``TABLE``      RO     0          Table commit pending, writes ignored
 ``TIMESTAMP``        31:0   ``TIMESTAMP``  RO     0          Cycles since reset
 ``IRQ_STATUS``       13:0   see above      W1C    0          Interrupt status
 ``IRQ_ENABLE``       13:0   see above      RW     0          Interrupt enable, same bit order
@@ -455,12 +460,13 @@ of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the 
 access phase, and the thermal unit then clears the invalid state of sensor ``n``. ``DVFS_FAULT``
 drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit reads 1 until the unit
 has cleared its state.
+
 Flop inventory
 ~~~~~~~~~~~~~~
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 2,221 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 2,223 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
 the slave is flattened.
 
@@ -469,8 +475,11 @@ State                           Bits   Why it is held
 =============================== ====== ==============================================================
 Fast-path words                 209    Single-copy settings, read back and driven to the units
 Programming copies              873    Shadowed settings as written, returned by reads
-Active copies                   873    Shadowed settings in force, loaded only by a commit
-``CTRL.COMMIT``                 1      Commit request until the next boundary
+Active copies, main bank        617    Main-bank settings in force, loaded only by a main commit
+Active copies, table bank       256    Operating-point table in force, loaded only by a table commit
+``CTRL.COMMIT``                 1      Main commit request until the next boundary
+``CTRL.TABLE``                  1      Table commit request until a boundary without a hold
+``OP_POINT`` written            1      An ``OP_POINT`` write since the last table commit
 ``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
 ``irq``                         1      Registered interrupt output
 ``LNS_STATUS``                  2      Sticky overflow and underflow
@@ -481,5 +490,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           2,221
+Total                           2,223
 =============================== ====== ==============================================================

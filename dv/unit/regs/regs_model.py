@@ -98,6 +98,13 @@ def field(value, register_name, field_name):
     raise KeyError(field_name)
 
 
+def field_lsb(register_name, field_name):
+    for item in BY_NAME[register_name].fields:
+        if item.name == field_name:
+            return item.lsb
+    raise KeyError(field_name)
+
+
 def reset_image():
     """Offset to reset value of every register that holds a setting."""
     image = {}
@@ -281,8 +288,10 @@ class CommitModel:
         self.table_pending = False
         self.table_written = False
 
-    def commit_reads(self):
-        return int(self.main_pending or self.table_pending)
+    def ctrl(self):
+        """CTRL as it reads, COMMIT for the main commit and TABLE for the table commit."""
+        return (int(self.main_pending) << field_lsb("CTRL", "COMMIT")
+                | int(self.table_pending) << field_lsb("CTRL", "TABLE"))
 
     def settings(self):
         return expected_settings(self.active)

@@ -702,6 +702,7 @@ class CommitMonitor:
         self.dut = dut
         self.model = model.CommitModel()
         self.cycles = 0
+        self.ctrl_reads = 0
 
     def check(self):
         dut = self.dut
@@ -714,6 +715,7 @@ class CommitMonitor:
 
     async def run(self):
         dut = self.dut
+        setup_ctrl = self.model.ctrl()
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
@@ -722,9 +724,15 @@ class CommitMonitor:
                 self.model.assert_reset()
             self.check()
 
+            # Read data is taken in the setup phase, one cycle before the access phase
             offset = None
             data = 0
             access = int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value)
+            if access and not int(dut.pwrite.value) and int(dut.paddr.value) == model.CTRL_OFFSET:
+                assert int(dut.prdata.value) == setup_ctrl, \
+                    f"CTRL read differs from the commit model after {self.cycles} cycles"
+                self.ctrl_reads += 1
+            setup_ctrl = self.model.ctrl()
             if access and int(dut.pwrite.value) and int(dut.pstrb.value) == model.FULL_STROBE:
                 offset = int(dut.paddr.value)
                 data = int(dut.pwdata.value)
@@ -756,7 +764,7 @@ class BankBench(Bench):
         if others is not None:
             self.dut.commit_hold.value = int(others)
 
-    async def commit_reads(self):
+    async def ctrl_reads(self):
         value, error = await self.read(BY_NAME["CTRL"].offset)
         assert error == 0
         return value
@@ -777,6 +785,8 @@ class BankBench(Bench):
 
 
 OP_RESET = BY_NAME["OP_POINT"].reset()
+COMMIT = 1 << model.field_lsb("CTRL", "COMMIT")
+TABLE = 1 << model.field_lsb("CTRL", "TABLE")
 
 
 def op_offset(index):
@@ -806,14 +816,14 @@ async def test_main_commit_while_held(dut):
     await bench.write_in_cycle(100, ctrl, 1)
     assert await bench.cycle() == 101
     assert await bench.pending() == 0, "no table commit without an OP_POINT write"
-    assert await bench.commit_reads() == 1
+    assert await bench.ctrl_reads() == COMMIT
 
     await bench.hold_at_boundary(held=True)
     assert bench.limits()[0] == limit, "main bank loads while the hold is high"
     assert bench.dvfs()["volt_timeout"] == timeout & 0xFFFF
     assert bench.dvfs()["pll_timeout"] == timeout >> 16
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0, "COMMIT clears once the main commit is made"
+    assert await bench.ctrl_reads() == 0, "COMMIT clears once the main commit is made"
 
 
 @cocotb.test()
@@ -831,6 +841,7 @@ async def test_table_commit_held(dut):
     await bench.write_in_cycle(40, BY_NAME["CTRL"].offset, 1)
     assert await bench.cycle() == 41
     assert await bench.pending() == 1, "a table commit is pending from the cycle after the write"
+    assert await bench.ctrl_reads() == COMMIT | TABLE
 
     # Held in cycle 319 only, then throughout, then in cycle 319 only again
     for others in (True, False, True):
@@ -838,13 +849,13 @@ async def test_table_commit_held(dut):
         assert bench.limits()[1] == limit, "main bank loads at the first boundary"
         assert bench.op_point(3) == OP_RESET, "table bank waits while held"
         assert await bench.pending() == 1
-        assert await bench.commit_reads() == 1, "COMMIT reads 1 until the table commits"
+        assert await bench.ctrl_reads() == TABLE, "TABLE reads 1 until the table commits"
 
     # Released in cycle 319 only
     await bench.hold_at_boundary(held=False, others=True)
     assert bench.op_point(3) == point
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
     assert bench.limits()[1] == limit
 
 
@@ -868,12 +879,12 @@ async def test_commit_in_boundary_cycle(dut):
     assert bench.limits()[0] == regmap.LNS_ZERO
     assert bench.op_point(0) == OP_RESET
     assert await bench.pending() == 1
-    assert await bench.commit_reads() == 1
+    assert await bench.ctrl_reads() == COMMIT | TABLE
     await bench.hold_at_boundary(held=False)
     assert bench.limits()[0] == first_limit
     assert bench.op_point(0) == first_point
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
 
     # Both pending: both commit on the edge, and only the main commit is pending again
     second_point = random_op_point(rng)
@@ -887,9 +898,9 @@ async def test_commit_in_boundary_cycle(dut):
     assert bench.limits()[0] == second_limit
     assert bench.op_point(1) == second_point
     assert await bench.pending() == 0, "the table bank was loaded after its last OP_POINT write"
-    assert await bench.commit_reads() == 1, "the main commit written in cycle 319 is pending"
+    assert await bench.ctrl_reads() == COMMIT, "the main commit written in cycle 319 is pending"
     await bench.hold_at_boundary(held=True)
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
 
     # Table held in the same cycle: the main bank loads and the table stays pending
     third_point = random_op_point(rng)
@@ -905,11 +916,11 @@ async def test_commit_in_boundary_cycle(dut):
     assert bench.limits()[1] == third_limit
     assert bench.op_point(2) == OP_RESET
     assert await bench.pending() == 1
-    assert await bench.commit_reads() == 1
+    assert await bench.ctrl_reads() == COMMIT | TABLE
     await bench.hold_at_boundary(held=False)
     assert bench.op_point(2) == third_point
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
 
 
 @cocotb.test()
@@ -929,7 +940,7 @@ async def test_op_point_in_boundary_cycle(dut):
     assert await bench.cycle() == 0
     assert bench.op_point(4) == old
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
     value, _ = await bench.read(op_offset(4))
     assert value == new
     await bench.hold_at_boundary(held=False)
@@ -955,7 +966,7 @@ async def test_op_point_in_boundary_cycle(dut):
     await bench.hold_at_boundary(held=False)
     assert bench.op_point(5) == new
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
 
 
 @cocotb.test()
@@ -972,13 +983,19 @@ async def test_op_point_waits_for_commit(dut):
     await bench.write_in_cycle(20, ctrl, 1)
     await bench.write(op_offset(6), point)
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 1
+    assert await bench.ctrl_reads() == COMMIT
 
     await bench.hold_at_boundary(held=False)
     assert bench.limits()[0] == limit
     assert bench.op_point(6) == OP_RESET
     assert await bench.pending() == 0
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
+
+    # TABLE ignores writes
+    error, _ = await bench.write(ctrl, TABLE)
+    assert error == 0
+    assert await bench.pending() == 0
+    assert await bench.ctrl_reads() == 0
     await bench.hold_at_boundary(held=False)
     assert bench.op_point(6) == OP_RESET
 
@@ -1013,16 +1030,21 @@ async def test_reset_with_table_pending(dut):
     expected = model.expected_settings(model.reset_image())
     for name in model.COMPUTATION_STRUCTS:
         assert bench.output(name) == expected[name], f"{name} after reset"
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
     value, _ = await bench.read(op_offset(7))
     assert value == OP_RESET
 
     dut.commit_hold.value = 0
     await bench.hold_at_boundary(held=False)
     assert bench.op_point(7) == OP_RESET
+
+    # A refused OP_POINT write is not a write for the table commit
+    error, _ = await bench.write(op_offset(7), point, strb=0x7)
+    assert error == 1
     await bench.write(ctrl, 1)
-    assert await bench.pending() == 0, "no OP_POINT write since reset"
-    assert await bench.commit_reads() == 1
+    assert await bench.pending() == 0, "no applied OP_POINT write since reset"
+    assert await bench.ctrl_reads() == COMMIT
     await bench.hold_at_boundary(held=False)
-    assert await bench.commit_reads() == 0
+    assert await bench.ctrl_reads() == 0
     assert bench.monitor.cycles > 3 * EPOCH_CYCLES
+    assert bench.monitor.ctrl_reads == 3

@@ -46,6 +46,8 @@ module chb_regs_settings
   // Word layout
   // ==========================================================================
   localparam addr_t CTRL_ADDR = 12'h004;
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_TABLE = 1;
 
   // Fast-path words, single copy
   localparam int unsigned F_DEBOUNCE = 0;
@@ -179,15 +181,23 @@ module chb_regs_settings
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic  [NUM_FAST-1:0] fast_select;
-  logic  [NUM_COMP-1:0] comp_select;
-  logic                 ctrl_select;
-  data_t [NUM_FAST-1:0] fast_value;
-  data_t [NUM_COMP-1:0] program_value;
-  data_t [NUM_COMP-1:0] active_value;
-  logic                 commit_pending;
-  logic                 commit;
-  logic                 active_clk;
+  logic  [     NUM_FAST-1:0] fast_select;
+  logic  [     NUM_COMP-1:0] comp_select;
+  logic                      ctrl_select;
+  data_t [     NUM_FAST-1:0] fast_value;
+  data_t [     NUM_COMP-1:0] program_value;
+  data_t [     NUM_COMP-1:0] active_value;
+  data_t [   C_OP_POINT-1:0] main_active;
+  data_t [NUM_OP_POINTS-1:0] table_active;
+  logic                      commit_write;
+  logic                      table_write;
+  logic                      main_pending;
+  logic                      table_pending;
+  logic                      table_written;
+  logic                      main_commit;
+  logic                      table_commit;
+  logic                      main_clk;
+  logic                      table_clk;
 
   chb_regs_decode #(
     .NUM_WORDS(1 + NUM_FAST + NUM_COMP),
@@ -257,44 +267,92 @@ module chb_regs_settings
   end
 
   // ==========================================================================
-  // Commit and active copies
+  // Commit requests
   // ==========================================================================
+  assign commit_write = write_i && ctrl_select && wdata_i[CTRL_COMMIT];
+  assign table_write  = write_i && (|comp_select[C_OP_POINT+:NUM_OP_POINTS]);
+
+  // The DVFS hold delays the table bank only
+  assign main_commit  = main_pending && epoch_last_i;
+  assign table_commit = table_pending && epoch_last_i && !commit_hold_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_pending <= 1'b0;
-    end else if (write_i && ctrl_select && wdata_i[0]) begin
-      commit_pending <= 1'b1;
-    end else if (commit) begin
-      commit_pending <= 1'b0;
+      main_pending <= 1'b0;
+    end else if (commit_write) begin
+      main_pending <= 1'b1;
+    end else if (main_commit) begin
+      main_pending <= 1'b0;
     end
   end
 
-  // Held while the DVFS sequencer lowers a rail, so the table never changes under it
-  assign commit           = commit_pending && epoch_last_i && !commit_hold_i;
-  assign commit_pending_o = commit_pending;
+  // A COMMIT written in cycle 319 comes after a table commit on that edge,
+  // which leaves it no OP_POINT write to commit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending <= 1'b0;
+    end else if (table_commit) begin
+      table_pending <= 1'b0;
+    end else if (commit_write && table_written) begin
+      table_pending <= 1'b1;
+    end
+  end
 
-  // Both banks run on gated copies of clk, so a programming write accepted in
-  // cycle 319 lands on the same edge as the copy and is not part of it.
+  // An OP_POINT write in cycle 319 is not copied on that edge, so it stays recorded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_written <= 1'b0;
+    end else if (table_write) begin
+      table_written <= 1'b1;
+    end else if (table_commit) begin
+      table_written <= 1'b0;
+    end
+  end
 
-  // The active bank has no reset of its own, which lets it use the flops with
-  // a true output. Its gate is open while rst_n is low, so it copies the reset
-  // values of the programming bank on the clock edges of the reset synchronizer.
-  chb_clock_gate u_active_gate (
+  assign commit_pending_o = table_pending;
+
+  // ==========================================================================
+  // Active copies
+  // ==========================================================================
+  // Programming and active copies run on gated copies of clk, so a programming
+  // write accepted in cycle 319 lands on the same edge as the copy and is not
+  // part of it.
+
+  // The active banks have no reset of their own, which lets them use the flops
+  // with a true output. Their gates are open while rst_n is low, so they copy
+  // the reset values of the programming bank on the clock edges of the reset
+  // synchronizer.
+  chb_clock_gate u_main_gate (
     .clk      (clk),
-    .en_i     (commit || !rst_n),
+    .en_i     (main_commit || !rst_n),
     .test_en_i(1'b0),
-    .clk_o    (active_clk)
+    .clk_o    (main_clk)
   );
 
-  always_ff @(posedge active_clk) begin
-    active_value <= program_value;
+  chb_clock_gate u_table_gate (
+    .clk      (clk),
+    .en_i     (table_commit || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (table_clk)
+  );
+
+  always_ff @(posedge main_clk) begin
+    main_active <= program_value[C_OP_POINT-1:0];
   end
+
+  always_ff @(posedge table_clk) begin
+    table_active <= program_value[NUM_COMP-1:C_OP_POINT];
+  end
+
+  assign active_value = {table_active, main_active};
 
   // ==========================================================================
   // Read mux
   // ==========================================================================
   always_comb begin
-    rdata_o = {{(APB_DATA_W - 1) {1'b0}}, ctrl_select && commit_pending};
+    rdata_o              = '0;
+    rdata_o[CTRL_COMMIT] = ctrl_select && main_pending;
+    rdata_o[CTRL_TABLE]  = ctrl_select && table_pending;
     for (int k = 0; k < NUM_FAST; k++) begin
       rdata_o |= {APB_DATA_W{fast_select[k]}} & fast_value[k];
     end
@@ -404,21 +462,45 @@ module chb_regs_settings
       {ctrl_select, fast_select, comp_select}
   ));
 
-  a_commit_clears :
+  // Main bank
+  a_main_commit_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit && !(write_i && ctrl_select && wdata_i[0]) |=> !commit_pending);
+    main_commit && !commit_write |=> !main_pending);
 
-  a_commit_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |=> active_value == $past(
-      program_value
+  a_main_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    main_pending && epoch_last_i |=> main_active == $past(
+      program_value[C_OP_POINT-1:0]
   ));
 
-  a_commit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit_pending && epoch_last_i && commit_hold_i |=> commit_pending);
+  a_main_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !main_commit |=> $stable(main_active));
 
-  a_active_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_value));
+  // Table bank
+  a_table_commit_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) table_commit |=> !table_pending);
+
+  a_table_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) table_commit |=> table_active == $past(
+      program_value[NUM_COMP-1:C_OP_POINT]
+  ));
+
+  a_table_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_pending && epoch_last_i && commit_hold_i |=> table_pending && $stable(
+      table_active
+  ));
+
+  a_table_needs_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !table_pending && !(commit_write && table_written) |=> !table_pending);
+
+  a_table_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_commit |=> $stable(table_active));
+
+  c_table_held_main_committed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    main_pending && table_pending && epoch_last_i && commit_hold_i);
 
   c_limit_written_mid_epoch :
   cover property (@(posedge clk) disable iff (!rst_n)

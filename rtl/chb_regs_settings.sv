@@ -46,8 +46,6 @@ module chb_regs_settings
   // Word layout
   // ==========================================================================
   localparam addr_t CTRL_ADDR = 12'h004;
-  localparam int unsigned CTRL_COMMIT = 0;
-  localparam int unsigned CTRL_TABLE = 1;
 
   // Fast-path words, single copy
   localparam int unsigned F_DEBOUNCE = 0;
@@ -269,6 +267,9 @@ module chb_regs_settings
   // ==========================================================================
   // Commit requests
   // ==========================================================================
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_TABLE = 1;
+
   assign commit_write = write_i && ctrl_select && wdata_i[CTRL_COMMIT];
   assign table_write  = write_i && (|comp_select[C_OP_POINT+:NUM_OP_POINTS]);
 

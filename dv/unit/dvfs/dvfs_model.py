@@ -48,7 +48,6 @@ class Cluster:
     state: int
     elapsed: int
     retry: int
-    lowered: int
     fault: int
     stuck: int
     ratio: int
@@ -59,7 +58,7 @@ class Cluster:
     volt_req: int
     volt_target: int
     volt_slew: int
-    lowering: int = 0
+    holding: int = 0
 
 
 def bit(word, index):
@@ -74,7 +73,7 @@ class DvfsModel:
         self.reset()
 
     def reset(self):
-        self.bank = [Cluster(IDLE, 0, 0, 0, 0, 0, self.boot_ratio, self.boot_vcode,
+        self.bank = [Cluster(IDLE, 0, 0, 0, 0, self.boot_ratio, self.boot_vcode,
                              0, 0, self.boot_ratio, 0, self.boot_vcode, 0)
                      for _ in range(self.clusters)]
         self.clear_pending = [0] * self.clusters
@@ -156,8 +155,6 @@ class DvfsModel:
                     nxt.volt_req = 0
                     nxt.state = VOLT_DRAIN
                 else:
-                    if now.freq_ratio < now.ratio:
-                        nxt.lowered = 1
                     nxt.ratio = now.freq_ratio
                     nxt.freq_req = 0
                     nxt.state = FREQ_DRAIN
@@ -223,21 +220,23 @@ class DvfsModel:
             elif not fault and now.vcode_low < need:
                 self._volt_request(cfg, nxt, need)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and not inputs.commit_pending and now.lowered and target == now.ratio
+            elif (not fault and not inputs.commit_pending and target == now.ratio
                   and (now.vcode_low > need or now.uncertain)):
                 self._volt_request(cfg, nxt, need)
-                nxt.lowering = 1
+                nxt.holding = 1
                 self.events.append((cycle, c, "volt_lower"))
-            elif target != now.ratio and need <= now.vcode_low:
+            elif (target != now.ratio and need <= now.vcode_low
+                  and (target < now.ratio or not inputs.commit_pending)):
                 nxt.freq_req = 1
                 nxt.freq_ratio = target
-                nxt.lowered = int(now.lowered and target < now.ratio)
+                nxt.holding = int(target > now.ratio)
                 nxt.state = FREQ_REQ
                 nxt.elapsed = 0
                 self.events.append((cycle, c, "freq"))
 
-        in_flight = nxt.state == VOLT_REQ or (nxt.state == VOLT_DRAIN and nxt.retry)
-        nxt.lowering = int(nxt.lowering and in_flight)
+        # The first timeout keeps the hold, because the retry belongs to the same request
+        in_flight = nxt.state in (VOLT_REQ, FREQ_REQ) or (nxt.state != IDLE and nxt.retry)
+        nxt.holding = int(nxt.holding and in_flight)
         self.bank[c] = nxt
         return timeout_event, int(nxt.fault and not now.fault)
 
@@ -246,7 +245,6 @@ class DvfsModel:
         nxt.volt_req = 1
         nxt.volt_target = code
         nxt.volt_slew = cfg.volt_slew
-        nxt.lowered = 0
         nxt.state = VOLT_REQ
         nxt.elapsed = 0
 
@@ -263,7 +261,7 @@ class DvfsModel:
             "vcode": [b.vcode_low for b in self.bank],
             "fault": [b.fault for b in self.bank],
             "stuck": [b.stuck for b in self.bank],
-            "commit_hold": int(any(b.lowering for b in self.bank)),
+            "commit_hold": int(any(b.holding for b in self.bank)),
             "status_ratio": [b.ratio for b in self.bank],
             "status_vcode": [b.vcode_low for b in self.bank],
             "status_busy": [int(b.state != IDLE) for b in self.bank],

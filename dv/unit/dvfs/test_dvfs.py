@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from dvfs_model import NUM_OP_POINTS, DvfsConfig, DvfsInputs, DvfsModel
+from dvfs_model import NUM_OP_POINTS, TICK_SHIFT, TIMER_W, DvfsConfig, DvfsInputs, DvfsModel
 
 CLUSTERS = 8
 BOOT_RATIO = 16
@@ -20,7 +20,8 @@ SEED_RANDOM_MISBEHAVE = 0x5EED_0902
 SEED_RANDOM_RESET = 0x5EED_0903
 
 # Timeouts count ticks of 32 visits
-TICK_CYCLES = 32 * CLUSTERS
+TICK_CYCLES = (1 << TICK_SHIFT) * CLUSTERS
+EPOCH_CYCLES = 320
 
 OUTPUT_BYTES = ("freq_ratio", "volt_target", "vcode", "status_ratio", "status_vcode")
 OUTPUT_BITS = ("freq_req", "volt_req", "fault", "stuck", "status_busy", "status_fault",
@@ -250,6 +251,95 @@ def event_count(bench, kind, cluster=None):
                if name == kind and (cluster is None or c == cluster))
 
 
+def events_of(bench, cluster, kind=None):
+    return [(cycle, name) for cycle, c, name in bench.model.events
+            if c == cluster and (kind is None or name == kind)]
+
+
+def next_epoch_cycle(bench, offset):
+    """First cycle from now at the given offset into an epoch."""
+    cycle = bench.cycle - bench.cycle % EPOCH_CYCLES + offset
+    return cycle if cycle >= bench.cycle else cycle + EPOCH_CYCLES
+
+
+# ============================================================================
+# Register block side of the table commit
+# ============================================================================
+class TableCommit:
+    """Makes a pending table commit at the end of cycle 319 of an epoch unless the
+    hold is high in that cycle, so the new table is used from cycle 0."""
+
+    def __init__(self, table):
+        self.table = list(table)
+        self.request_cycle = None
+        self.due = False
+        self.held = 0
+        self.commits = []
+        self.hold = {}
+
+    def request(self, bench, table):
+        self.table = list(table)
+        self.request_cycle = bench.cycle
+
+    def __call__(self, bench, cycle):
+        seen = bench.read()
+        self.hold[cycle] = seen["commit_hold"]
+        if self.due:
+            bench.cfg.op_vcode = list(self.table)
+            bench.inputs.commit_pending = 0
+            self.due = False
+            self.commits.append(cycle)
+        if cycle == self.request_cycle:
+            bench.inputs.commit_pending = 1
+        if cycle % EPOCH_CYCLES == EPOCH_CYCLES - 1 and bench.inputs.commit_pending:
+            if seen["commit_hold"]:
+                self.held += 1
+            else:
+                self.due = True
+
+
+# ============================================================================
+# Wait length against the bounds in force
+# ============================================================================
+def bound_ticks(visits):
+    return min(-(-visits // (1 << TICK_SHIFT)), (1 << TIMER_W) - 1)
+
+
+class WaitRecorder:
+    """Measures every request of one rail of one cluster and checks its length
+    against the smallest and largest bound in force while it was high."""
+
+    def __init__(self, cluster, rail):
+        self.cluster = cluster
+        self.rail = rail
+        self.ticks = None
+        self.lengths = []
+
+    def bound(self, bench, seen):
+        cfg = bench.cfg
+        if self.rail == "freq":
+            return bound_ticks(cfg.pll_timeout)
+        state = bench.model.bank[self.cluster]
+        distance = 255 if state.uncertain else abs(state.volt_target - state.vcode_low)
+        return bound_ticks(cfg.volt_timeout + (distance << seen["volt_slew_out"][self.cluster]))
+
+    def __call__(self, bench, seen, cycle):
+        high = seen[f"{self.rail}_req"][self.cluster]
+        if high:
+            if self.ticks is None:
+                self.ticks = []
+                self.rise = cycle
+            self.ticks.append(self.bound(bench, seen))
+        elif self.ticks is not None:
+            length = cycle - self.rise
+            low, top = min(self.ticks), max(self.ticks)
+            assert TICK_CYCLES * low < length <= TICK_CYCLES * (top + 1), (
+                f"cycle {cycle}: {self.rail} request of cluster {self.cluster} high for "
+                f"{length} cycles, bounds {low} to {top} ticks")
+            self.lengths.append((length, low, top))
+            self.ticks = None
+
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -264,8 +354,10 @@ async def test_reset_state(dut):
     assert outputs["vcode"] == [BOOT_VCODE] * CLUSTERS
     assert not any(outputs["freq_req"]) and not any(outputs["volt_req"])
     await bench.run(200)
-    # The default table needs code 48 at ratio 16, below the boot code, so nothing moves
-    assert bench.rises == {"volt": 0, "freq": 0}
+    # The default table needs code 48 at ratio 16, so every rail is lowered once from the boot code
+    assert bench.rises == {"volt": CLUSTERS, "freq": 0}
+    assert bench.read()["vcode"] == [bench.cfg.need(BOOT_RATIO)] * CLUSTERS
+    assert event_count(bench, "volt_lower") == CLUSTERS
 
 
 @cocotb.test()
@@ -278,12 +370,12 @@ async def test_raise_then_lower(dut):
     down = [8, 16, 24, 32, 16, 8, 40, 48]
     bench.set_targets(up)
     await bench.run(1200)
-    assert bench.settled(up), bench.read()
-    assert bench.read()["vcode"] == [max(BOOT_VCODE, bench.cfg.need(t)) for t in up]
+    assert bench.settled(up, exact=True), bench.read()
+    lowers = event_count(bench, "volt_lower")
     bench.set_targets(down)
     await bench.run(1200)
     assert bench.settled(down, exact=True), bench.read()
-    assert event_count(bench, "volt_lower") == CLUSTERS
+    assert event_count(bench, "volt_lower") == lowers + CLUSTERS
     assert bench.order_checks > 10000
 
 
@@ -530,6 +622,250 @@ async def test_commit_during_lower(dut):
     locks = [cycle for cycle, c, name in bench.model.events if name == "lock" and c == 5]
     assert locks and locks[-1] < commit < lowers[0], (locks, commit, lowers)
     assert bench.settled(targets) and log["lower_checks"] > 100
+
+
+@cocotb.test()
+async def test_commit_blocks_raise_start(dut):
+    """A pending table commit holds back a frequency raise and a lower, not a voltage raise or a
+    frequency lower."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    assert bench.settled([BOOT_RATIO] * CLUSTERS, exact=True)
+
+    # Ratio 40 needs 72 in the active table and 78 in the pending one
+    raised = list(bench.cfg.op_vcode)
+    raised[4] = 78
+    firmware = TableCommit(raised)
+    await bench.run(next_epoch_cycle(bench, 20) - bench.cycle, firmware)
+    firmware.request(bench, raised)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[3] = 40
+    targets[5] = 8
+    bench.set_targets(targets)
+    await bench.run(1600, firmware)
+
+    assert firmware.held == 0 and len(firmware.commits) == 1, (firmware.held, firmware.commits)
+    commit = firmware.commits[0]
+    assert firmware.request_cycle + 250 < commit
+
+    # Cluster 3 raises its rail while the commit waits, and its frequency only after the commit
+    kinds = [name for _, name in events_of(bench, 3)][-8:]
+    assert kinds == ["volt_lower", "done", "volt_raise", "done", "volt_raise", "done", "freq",
+                     "lock"], kinds
+    raises = [cycle for cycle, _ in events_of(bench, 3, "volt_raise")]
+    freqs = [cycle for cycle, _ in events_of(bench, 3, "freq")]
+    assert raises[0] < commit <= raises[1] < freqs[0], (raises, commit, freqs)
+
+    # Cluster 5 lowers its frequency at once and its rail only after the commit
+    locks = [cycle for cycle, _ in events_of(bench, 5, "lock")]
+    lowers = [cycle for cycle, _ in events_of(bench, 5, "volt_lower")]
+    assert locks[-1] < commit <= lowers[-1], (locks, commit, lowers)
+
+    assert bench.settled(targets)
+    assert bench.read()["vcode"][3] == 78 and bench.read()["vcode"][5] == bench.cfg.need(8)
+
+
+@cocotb.test()
+async def test_commit_during_raise(dut):
+    """A table commit waits while a frequency raise is in flight, through its retry, until it locks
+    or its second timeout faults the cluster."""
+    bench = Bench(dut)
+    bench.cfg.pll_timeout = 200
+    await bench.start()
+    await bench.run(300)
+    firmware = TableCommit(bench.cfg.op_vcode)
+
+    # Cluster 2 raises 16 to 24 on a slow PLL, ratio 24 needs 60 in the new table
+    bench.freq[2] = Responder(rise_delay=500)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[2] = 24
+    bench.set_targets(targets)
+    raised = list(bench.cfg.op_vcode)
+    raised[2] = 60
+
+    def firmware_on_raise(cluster, table):
+        def stimulus(b, cycle):
+            seen = b.read()
+            if (firmware.request_cycle is None and seen["freq_req"][cluster]
+                    and seen["freq_ratio"][cluster] > seen["status_ratio"][cluster]):
+                firmware.request(b, table)
+            firmware(b, cycle)
+        return stimulus
+
+    await bench.run(2400, firmware_on_raise(2, raised))
+    start = events_of(bench, 2, "freq")[-1][0]
+    lock = events_of(bench, 2, "lock")[-1][0]
+    assert firmware.held >= 1 and len(firmware.commits) == 1, (firmware.held, firmware.commits)
+    assert all(firmware.hold[cycle] for cycle in range(start + 1, lock + 1))
+    assert not firmware.hold[lock + 1]
+    assert lock < firmware.commits[0]
+    kinds = [name for _, name in events_of(bench, 2)][-4:]
+    assert kinds == ["freq", "lock", "volt_raise", "done"], kinds
+    assert bench.read()["vcode"][2] == 60 and bench.read()["status_ratio"][2] == 24
+
+    # Cluster 4 locks only on the retry, and the hold covers the timeout and the drain
+    bench.cfg.pll_timeout = 64
+    bench.freq[4] = Responder(mode="late", late_delay=900, rise_delay=9)
+    targets[4] = 24
+    bench.set_targets(targets)
+    firmware = TableCommit(bench.cfg.op_vcode)
+    await bench.run(2400, firmware_on_raise(4, bench.cfg.op_vcode))
+    start = events_of(bench, 4, "freq")[-1][0]
+    lock = events_of(bench, 4, "lock")[-1][0]
+    timeouts = [cycle for cycle, _ in events_of(bench, 4, "freq_timeout")]
+    retries = [cycle for cycle, _ in events_of(bench, 4, "freq_retry")]
+    assert len(timeouts) == 1 and len(retries) == 1
+    assert start < timeouts[0] < retries[0] < lock
+    assert all(firmware.hold[cycle] for cycle in range(start + 1, lock + 1))
+    assert len(firmware.commits) == 1 and lock < firmware.commits[0]
+    assert not any(bench.read()["fault"])
+
+    # Cluster 6 never locks, and the fault of the second timeout ends the hold
+    bench.freq[6] = Responder(mode="never")
+    targets[6] = 24
+    bench.set_targets(targets)
+    firmware = TableCommit(bench.cfg.op_vcode)
+    await bench.run(2400, firmware_on_raise(6, bench.cfg.op_vcode))
+    start = events_of(bench, 6, "freq")[0][0]
+    timeouts = [cycle for cycle, _ in events_of(bench, 6, "freq_timeout")]
+    assert len(timeouts) >= 2 and start < timeouts[0]
+    assert all(firmware.hold[cycle] for cycle in range(start + 1, timeouts[1] + 1))
+    assert not any(firmware.hold[cycle] for cycle in range(timeouts[1] + 1, bench.cycle))
+    assert len(firmware.commits) == 1 and timeouts[1] < firmware.commits[0]
+    assert bench.read()["fault"] == [0, 0, 0, 0, 0, 0, 1, 0]
+
+
+@cocotb.test()
+async def test_cap_cuts_raise(dut):
+    """A hot cap that cuts a raise short leaves the rail to be lowered to the need of the ratio
+    reached."""
+    bench = Bench(dut)
+    bench.check_rails = True
+    bench.cfg.hot_ratio = 24
+    await bench.start()
+    await bench.run(300)
+    bench.volt[1] = Responder(rise_delay=150)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[1] = 40
+    bench.set_targets(targets)
+
+    def heat(b, cycle):
+        if b.read()["volt_req"][1]:
+            b.inputs.hot = 0b10
+    await bench.run(1200, heat)
+    kinds = [name for _, name in events_of(bench, 1)]
+    assert kinds == ["volt_lower", "done", "volt_raise", "done", "freq", "lock", "volt_lower",
+                     "done"], kinds
+    outputs = bench.read()
+    assert outputs["status_ratio"][1] == 24 and outputs["vcode"][1] == bench.cfg.need(24)
+
+    bench.inputs.hot = 0
+    await bench.run(1200)
+    assert bench.settled(targets, exact=True)
+
+
+@cocotb.test()
+async def test_uncertain_settle(dut):
+    """A rail left uncertain by a voltage timeout is requested again at its need while the
+    frequency is at its target."""
+    bench = Bench(dut)
+    bench.cfg.volt_slew = 0
+    bench.cfg.safe_ratio = BOOT_RATIO
+    await bench.start()
+    await bench.run(300)
+    bench.volt[3] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[3] = 40
+    bench.set_targets(targets)
+    await bench.run(4000)
+    assert event_count(bench, "volt_timeout", 3) == 2
+    assert bench.read()["fault"][3] and bench.model.bank[3].uncertain
+    need = bench.cfg.need(BOOT_RATIO)
+    assert bench.read()["vcode"][3] == need and bench.read()["status_ratio"][3] == BOOT_RATIO
+
+    # At the target ratio with the code at its need, only U calls for a request
+    bench.volt[3] = Responder()
+    targets[3] = BOOT_RATIO
+    bench.set_targets(targets)
+    holds = []
+
+    def clear(b, cycle):
+        holds.append(b.read()["commit_hold"])
+        if cycle == b.cycle_clear:
+            b.inputs.fault_clear = 1 << 3
+    bench.cycle_clear = bench.cycle + 3
+    await bench.run(400, clear)
+    kinds = [name for _, name in events_of(bench, 3)][-2:]
+    assert kinds == ["volt_lower", "done"], kinds
+    assert any(holds)
+    outputs = bench.read()
+    assert outputs["vcode"][3] == need and outputs["volt_target"][3] == need
+    assert not outputs["fault"][3] and not bench.model.bank[3].uncertain
+    assert bench.settled(targets, exact=True)
+
+
+@cocotb.test()
+async def test_timeout_change_mid_request(dut):
+    """Timeout settings raised and lowered while requests wait bound each request by the smallest
+    and largest setting in force."""
+    bench = Bench(dut)
+    bench.cfg.volt_slew = 0
+    bench.cfg.pll_timeout = 64
+    await bench.start()
+    await bench.run(300)
+
+    # Cluster 1 never locks: the first raise sees its timeout go up, the retry sees it go down
+    bench.freq[1] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[1] = 24
+    bench.set_targets(targets)
+    recorder = WaitRecorder(1, "freq")
+    changes = []
+
+    def pll_changes(b, cycle):
+        seen = b.read()
+        rises = len(recorder.lengths) + (recorder.ticks is not None)
+        if recorder.ticks is not None and cycle - recorder.rise == 300 and rises == 1:
+            b.cfg.pll_timeout = 200
+            changes.append(cycle)
+        if recorder.ticks is not None and cycle - recorder.rise == 900 and rises == 2:
+            b.cfg.pll_timeout = 4
+            changes.append(cycle)
+        recorder(b, seen, cycle)
+    await bench.run(5000, pll_changes)
+    assert len(changes) == 2 and len(recorder.lengths) >= 2, (changes, recorder.lengths)
+    first, retry = recorder.lengths[:2]
+    assert (first[1], first[2]) == (2, 7) and (retry[1], retry[2]) == (1, 7), recorder.lengths
+    # The retry was past its new bound, so it ends at the next tick visit
+    assert retry[0] <= 900 + TICK_CYCLES
+    assert event_count(bench, "freq_timeout", 1) >= 2 and bench.read()["fault"][1]
+
+    # Cluster 5 never answers: its raise sees the timeout go up, its retry sees it go down
+    bench.volt[5] = Responder(mode="never")
+    bench.cfg.volt_timeout = 64
+    targets[5] = 40
+    bench.set_targets(targets)
+    recorder = WaitRecorder(5, "volt")
+    changes.clear()
+
+    def volt_changes(b, cycle):
+        seen = b.read()
+        rises = len(recorder.lengths) + (recorder.ticks is not None)
+        if recorder.ticks is not None and cycle - recorder.rise == 400 and rises == 1:
+            b.cfg.volt_timeout = 1000
+            changes.append(cycle)
+        if recorder.ticks is not None and cycle - recorder.rise == 2600 and rises == 2:
+            b.cfg.volt_timeout = 1
+            changes.append(cycle)
+        recorder(b, seen, cycle)
+    await bench.run(14000, volt_changes)
+    assert len(changes) == 2 and len(recorder.lengths) >= 2, (changes, recorder.lengths)
+    first, retry = recorder.lengths[:2]
+    # Code 48 to 72 is a distance of 24, and the retry counts 255 for the uncertain rail
+    assert (first[1], first[2]) == (3, 32) and (retry[1], retry[2]) == (8, 40), recorder.lengths
+    assert retry[0] <= 2600 + TICK_CYCLES
+    assert event_count(bench, "volt_timeout", 5) == 2 and bench.read()["fault"][5]
 
 
 @cocotb.test()

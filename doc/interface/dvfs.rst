@@ -40,8 +40,8 @@ state listed in the following table.
    * - L
      - 1
      - 0
-     - A request decided under the active table is in flight (see table commit during a
-       request)
+     - A rule 3 lower or a rule 2 frequency raise is in flight, including its retry (see table
+       commit during a request)
    * - fault, stuck
      - 1, 1
      - 0, 0
@@ -129,7 +129,7 @@ otherwise, and V = need(X). A ready cluster takes the first rule of the followin
      - F is clear and VL < V
      - Voltage request to V
    * - 2
-     - T differs from R, V <= VL, and T is below R or ``commit_pending_i`` is low
+     - T is below R, or T is above R with V <= VL and ``commit_pending_i`` low
      - Frequency request to T
    * - 3
      - F is clear, T equals R, VL > V or U is set, and ``commit_pending_i`` is low
@@ -139,11 +139,13 @@ otherwise, and V = need(X). A ready cluster takes the first rule of the followin
      - No request
 
 A voltage request drives ``volt_target_o[c]`` with its code and ``volt_slew_o[c]`` with
-``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A frequency request drives
-``freq_ratio_o[c]`` with T, raises ``freq_req_o[c]`` and clears E. Payloads stay unchanged until
-the next request of the same rail. The voltage is lowered only while the frequency is at its
-target, whether that target was reached by a frequency lower or by a raise that a cap cut short,
-so the rail follows the running ratio down. A target that changes while a transaction runs is
+``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A frequency request drives ``freq_ratio_o[c]``
+with T, raises ``freq_req_o[c]`` and clears E. Payloads stay unchanged until the next request of the
+same rail. A frequency lower needs no voltage check, because it only adds margin. A cluster without
+a fault meets V <= VL anyway when rule 2 is reached, and a faulted cluster lowers its frequency even
+when a table commit has raised the need above VL. The voltage is lowered only while the frequency is
+at its target, whether that target was reached by a frequency lower or by a raise that a cap cut
+short, so the rail follows the running ratio down. A target that changes while a transaction runs is
 taken up at the next ready visit.
 
 Handshakes
@@ -171,8 +173,9 @@ sees it low the drain ends. Without a pending retry the cluster is then handled 
 one with no request and no drain wait, so it is ready unless its other acknowledge is high. A
 pending retry is raised again at that visit when it still holds. A retried voltage request still
 holds when F is clear and its code is at least need(R). A retried frequency request still holds when
-need of its ratio is at most VL. A retry keeps the payload of the first attempt and clears E. A
-retry that no longer holds is dropped, and the cluster is ready from its next visit.
+its ratio is below R or the need of its ratio is at most VL. A retry keeps the payload of the first
+attempt and clears E. A retry that no longer holds is dropped, and the cluster is ready from its
+next visit.
 
 An acknowledge that is high at a visit of a cluster with no request high and no drain wait (after
 reset, a double acknowledge or a spurious one) starts a drain wait on that rail, the voltage rail
@@ -209,8 +212,8 @@ limit of 2^W - 1 ticks is never reached.
 A commit can change a timeout setting while a wait runs. The wait is then checked against the new
 bound from the next tick visit, and E is not restarted. Its length still lies within the limits
 above when Bt is taken as the smallest bound in force since the wait started for the lower limit
-and as the largest one for the upper limit. A wait whose new bound is at or below its E expires at
-the next tick visit.
+and as the largest one for the upper limit. A wait whose E x 2^K is at or above its new bound B
+expires at the next tick visit.
 
 A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
 rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
@@ -226,7 +229,7 @@ Faults
 ~~~~~~
 
 A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage request.
-It still issues frequency requests by rule 2, so it falls to the safe ratio when the voltage allows
+It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its voltage
 and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in cycle t + 1 when
 the fault flag of any cluster rises on edge t.
 
@@ -276,8 +279,9 @@ Ordering invariants
 The following rules hold in every cycle while the table is in order, and they are checked by
 assertions and by the formal proof.
 
-- A frequency request that rises on edge t has a ratio whose need in the table of cycle t is at most
-  VL.
+- A frequency raise (a request to a ratio above R) that rises on edge t has a ratio whose need in
+  the table of cycle t is at most VL. Frequency lowers are exempt because a faulted cluster lowers
+  whatever its voltage.
 - A voltage request that rises on edge t has a code at least need(R) in the table of cycle t.
 - At most one request of a cluster is high.
 - A request never stays high for more than N x 2^K x (Bt + 1) cycles, with Bt the largest bound
@@ -400,8 +404,8 @@ of their value for the same reason, because their outputs drive ports.
    * - State held
      - Bits
      - Why
-   * - Control state per cluster (state 3, E 12, retry, lowered, U)
-     - 8 x 18
+   * - Control state per cluster (state 3, E 12, retry, U)
+     - 8 x 17
      - The engine reads and rewrites one cluster per cycle
    * - Requests, payloads and slew per cluster
      - 8 x 21
@@ -422,5 +426,5 @@ of their value for the same reason, because their outputs drive ports.
      - 2
      - Event pulses towards the register block
    * - Total
-     - 497
+     - 489
      - ``make synth-units`` reports the flops of the hierarchical run

@@ -53,7 +53,6 @@ module chb_dvfs_seq
     state_e             state;
     logic [TIMER_W-1:0] elapsed;
     logic               retry;
-    logic               lowered;
     logic               uncertain;
   } control_t;
 
@@ -62,10 +61,9 @@ module chb_dvfs_seq
     state_e             state;
     logic [TIMER_W-1:0] elapsed;
     logic               retry;
-    logic               lowered;
     logic               fault;
     logic               stuck;
-    logic               lowering;
+    logic               holding;
     logic               uncertain;
     logic [RATIO_W-1:0] ratio;
     logic [VCODE_W-1:0] vcode;
@@ -86,7 +84,7 @@ module chb_dvfs_seq
     logic               busy;
     logic               fault;
     logic               stuck;
-    logic               lowering;
+    logic               holding;
   } pins_t;
 
   localparam int unsigned CONTROL_W = $bits(control_t);
@@ -95,7 +93,6 @@ module chb_dvfs_seq
       state: ST_IDLE,
       elapsed: '0,
       retry: 1'b0,
-      lowered: 1'b0,
       uncertain: 1'b0
   };
 
@@ -110,7 +107,7 @@ module chb_dvfs_seq
       busy: 1'b0,
       fault: 1'b0,
       stuck: 1'b0,
-      lowering: 1'b0
+      holding: 1'b0
   };
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
@@ -184,7 +181,7 @@ module chb_dvfs_seq
   logic     [  RATIO_W-1:0] manual_visited;
   logic     [  RATIO_W-1:0] target_visited;
   logic     [      NCL-1:0] clear_pending;
-  logic     [      NCL-1:0] lowering;
+  logic     [      NCL-1:0] holding;
 
   assign head = control_t'(ring[0] ^ stage_polarity(0));
 
@@ -204,11 +201,10 @@ module chb_dvfs_seq
     current.state       = head.state;
     current.elapsed     = head.elapsed;
     current.retry       = head.retry;
-    current.lowered     = head.lowered;
     current.uncertain   = head.uncertain;
     current.fault       = visited.fault;
     current.stuck       = visited.stuck;
-    current.lowering    = visited.lowering;
+    current.holding     = visited.holding;
     current.ratio       = visited.ratio;
     current.vcode       = visited.vcode;
     current.freq_ratio  = visited.freq_ratio;
@@ -220,7 +216,6 @@ module chb_dvfs_seq
     tail.state     = next.state;
     tail.elapsed   = next.elapsed;
     tail.retry     = next.retry;
-    tail.lowered   = next.lowered;
     tail.uncertain = next.uncertain;
   end
 
@@ -263,8 +258,8 @@ module chb_dvfs_seq
       end
     end
 
-    assign pins[c]     = ~pins_inverted;
-    assign lowering[c] = pins[c].lowering;
+    assign pins[c]    = ~pins_inverted;
+    assign holding[c] = pins[c].holding;
 
     // Clears are one-cycle pulses and visits come every NCL cycles
     always_ff @(posedge clk or negedge rst_n) begin
@@ -276,7 +271,7 @@ module chb_dvfs_seq
     end
   end
 
-  assign commit_hold_o = |lowering;
+  assign commit_hold_o = |holding;
 
   // ==========================================================================
   // Engine
@@ -371,13 +366,18 @@ module chb_dvfs_seq
   assign counted = current.elapsed + TIMER_W'(tick);
 
   // Decision rules
+  logic freq_up;
   logic rule_raise;
   logic rule_freq;
   logic rule_lower;
 
+  // A frequency lower only adds margin, so it needs no check of the rail. A
+  // faulted cluster then reaches the safe ratio under any committed table.
+  assign freq_up = target > current.ratio;
   assign rule_raise = !fault_now && (current.vcode < need);
-  assign rule_freq = (target != current.ratio) && (need <= current.vcode);
-  assign rule_lower = !fault_now && !commit_pending_i && current.lowered && (target == current.ratio)
+  assign rule_freq = (target < current.ratio) || (freq_up && (need <= current.vcode)
+                                                  && !commit_pending_i);
+  assign rule_lower = !fault_now && !commit_pending_i && (target == current.ratio)
                     && (current.vcode > need || current.uncertain);
 
   // Next state of the visited cluster
@@ -418,7 +418,6 @@ module chb_dvfs_seq
 
       ST_FREQ_REQ: begin
         if (ack_freq) begin
-          next.lowered = current.lowered || (current.freq_ratio < current.ratio);
           next.ratio   = current.freq_ratio;
           next.retry   = 1'b0;
           next.state   = ST_FREQ_DRAIN;
@@ -445,7 +444,8 @@ module chb_dvfs_seq
             next.retry   = 1'b1;
             next.state   = ST_VOLT_REQ;
             next.elapsed = '0;
-          end else if (freq_retry && (need <= current.vcode)) begin
+          end else if (freq_retry && ((current.freq_ratio < current.ratio)
+                                      || (need <= current.vcode))) begin
             next.retry   = 1'b1;
             next.state   = ST_FREQ_REQ;
             next.elapsed = '0;
@@ -477,21 +477,20 @@ module chb_dvfs_seq
       end else if (rule_raise || rule_lower) begin
         next.volt_target = need;
         next.volt_slew   = cfg_i.volt_slew;
-        next.lowered     = 1'b0;
-        next.lowering    = !rule_raise;
+        next.holding     = !rule_raise;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
       end else if (rule_freq) begin
         next.freq_ratio = target;
-        next.lowered    = current.lowered && (target < current.ratio);
+        next.holding    = freq_up;
         next.state      = ST_FREQ_REQ;
         next.elapsed    = '0;
       end
     end
 
-    // A lower stays in flight through its retry and ends with it
-    next.lowering = next.lowering && ((next.state == ST_VOLT_REQ)
-                                      || ((next.state == ST_VOLT_DRAIN) && next.retry));
+    // The table hold lasts through the retry, which belongs to the same request
+    next.holding = next.holding && ((next.state == ST_VOLT_REQ) || (next.state == ST_FREQ_REQ)
+                                    || next.retry);
 
     if (!engine_on) begin
       next = current;
@@ -510,7 +509,7 @@ module chb_dvfs_seq
     pins_next.busy        = (next.state != ST_IDLE);
     pins_next.fault       = next.fault;
     pins_next.stuck       = next.stuck;
-    pins_next.lowering    = next.lowering;
+    pins_next.holding     = next.holding;
   end
 
   // ==========================================================================
@@ -625,17 +624,12 @@ module chb_dvfs_seq
     endcase
   endfunction
 
-  // A commit may shorten a wait below its elapsed time, so the bound check
-  // below holds only while the timeouts keep their values from reset
-  logic timeouts_moved;
+  // The table invariants of a request in flight assume the register block
+  // commits no table under the hold. A unit bench that writes the table freely
+  // turns them off for that request only.
+  logic table_changed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeouts_moved <= 1'b0;
-    end else if (!$stable({cfg_i.volt_timeout, cfg_i.pll_timeout, cfg_i.drain_time})) begin
-      timeouts_moved <= 1'b1;
-    end
-  end
+  assign table_changed = (cfg_i.op_ratio != op_ratio_past) || (cfg_i.op_vcode != op_vcode_past);
 
   a_visit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
@@ -663,7 +657,7 @@ module chb_dvfs_seq
     a_freq_supported :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         freq_req_o[c]
-    ) && table_ordered(
+    ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
         op_ratio_past, op_vcode_past
     ) |-> table_need(
         op_ratio_past, op_vcode_past, freq_ratio_o[c]
@@ -742,6 +736,8 @@ module chb_dvfs_seq
     logic                 held_retry;
     logic                 held_uncertain;
     logic   [TIMER_W-1:0] held_elapsed;
+    logic                 volt_flight;
+    logic                 freq_flight;
 
     assign held_state     = held_control(position).state;
     assign held_retry     = held_control(position).retry;
@@ -754,25 +750,93 @@ module chb_dvfs_seq
       && (freq_req_o[c] == (held_state == ST_FREQ_REQ))
       && (status_o.busy[c] == (held_state != ST_IDLE)));
 
-    // A lower is a voltage request at or below VL, in flight or awaiting its retry
-    a_lower_in_flight :
+    // Request in flight or awaiting its retry
+    assign volt_flight = (held_state == ST_VOLT_REQ) || (held_state == ST_VOLT_DRAIN && held_retry);
+    assign freq_flight = (held_state == ST_FREQ_REQ) || (held_state == ST_FREQ_DRAIN && held_retry);
+
+    // The hold marks a lower at or below VL or a frequency raise, in flight or awaiting its retry
+    a_hold_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lowering[c] |-> (held_state == ST_VOLT_REQ || (held_state == ST_VOLT_DRAIN && held_retry))
-                      && (volt_target_o[c] <= status_o.vcode[c]));
+      holding[c] |-> (volt_flight && (volt_target_o[c] <= status_o.vcode[c]))
+                     || (freq_flight && (freq_ratio_o[c] >= status_o.ratio[c])));
+
+    // Table invariants while the hold stands
+    logic table_kept_q;
+    logic table_kept;
+
+    assign table_kept = table_kept_q && !table_changed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_kept_q <= 1'b1;
+      end else begin
+        table_kept_q <= !holding[c] || table_kept;
+      end
+    end
+
+    a_lower_sufficient :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      holding[c] && volt_flight && table_kept && table_ordered(
+        cfg_i.op_ratio, cfg_i.op_vcode
+    ) |-> volt_target_o[c] >= table_need(
+        cfg_i.op_ratio, cfg_i.op_vcode, status_o.ratio[c]
+    ));
+
+    a_raise_supported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      holding[c] && freq_flight && table_kept && table_ordered(
+        cfg_i.op_ratio, cfg_i.op_vcode
+    ) |-> table_need(
+        cfg_i.op_ratio, cfg_i.op_vcode, freq_ratio_o[c]
+    ) <= status_o.vcode[c]);
 
     a_idle_no_retry :
     assert property (@(posedge clk) disable iff (!rst_n) (held_state == ST_IDLE) |-> !held_retry);
 
-    a_elapsed_in_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      timeouts_moved || BOUND_W'(held_elapsed) <= ticks_of(
+    // Largest bound in force since the wait started, and the cycles it has run.
+    // A commit can move the bound under a running wait, so both are kept here
+    // rather than taken from the settings of one cycle.
+    localparam int unsigned WAIT_W = TIMER_W + TICK_SHIFT + INDEX_W + 2;
+
+    logic               wait_start;
+    logic [BOUND_W-1:0] bound_ticks;
+    logic [BOUND_W-1:0] widest_q;
+    logic [BOUND_W-1:0] widest;
+    logic [ WAIT_W-1:0] wait_cycles;
+
+    assign wait_start = engine_on && visiting[c] && (next.state != current.state)
+                        && (next.state != ST_IDLE);
+    assign bound_ticks = ticks_of(
         held_bound(
             held_state, held_uncertain, pins[c].volt_target, pins[c].vcode, pins[c].volt_slew)
-    ));
+    );
+    assign widest = (bound_ticks > widest_q) ? bound_ticks : widest_q;
 
-    a_no_lower_while_pending :
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        widest_q    <= '0;
+        wait_cycles <= '0;
+      end else if (wait_start) begin
+        widest_q    <= '0;
+        wait_cycles <= WAIT_W'(1);
+      end else begin
+        widest_q    <= widest;
+        wait_cycles <= wait_cycles + WAIT_W'(held_state != ST_IDLE);
+      end
+    end
+
+    a_elapsed_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state != ST_IDLE) |-> BOUND_W'(held_elapsed) <= widest);
+
+    a_wait_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state != ST_IDLE)
+      |-> wait_cycles <= WAIT_W'(NCL * (2 ** TICK_SHIFT)) * (WAIT_W'(widest) + 1'b1));
+
+    a_no_hold_start_while_pending :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        lowering[c]
+        holding[c]
     ) |-> !$past(
         commit_pending_i
     ));

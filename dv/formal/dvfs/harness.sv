@@ -57,15 +57,16 @@ module chb_dvfs_formal
   // Settings
   // ==========================================================================
   // Each table is two steps: entries below the split need the low code, the
-  // rest the high code. A commit switches between the two tables, and every
-  // setting keeps the value of the first cycle.
-  localparam int unsigned SETTINGS_W = 4 * RATIO_W + 4 * VCODE_W + 8 + SLEW_W + 6 + 3 * RATIO_W;
+  // rest the high code. A commit switches between the two tables. The timeouts
+  // may change in any cycle, which covers a commit at every boundary, and the
+  // other settings keep the value of the first cycle.
+  localparam int unsigned SETTINGS_W = 4 * RATIO_W + 4 * VCODE_W + 8 + SLEW_W + 3 * RATIO_W;
 
   logic [SETTINGS_W-1:0] settings;
   logic [SETTINGS_W-1:0] settings_first;
 
-  assign settings = {low_ratio, low_vcode, high_ratio, high_vcode, split, volt_slew, volt_timeout,
-                     pll_timeout, drain_time, safe_ratio, hot_ratio, ext_ratio};
+  assign settings = {low_ratio, low_vcode, high_ratio, high_vcode, split, volt_slew, safe_ratio,
+                     hot_ratio, ext_ratio};
 
   always_ff @(posedge clk) begin
     settings_first <= settings;
@@ -239,7 +240,7 @@ module chb_dvfs_formal
   // Schedule seen from the design
   // ==========================================================================
   localparam int unsigned TIMER_W   = CFG.dvfs_timer_w;
-  localparam int unsigned CONTROL_W = 6 + TIMER_W;
+  localparam int unsigned CONTROL_W = 5 + TIMER_W;
 
   logic [$clog2(NCL)-1:0] visit;
   logic [$clog2(TICK)-1:0] slot;
@@ -271,7 +272,15 @@ module chb_dvfs_formal
     logic [VCODE_W-1:0] low_now;
     logic               uncertain_now;
     logic [RATIO_W-1:0] ratio_now;
-    count_t             volt_bound;
+    count_t             volt_now;
+    count_t             volt_widest_q;
+    count_t             volt_widest;
+    count_t             freq_widest_q;
+    count_t             freq_widest;
+    count_t             volt_drain_widest_q;
+    count_t             volt_drain_widest;
+    count_t             freq_drain_widest_q;
+    count_t             freq_drain_widest;
     count_t             volt_high_count;
     count_t             freq_high_count;
     count_t             volt_drain_count;
@@ -283,6 +292,9 @@ module chb_dvfs_formal
     logic               freq_fell;
     logic               idle;
     logic               lower;
+    logic               raise;
+    logic               volt_flight;
+    logic               freq_flight;
     logic [CONTROL_W-1:0] control;
     logic [2:0]           held_state;
     logic [TIMER_W-1:0]   held_elapsed;
@@ -291,13 +303,13 @@ module chb_dvfs_formal
     count_t               until_tick;
     count_t               volt_ticks;
     count_t               freq_ticks;
-    logic [7:0]           step_now;
 
     assign volt_rose = volt_req[c] && !volt_req_past[c];
     assign freq_rose = freq_req[c] && !freq_req_past[c];
     assign volt_fell = !volt_req[c] && volt_req_past[c];
     assign freq_fell = !freq_req[c] && freq_req_past[c];
     assign lower     = volt_req[c] && (volt_target[c] <= low_now);
+    assign raise     = freq_req[c] && (freq_ratio[c] > ratio_now);
 
     // Rail point from the handshake seen at the pins, known in the cycle after the fall
     always_comb begin
@@ -334,30 +346,34 @@ module chb_dvfs_formal
     end
 
     assign held_state     = control[CONTROL_W-1-:3];
-    assign held_elapsed   = control[3+:TIMER_W];
-    assign held_retry     = control[2];
+    assign held_elapsed   = control[2+:TIMER_W];
+    assign held_retry     = control[1];
     assign held_uncertain = control[0];
+    assign volt_flight    = (held_state == 3'd1) || (held_state == 3'd3 && held_retry);
+    assign freq_flight    = (held_state == 3'd2) || (held_state == 3'd4 && held_retry);
     assign until_tick     = count_t'((c + TICK - slot) % TICK);
 
-    always_comb begin
-      if (held_uncertain) begin
-        step_now = '1;
-      end else if (volt_target[c] > status.vcode[c]) begin
-        step_now = volt_target[c] - status.vcode[c];
-      end else begin
-        step_now = status.vcode[c] - volt_target[c];
-      end
-    end
-
-    assign volt_ticks = wait_cycles(17'(volt_timeout) + (17'(step_now) << volt_slew_out[c])) / TICK - 1;
-    assign freq_ticks = pll_cycles / TICK - 1;
+    // Largest bound in force since the request rose or the acknowledge went high
+    assign volt_now          = wait_cycles(17'(volt_timeout) + (17'(distance) << volt_slew_out[c]));
+    assign volt_widest       = (volt_rose || volt_now > volt_widest_q) ? volt_now : volt_widest_q;
+    assign freq_widest       = (freq_rose || pll_cycles > freq_widest_q)
+                               ? pll_cycles : freq_widest_q;
+    assign volt_drain_widest = (volt_drain_count == 0 || drain_cycles > volt_drain_widest_q)
+                               ? drain_cycles : volt_drain_widest_q;
+    assign freq_drain_widest = (freq_drain_count == 0 || drain_cycles > freq_drain_widest_q)
+                               ? drain_cycles : freq_drain_widest_q;
+    assign volt_ticks        = volt_widest / TICK - 1;
+    assign freq_ticks        = freq_widest / TICK - 1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_low         <= VCODE_W'(CFG.boot_vcode);
         rail_uncertain   <= 1'b0;
         rail_ratio       <= RATIO_W'(CFG.boot_ratio);
-        volt_bound       <= '0;
+        volt_widest_q       <= '0;
+        freq_widest_q       <= '0;
+        volt_drain_widest_q <= '0;
+        freq_drain_widest_q <= '0;
         volt_high_count  <= '0;
         freq_high_count  <= '0;
         volt_drain_count <= '0;
@@ -367,9 +383,10 @@ module chb_dvfs_formal
         rail_uncertain <= uncertain_now;
         rail_ratio     <= ratio_now;
 
-        if (volt_rose) begin
-          volt_bound <= wait_cycles(17'(volt_timeout) + (17'(distance) << volt_slew_out[c]));
-        end
+        volt_widest_q       <= volt_widest;
+        freq_widest_q       <= freq_widest;
+        volt_drain_widest_q <= volt_drain_widest;
+        freq_drain_widest_q <= freq_drain_widest;
         volt_high_count  <= volt_req[c] ? volt_high_count + 1'b1 : '0;
         freq_high_count  <= freq_req[c] ? freq_high_count + 1'b1 : '0;
         volt_drain_count <= (idle && volt_done[c]) ? volt_drain_count + 1'b1 : '0;
@@ -381,8 +398,8 @@ module chb_dvfs_formal
     // The other rail can drain first, drop its retry and drain once more
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        assert (volt_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
-        assert (freq_drain_count <= 3 * drain_cycles + count_t'(NCL) + 2);
+        assert (volt_drain_count <= 3 * volt_drain_widest + count_t'(NCL) + 2);
+        assert (freq_drain_count <= 3 * freq_drain_widest + count_t'(NCL) + 2);
       end
     end
 `else
@@ -390,20 +407,25 @@ module chb_dvfs_formal
       if (rst_n && past_valid) begin
         assert (!(volt_req[c] && freq_req[c]));
         if (freq_rose) begin
-          assert (step_need(table_select_past, freq_ratio[c]) <= low_now);
           assert (!freq_lock_past[c]);
+        end
+        if (freq_rose && raise) begin
+          assert (step_need(table_select_past, freq_ratio[c]) <= low_now);
         end
         if (volt_rose) begin
           assert (volt_target[c] >= step_need(table_select_past, ratio_now));
           assert (!volt_done_past[c]);
         end
-        if (lower || u_dut.lowering[c]) begin
+        if (lower || (u_dut.holding[c] && volt_flight)) begin
           assert (volt_target[c] >= step_need(table_select, ratio_now));
         end
-        if (volt_req[c] && !volt_rose) begin
-          assert (volt_high_count <= volt_bound);
+        if (raise || (u_dut.holding[c] && freq_flight)) begin
+          assert (step_need(table_select, freq_ratio[c]) <= status.vcode[c]);
         end
-        assert (freq_high_count <= pll_cycles);
+        if (volt_req[c] && !volt_rose) begin
+          assert (volt_high_count <= volt_widest);
+        end
+        assert (freq_high_count <= freq_widest);
         assert (status.vcode[c] == low_now);
 
         // Helper invariants for k-induction
@@ -414,8 +436,8 @@ module chb_dvfs_formal
         assert (freq_req[c] == (held_state == 3'd2));
         assert (status.busy[c] == (held_state != 3'd0));
         assert (held_state != 3'd0 || !held_retry);
-        assert (u_dut.lowering[c] == ((held_state == 3'd1 || (held_state == 3'd3 && held_retry))
-                                      && volt_target[c] <= status.vcode[c]));
+        assert (u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
+                                     || (freq_flight && freq_ratio[c] >= status.ratio[c])));
         if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
           assert (volt_req_past[c] == volt_req[c]);
           assert (freq_req_past[c] == freq_req[c]);
@@ -424,13 +446,10 @@ module chb_dvfs_formal
           assert (held_state == 3'd0);
           assert (status.vcode[c] == VCODE_W'(CFG.boot_vcode));
           assert (status.ratio[c] == RATIO_W'(CFG.boot_ratio));
-          assert (!held_uncertain && !u_dut.lowering[c]);
+          assert (!held_uncertain && !u_dut.holding[c]);
         end
         if (volt_req[c]) begin
           assert (count_t'(held_elapsed) <= volt_ticks);
-          if (!volt_rose) begin
-            assert (volt_bound == wait_cycles(17'(volt_timeout) + (17'(step_now) << volt_slew_out[c])));
-          end
           assert (volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
         if (freq_req[c]) begin

@@ -193,7 +193,8 @@ class DvfsModel:
                         nxt.state = VOLT_REQ
                         nxt.elapsed = 0
                         self.events.append((cycle, c, "volt_retry"))
-                    elif not volt and cfg.need(now.freq_ratio) <= now.vcode_low:
+                    elif not volt and (now.freq_ratio < now.ratio
+                                       or cfg.need(now.freq_ratio) <= now.vcode_low):
                         nxt.retry = 1
                         nxt.freq_req = 1
                         nxt.state = FREQ_REQ
@@ -225,8 +226,8 @@ class DvfsModel:
                 self._volt_request(cfg, nxt, need)
                 nxt.holding = 1
                 self.events.append((cycle, c, "volt_lower"))
-            elif (target != now.ratio and need <= now.vcode_low
-                  and (target < now.ratio or not inputs.commit_pending)):
+            elif target < now.ratio or (target > now.ratio and need <= now.vcode_low
+                                        and not inputs.commit_pending):
                 nxt.freq_req = 1
                 nxt.freq_ratio = target
                 nxt.holding = int(target > now.ratio)

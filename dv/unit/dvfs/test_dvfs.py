@@ -868,6 +868,104 @@ async def test_timeout_change_mid_request(dut):
     assert event_count(bench, "volt_timeout", 5) == 2 and bench.read()["fault"][5]
 
 
+def stepped_table(cfg, offset=0):
+    """Ratio 16 needs 90, 24 needs 105, 32 needs 120, and so on."""
+    cfg.op_ratio = [16 + 8 * i for i in range(NUM_OP_POINTS)]
+    cfg.op_vcode = [min(200, 90 + 15 * i) + offset for i in range(NUM_OP_POINTS)]
+
+
+async def fault_during_lower(bench, cluster, firmware, on_fault):
+    """Lowers the cluster from ratio 32 to 24 on a silent regulator, with a table commit that
+    raises every need by 20 requested once the rail lower is in flight."""
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[cluster] = 32
+    bench.set_targets(targets)
+    await bench.run(1200)
+    assert bench.read()["status_ratio"][cluster] == 32 and bench.read()["vcode"][cluster] == 120
+
+    bench.volt[cluster] = Responder(mode="never")
+    targets[cluster] = 24
+    bench.set_targets(targets)
+    raised = [code + 20 for code in bench.cfg.op_vcode]
+
+    def stimulus(b, cycle):
+        seen = b.read()
+        if (firmware.request_cycle is None and seen["volt_req"][cluster]
+                and seen["volt_target"][cluster] < seen["vcode"][cluster]):
+            firmware.request(b, raised)
+        if event_count(b, "volt_timeout", cluster) == 2 and not b.faulted:
+            b.faulted = cycle
+            on_fault(b)
+        firmware(b, cycle)
+    bench.faulted = 0
+    return stimulus
+
+
+@cocotb.test()
+async def test_fault_falls_after_commit(dut):
+    """A cluster faulted by a lower falls to the safe ratio under a table that raised its need
+    above the rail."""
+    bench = Bench(dut)
+    stepped_table(bench.cfg)
+    bench.cfg.safe_ratio = 16
+    bench.cfg.volt_slew = 0
+    bench.cfg.pll_timeout = 64
+    bench.cfg.drain_time = 200
+    await bench.start()
+    firmware = TableCommit(bench.cfg.op_vcode)
+
+    # The regulator answers too late, so the drain after the fault lasts across the commit
+    def late_done(b):
+        b.volt[3] = Responder(mode="stuck", ack=1)
+    stimulus = await fault_during_lower(bench, 3, firmware, late_done)
+
+    def release(b, cycle):
+        stimulus(b, cycle)
+        if firmware.commits and cycle == firmware.commits[0] + 20:
+            b.volt[3] = Responder()
+    await bench.run(4000, release)
+
+    assert bench.faulted and firmware.held >= 1 and len(firmware.commits) == 1
+    commit = firmware.commits[0]
+    lower = events_of(bench, 3, "volt_lower")[-1][0]
+    assert all(firmware.hold[cycle] for cycle in range(firmware.request_cycle, bench.faulted - 1))
+    assert lower < firmware.request_cycle < bench.faulted < commit
+    freqs = [cycle for cycle, _ in events_of(bench, 3, "freq")]
+    assert freqs[-1] > commit + 20, (freqs, commit)
+    outputs = bench.read()
+    assert outputs["status_ratio"][3] == 16 and outputs["fault"][3] and not outputs["stuck"][3]
+    assert outputs["vcode"][3] == 105 < bench.cfg.need(16)
+
+
+@cocotb.test()
+async def test_fault_lower_retry_after_commit(dut):
+    """The retry of a frequency lower still holds when a table commit has raised the need of its
+    ratio above the rail."""
+    bench = Bench(dut)
+    stepped_table(bench.cfg)
+    bench.cfg.safe_ratio = 16
+    bench.cfg.volt_slew = 0
+    bench.cfg.pll_timeout = 64
+    await bench.start()
+    firmware = TableCommit(bench.cfg.op_vcode)
+
+    # The PLL locks only on the retry of the fall to the safe ratio
+    def late_lock(b):
+        b.freq[5] = Responder(mode="late", late_delay=900, rise_delay=9)
+    stimulus = await fault_during_lower(bench, 5, firmware, late_lock)
+    await bench.run(4000, stimulus)
+
+    assert bench.faulted and len(firmware.commits) == 1
+    commit = firmware.commits[0]
+    start = events_of(bench, 5, "freq")[-1][0]
+    retries = [cycle for cycle, _ in events_of(bench, 5, "freq_retry")]
+    locks = [cycle for cycle, _ in events_of(bench, 5, "lock")]
+    assert bench.faulted < start < commit < retries[0] < locks[-1], (start, commit, retries, locks)
+    outputs = bench.read()
+    assert outputs["status_ratio"][5] == 16 and outputs["fault"][5]
+    assert outputs["vcode"][5] == 105 < bench.cfg.need(16)
+
+
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random targets, caps, settings and responders, model compared every cycle."""

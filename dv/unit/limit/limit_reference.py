@@ -96,9 +96,17 @@ class LimitModel:
             upper = min(upper, cfg.log_f_safe)
         return lower, upper
 
-    def run(self, cfg, inputs):
-        """One run; returns the request list in order."""
+    def run(self, cfg, inputs, arrived=None, posted=None):
+        """One run; returns the request list in order.
+
+        For a run aborted at the boundary, arrived holds the numbers of the items whose results
+        came before it and posted the clusters whose antilog results did. Other results have
+        no effect.
+        """
         self.requests = []
+
+        def took(item):
+            return arrived is None or item in arrived
         die = inputs.die_power
         power = inputs.cluster_power
         trace = self.trace = {}
@@ -112,21 +120,25 @@ class LimitModel:
         cap = []
         for c in range(CLUSTERS):
             cap.append(self.issue(OP_MUL, cfg.current_max, inputs.cluster_log_v[c])[0])
-            self.current_limited[c] = int(greater(power[c], cap[c]))
+            if took(5 + c):
+                self.current_limited[c] = int(greater(power[c], cap[c]))
         for w in range(2):
             res, res_ext = self.issue(OP_ADD, decay[2 * w][0], decay[2 * w + 1][0], 1,
                                       decay[2 * w][1])
-            self.average[w] = (res, res_ext) if self.loaded else (die, 0)
-        self.loaded = True
+            if took(13 + w):
+                self.average[w] = (res, res_ext) if self.loaded else (die, 0)
+        if took(14):
+            self.loaded = True
 
         # Errors, headroom and budget
         error = [self.issue(OP_DIV, cfg.limit[w], round_average(self.average[w]))[0]
                  for w in range(2)]
         for w in range(2):
-            self.headroom[w] = self.issue(OP_SUB, cfg.limit[w],
-                                          round_average(self.average[w]))[0]
-            zero, sign, _ = split(self.headroom[w])
-            self.exceeded[w] = int(sign and not zero)
+            headroom = self.issue(OP_SUB, cfg.limit[w], round_average(self.average[w]))[0]
+            if took(17 + w):
+                self.headroom[w] = headroom
+                zero, sign, _ = split(headroom)
+                self.exceeded[w] = int(sign and not zero)
         zero_s, _, log_s = split(error[0])
         zero_l, _, log_l = split(error[1])
         if zero_s:
@@ -145,9 +157,11 @@ class LimitModel:
         for c in range(CLUSTERS):
             share.append(self.issue(OP_MUL, cfg.weight[c], budget)[0])
             lower, upper = self.clamps(cfg, inputs, c)
-            self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
-                                  or (self.log_f[c] >= upper and not over_limit)
-                                  or (self.log_f[c] <= lower and greater(power[c], share[c])))
+            if took(20 + c):
+                self.clamped[c] = int(bool(inputs.manual) or bool(self.current_limited[c])
+                                      or (self.log_f[c] >= upper and not over_limit)
+                                      or (self.log_f[c] <= lower
+                                          and greater(power[c], share[c])))
         trace["share"] = list(share)
 
         # Pool and unclamped weight, the two sums issued in alternation at each level
@@ -178,7 +192,8 @@ class LimitModel:
             res = self.issue(OP_MUL, cfg.weight[c], budget if self.clamped[c] else shifted)[0]
             if greater(res, cap[c]):
                 res = cap[c]
-                self.clamped[c] = 1
+                if took(52 + c):
+                    self.clamped[c] = 1
             grant.append(res)
         trace["grant"] = list(grant)
         step = [self.issue(OP_DIV, grant[c], power[c])[0] for c in range(CLUSTERS)]
@@ -187,12 +202,12 @@ class LimitModel:
         for c in range(CLUSTERS):
             gain = self.issue(OP_SCALE, step[c], ZERO_WORD, coef=cfg.gain_coef,
                               shift=cfg.gain_shift)[0]
-            if inputs.manual:
+            if not took(68 + c):
                 continue
             lower, upper = self.clamps(cfg, inputs, c)
             grant_zero, grant_sign, _ = split(grant[c])
             gain_zero, _, gain_log = split(gain)
-            if split(power[c])[0]:
+            if inputs.manual or split(power[c])[0]:
                 target = self.log_f[c]
             elif grant_zero or grant_sign:
                 target = lower
@@ -202,6 +217,8 @@ class LimitModel:
 
         # Posted ratios
         for c in range(CLUSTERS):
+            if posted is not None and c not in posted:
+                continue
             value = antilog(word(0, 0, self.log_f[c]))
             self.ratio[c] = min(255, (value + (1 << 15)) >> 16)
         return self.requests

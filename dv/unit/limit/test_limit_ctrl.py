@@ -10,8 +10,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from limit_reference import CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles
-from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
-                                  LnsResponder, antilog, from_float, pack, pack_array, split,
+from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, LNS_REQ_FIELDS,
+                                  LNS_RSP_FIELDS, ZERO_WORD, ConverterResponder, LnsResponder,
+                                  antilog, from_float, lns_op, pack, pack_array, signed, split,
                                   to_float, unpack, unpack_array)
 from unit.power.power_reference import model_run
 
@@ -21,6 +22,11 @@ SEED_RANDOM_RUNS = 0x5EED_0801
 SEED_CAPS        = 0x5EED_0802
 SEED_AVERAGE     = 0x5EED_0803
 SEED_STALLS      = 0x5EED_0804
+SEED_LOST        = 0x5EED_0805
+SEED_LATE        = 0x5EED_0806
+
+# Item numbers of the step results
+STEP_ITEM = 68
 
 # Epoch cycles in which the power stage presents a request
 POWER_BUSY = {request[0] for request in model_run(
@@ -42,6 +48,67 @@ def bits(flags):
 
 
 # ============================================================================
+# Responders
+# ============================================================================
+class TimedLnsResponder(LnsResponder):
+    """LNS unit that can answer a chosen item of a run late or never.
+
+    late maps (epoch, item number) to the absolute arrival cycle, or to None for a lost
+    response.
+    """
+
+    def __init__(self, dut, ready):
+        super().__init__(dut, src=1, ready=ready)
+        self.late = {}
+        self.items = {}
+
+    def step(self, cycle):
+        dut = self.dut
+        ready = self.ready(cycle)
+        dut.lns_req_ready_i.value = int(ready)
+        if int(dut.lns_req_valid_o.value) and ready:
+            request = unpack(LNS_REQ_FIELDS, int(dut.lns_req_o.value))
+            epoch = cycle // EPOCH
+            self.items[epoch] = item = self.items.get(epoch, 0) + 1
+            arrival = self.late.get((epoch, item), cycle + self.latency)
+            request["cycle"] = cycle
+            request["arrival"] = arrival
+            self.accepted.append(request)
+            if arrival is not None:
+                res, res_ext = lns_op(request["op"], request["a"], request["b"], request["ext"],
+                                      request["a_ext"], signed(request["coef"], 8),
+                                      request["shift"])
+                assert arrival not in self.pending, f"two LNS responses in cycle {arrival}"
+                self.pending[arrival] = pack(LNS_RSP_FIELDS, {"src": self.src,
+                                                              "tag": request["tag"],
+                                                              "res": res, "res_ext": res_ext})
+        response = self.pending.pop(cycle, None)
+        dut.lns_rsp_valid_i.value = int(response is not None)
+        dut.lns_rsp_i.value = response or 0
+
+
+class LossyConverterResponder(ConverterResponder):
+    """Antilog converter that loses the responses listed in lost as (epoch, cluster)."""
+
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.lost = set()
+        self.arrivals = []
+
+    def step(self, cycle):
+        if int(self.valid.value):
+            request = int(self.request.value)
+            cluster = unpack(ALOG_REQ_FIELDS, request)["tag"]
+            if (cycle // EPOCH, cluster) not in self.lost:
+                self.pending[cycle + self.latency] = (cluster, self.function(request))
+        cluster, response = self.pending.pop(cycle, (None, None))
+        if response is not None:
+            self.arrivals.append((cycle, cluster))
+        self.rsp_valid.value = int(response is not None)
+        self.response.value = response or 0
+
+
+# ============================================================================
 # Bench
 # ============================================================================
 class LimitBench:
@@ -53,9 +120,10 @@ class LimitBench:
         self.inputs = {}
         self.power_valid_epochs = set(range(1 << 12))
         self.power_busy = power_busy
-        self.lns = LnsResponder(dut, src=1, ready=self.ready)
-        self.alog = ConverterResponder(dut.alog_req_valid_o, dut.alog_req_o, dut.alog_rsp_valid_i,
-                                       dut.alog_rsp_i, self.alog_function)
+        self.lns = TimedLnsResponder(dut, ready=self.ready)
+        self.alog = LossyConverterResponder(dut.alog_req_valid_o, dut.alog_req_o,
+                                            dut.alog_rsp_valid_i, dut.alog_rsp_i,
+                                            self.alog_function)
         self.target_valid_cycles = []
         self.overrun_cycles = []
         self.rise_cycles = []
@@ -168,6 +236,22 @@ class LimitBench:
         return [{name: request[name] for name in fields} for request in self.lns.accepted
                 if epoch * EPOCH <= request["cycle"] < (epoch + 1) * EPOCH]
 
+    def arrived(self, epoch):
+        """Items of the run in epoch whose results came before the next boundary."""
+        end = (epoch + 1) * EPOCH
+        requests = [request for request in self.lns.accepted
+                    if epoch * EPOCH <= request["cycle"] < end]
+        return {item for item, request in enumerate(requests, start=1)
+                if request["arrival"] is not None and request["arrival"] < end}
+
+    def posted(self, epoch):
+        """Clusters whose antilog results came in epoch."""
+        return {cluster for cycle, cluster in self.alog.arrivals
+                if epoch * EPOCH <= cycle < (epoch + 1) * EPOCH}
+
+    def ratios(self):
+        return unpack_array(int(self.dut.target_ratio_o.value), CLUSTERS, 8)
+
 
 def check_state(bench, model, label):
     status = bench.status()
@@ -223,6 +307,24 @@ async def run_epochs(bench, model, epochs, first_run_epoch=1, label=""):
         for number, (expected, actual) in enumerate(zip(requests, seen)):
             assert expected == actual, f"{label} epoch {epoch} item {number + 1}: {expected} {actual}"
         check_state(bench, model, f"{label} epoch {epoch}")
+
+
+async def run_aborted(bench, model, epoch, label=""):
+    """A run aborted at the end of epoch and the skipped epoch after it, against the model."""
+    await bench.run(EPOCH)
+    requests = model.run(bench.cfg, bench.inputs[epoch], arrived=bench.arrived(epoch),
+                         posted=bench.posted(epoch))
+    seen = bench.accepted_in(epoch)
+    assert seen == requests[:len(seen)], f"{label} epoch {epoch}: request stream"
+    check_state(bench, model, f"{label} epoch {epoch} at the boundary")
+
+    # Results of the aborted run that come after the boundary change nothing
+    await bench.run(EPOCH)
+    assert not bench.accepted_in(epoch + 1), f"{label}: the start after the overrun ran"
+    check_state(bench, model, f"{label} epoch {epoch + 1}, late results")
+    assert (epoch + 1) * EPOCH in bench.overrun_cycles, f"{label}: no overrun pulse"
+    assert not [cycle for cycle in bench.target_valid_cycles
+                if epoch * EPOCH <= cycle < (epoch + 2) * EPOCH], f"{label}: aborted run posted"
 
 
 # ============================================================================
@@ -469,7 +571,7 @@ async def test_caps_zero_power_and_manual(dut):
 
 @cocotb.test()
 async def test_overrun(dut):
-    """A run starved of the LNS unit overruns, posts late, and the next start is skipped."""
+    """A run starved of the LNS unit is aborted at the boundary, and the next start is skipped."""
     rng = random.Random(SEED_RANDOM_RUNS + 1)
     cfg = base_config(rng)
     bench = LimitBench(dut, cfg)
@@ -479,18 +581,120 @@ async def test_overrun(dut):
     starve = set(range(EPOCH + 40, EPOCH + 300))
     bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
     await bench.reset()
-    await bench.run(4 * EPOCH)
+    await bench.run(EPOCH)
+    await run_aborted(bench, model, 1, label="starved")
+    await run_epochs(bench, model, 1, first_run_epoch=3, label="after the overrun")
 
+    assert len(bench.accepted_in(1)) < len(GAPS)
     assert bench.overrun_cycles == [2 * EPOCH]
-    assert len(bench.target_valid_cycles) == 2
-    assert 2 * EPOCH < bench.target_valid_cycles[0] < 3 * EPOCH
-    assert 3 * EPOCH < bench.target_valid_cycles[1] < 4 * EPOCH
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert bench.target_valid_cycles == [3 * EPOCH + last_alog + 1]
 
-    # Only the late run uses the LNS unit in epochs 1 and 2
-    late = [request for request in bench.lns.accepted
-            if EPOCH <= request["cycle"] < 3 * EPOCH]
-    assert len(late) == len(GAPS)
-    assert len(bench.accepted_in(3)) == len(GAPS)
+
+@cocotb.test()
+async def test_lost_responses(dut):
+    """A lost step or antilog response ends its run at the boundary instead of for good."""
+    rng = random.Random(SEED_LOST)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(9):
+        bench.inputs[epoch] = random_inputs(rng)
+    bench.lns.late[(2, STEP_ITEM + 3)] = None
+    bench.alog.lost.add((5, 5))
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label="lost")
+
+    # Cluster 3 never gets its step, so its state and ratio stay
+    log_f, ratios = bench.status()["log_f"], bench.ratios()
+    await run_aborted(bench, model, 2, label="lost step")
+    assert bench.status()["log_f"][3] == log_f[3]
+    assert bench.ratios()[3] == ratios[3]
+    assert bench.status()["log_f"] != log_f
+
+    await run_epochs(bench, model, 2, first_run_epoch=4, label="lost")
+    ratios = bench.ratios()
+    await run_aborted(bench, model, 5, label="lost antilog")
+    assert bench.ratios()[5] == ratios[5]
+
+    await run_epochs(bench, model, 1, first_run_epoch=7, label="lost")
+    assert bench.overrun_cycles == [3 * EPOCH, 6 * EPOCH]
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in (1, 4, 7)]
+
+
+@cocotb.test()
+async def test_late_responses(dut):
+    """Step results held to the last cycle of the epoch count, and those past it are dropped."""
+    rng = random.Random(SEED_LATE)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(9):
+        bench.inputs[epoch] = random_inputs(rng)
+
+    # Run 2 takes the step of cluster 6 in cycle 319 and loses that of cluster 7 to the boundary
+    bench.lns.late[(2, STEP_ITEM + 6)] = 3 * EPOCH - 1
+    bench.lns.late[(2, STEP_ITEM + 7)] = 3 * EPOCH + 3
+
+    # Run 5 takes its last antilog result in cycle 319, one cycle short of posting
+    latency = bench.alog.latency
+    bench.lns.late[(5, STEP_ITEM + 7)] = 6 * EPOCH - 2 - latency
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label="late")
+
+    log_f, ratios = bench.status()["log_f"], bench.ratios()
+    await run_aborted(bench, model, 2, label="late step")
+    assert bench.status()["log_f"][7] == log_f[7]
+    assert bench.ratios()[6:] == ratios[6:]
+    assert STEP_ITEM + 6 in bench.arrived(2)
+
+    await run_epochs(bench, model, 2, first_run_epoch=4, label="late")
+    await run_aborted(bench, model, 5, label="late antilog")
+    assert bench.posted(5) == set(range(CLUSTERS))
+
+    await run_epochs(bench, model, 1, first_run_epoch=7, label="late")
+    assert bench.overrun_cycles == [3 * EPOCH, 6 * EPOCH]
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in (1, 4, 7)]
+
+
+@cocotb.test()
+async def test_manual_clamped_by_new_maximum(dut):
+    """Manual mode clamps log_f to a maximum lowered meanwhile, and the law resumes from there."""
+    cfg = split_config(100.0, [from_float(1 / CLUSTERS)] * CLUSTERS)
+    cfg.log_f_min = 2 * 1024
+    inputs = LimitInputs(
+        die_power=from_float(40.0),
+        cluster_power=[from_float(5.0)] * CLUSTERS,
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    manual = LimitInputs(inputs.die_power, inputs.cluster_power, inputs.cluster_log_v, manual=1)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(8)}
+    bench.inputs[4] = bench.inputs[5] = manual
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 3, label="raise")
+    assert all(value > 5 * 1024 + 512 for value in bench.status()["log_f"])
+
+    # A lower maximum takes effect with manual mode
+    cfg.log_f_max = 5 * 1024
+    bench.drive_cfg()
+    await run_epochs(bench, model, 2, first_run_epoch=4, label="manual")
+    assert bench.status()["log_f"] == [5 * 1024] * CLUSTERS
+    assert bench.ratios_at_post[-2:] == [[32] * CLUSTERS] * 2
+    assert bench.status()["clamped"] == 0xFF
+
+    # Back in automatic mode the law steps up from the clamp
+    cfg.log_f_max = 7 * 1024
+    bench.drive_cfg()
+    await run_epochs(bench, model, 1, first_run_epoch=6, label="automatic")
+    assert all(5 * 1024 < value < 5 * 1024 + 1024 for value in bench.status()["log_f"])
+    assert len(bench.target_valid_cycles) == 6
 
 
 @cocotb.test()

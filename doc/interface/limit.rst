@@ -87,7 +87,7 @@ The ports of the unit are listed in the following table.
    * - ``lns_req_valid_o``, ``lns_req_ready_i``, ``lns_req_o``
      - 1, 1, ``chb_lns_req_t``
      - out, in, out
-     - LNS request on the low-priority arbiter port, held until ready
+     - LNS request on the low-priority arbiter port, held until ready except at an abort
    * - ``lns_rsp_valid_i``, ``lns_rsp_i``
      - 1, ``chb_lns_rsp_t``
      - in
@@ -117,12 +117,12 @@ Run start and inputs
 ~~~~~~~~~~~~~~~~~~~~
 
 ``power_valid_i`` is sampled in cycle 319. A run starts in cycle 0 of the next epoch when that
-sample was high, ``ENABLE`` is set in cycle 0 and no run is active. ``hot_i``, ``critical_i``,
-``fault_i``, ``ext_active_i`` and ``manual_i`` are sampled in cycle 0 and used for the whole run.
-``cluster_power_i`` and ``die_power_i`` are read when a request is formed, one cycle before it is
-presented, and when a result that uses them arrives. They change only at a boundary.
-``cluster_log_v_i`` is read only when items 5 to 12 are formed, in cycles 5 to 12, because the
-power sequencer replaces it later in the epoch.
+sample was high, ``ENABLE`` is set in cycle 0 and no run was aborted on the boundary before it.
+``hot_i``, ``critical_i``, ``fault_i``, ``ext_active_i`` and ``manual_i`` are sampled in cycle 0 and
+used for the whole run. ``cluster_power_i`` and ``die_power_i`` are read when a request is formed,
+one cycle before it is presented, and when a result that uses them arrives. They change only at a
+boundary. ``cluster_log_v_i`` is read only when items 5 to 12 are formed, in cycles 5 to 12, because
+the power sequencer replaces it later in the epoch.
 
 While ``ENABLE`` is low no run starts, ``loaded`` is cleared, and ``log_f_c``, the averages and the
 ratios hold. The first run after reset or after ``ENABLE`` rises therefore loads the averages from
@@ -396,13 +396,20 @@ even when it received part of the pool. ``P_c > I_c`` is the current-limit test
 Overrun
 ~~~~~~~
 
-A run still active in cycle 319 has overrun and is aborted on the boundary edge, whether it is
-late or waits for a response that never comes. ``status_o.overrun`` is high for one cycle, in cycle
-0 after that boundary, and the run due to start in that cycle is skipped. Results that arrived
-before the boundary keep their effect (averages, ``log_f_c`` and the ratios already taken), no
-later result is used, and ``target_valid_o`` does not pulse for the aborted run. Skipping the next
-start lets the responses of the aborted run drain from the LNS unit and the antilog converter
-before the next run issues its first request, so no run ever uses the powers of two epochs.
+A run overruns when its posting pulse would come after cycle 319, whether it is late or waits for
+a response that never comes. A run whose last antilog result arrives in cycle 318 posts in cycle
+319 and completes normally. A run that overruns is aborted on the boundary edge.
+``status_o.overrun`` is high for one cycle, in cycle 0 after that boundary, and the run due to
+start in that cycle is skipped. Results that arrived up to cycle 319 keep their effect (averages,
+``log_f_c`` and the ratios already taken, including an antilog result in cycle 319). No later
+result is used, ``target_valid_o`` does not pulse for the aborted run and ``finish_cycle`` keeps
+its value.
+
+The abort is the one exception to holding a request until it is accepted. An LNS request still
+waiting for ready in cycle 319 is withdrawn on the boundary edge, and the antilog request due in
+cycle 0 after a step result in cycle 319 is not presented. Skipping the next start lets the
+responses of the aborted run drain from the LNS unit and the antilog converter before the next run
+issues its first request, so no run ever uses the powers of two epochs.
 
 Status
 ~~~~~~
@@ -428,7 +435,7 @@ The status fields are listed in the following table.
    * - ``clamped[c]``, ``current_limited[c]``
      - Flags of the latest run, reset 0
    * - ``finish_cycle``
-     - Finish cycle of the latest run as given under posting, reset 0
+     - Finish cycle of the latest run that posted, as given under posting, reset 0
    * - ``overrun``
      - One-cycle overrun pulse
 

@@ -54,9 +54,12 @@ module chb_limit_ctrl
   logic active;
   logic run_start;
   logic post;
+  logic abort;
   logic overrun_q;
 
-  assign run_start = (epoch_cycle_i == '0) && fresh && cfg_i.enable && !active;
+  // A run still active in cycle 319 would post after the boundary, so it ends there
+  assign abort     = epoch_last_i && active;
+  assign run_start = (epoch_cycle_i == '0) && fresh && cfg_i.enable && !overrun_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,11 +73,11 @@ module chb_limit_ctrl
 
       if (run_start) begin
         active <= 1'b1;
-      end else if (post) begin
+      end else if (post || abort) begin
         active <= 1'b0;
       end
 
-      overrun_q <= epoch_last_i && active;
+      overrun_q <= abort;
     end
   end
 
@@ -131,6 +134,7 @@ module chb_limit_ctrl
     .cfg_i          (cfg_i),
     .run_start_i    (run_start),
     .post_i         (post),
+    .abort_i        (abort),
     .die_power_i    (die_power_i),
     .cluster_log_v_i(cluster_log_v_i),
     .power_read_i   (power_read),
@@ -153,6 +157,7 @@ module chb_limit_ctrl
     .clk              (clk),
     .rst_n            (rst_n),
     .enable_i         (cfg_i.enable),
+    .active_i         (active),
     .die_power_i      (die_power_i),
     .power_read_i     (power_read),
     .lns_rsp_valid_i  (lns_rsp_valid_i),
@@ -190,6 +195,8 @@ module chb_limit_ctrl
     .cfg_i           (cfg_i),
     .epoch_cycle_i   (epoch_cycle_i),
     .run_start_i     (run_start),
+    .active_i        (active),
+    .abort_i         (abort),
     .manual_i        (manual_i),
     .hot_i           (hot_i),
     .critical_i      (critical_i),
@@ -261,8 +268,14 @@ module chb_limit_ctrl
     result_hit && (result_dest inside {LIMIT_DST_CAP, LIMIT_DST_SHARE, LIMIT_DST_GAIN})
     |-> !power_request);
 
-  a_result_only_when_active :
-  assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
+  a_idle_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_cycle_i == '0 |-> !active);
+
+  a_overrun_skips_start :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_q |-> !run_start);
+
+  a_abort_without_post :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !target_valid_o);
 `endif
 
 endmodule

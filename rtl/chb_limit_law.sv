@@ -19,6 +19,8 @@ module chb_limit_law
   input logic           [EPOCH_CYCLE_W-1:0] epoch_cycle_i,
 
   input logic                        run_start_i,
+  input logic                        active_i,
+  input logic                        abort_i,
   input logic                        manual_i,
   input logic [CFG.num_clusters-1:0] hot_i,
   input logic [CFG.num_clusters-1:0] critical_i,
@@ -156,25 +158,23 @@ module chb_limit_law
   logic signed [LNS_LOG_W:0] law_target;
   logic signed [LNS_LOG_W:0] law_lower;
   logic signed [LNS_LOG_W:0] law_upper;
-  log_t                      law_clamped;
   log_t                      law_step;
   log_t                      log_f_next;
 
-  // A zero power holds the state, so its step counts as zero
-  assign law_step  = (step_i.zero || power_zero_i) ? '0 : step_i.log_mag;
+  // Manual mode and a zero power hold the state, so their step counts as zero
+  assign law_step  = (step_i.zero || power_zero_i || manual_q) ? '0 : step_i.log_mag;
   assign law_sum   = {log_f_now[LNS_LOG_W-1], log_f_now} + {law_step[LNS_LOG_W-1], law_step};
   assign law_lower = {lower[LNS_LOG_W-1], lower};
   assign law_upper = {upper[LNS_LOG_W-1], upper};
 
   // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it
   always_comb begin
-    law_target = (budget_empty_i && !power_zero_i) ? law_lower : law_sum;
+    law_target = (budget_empty_i && !power_zero_i && !manual_q) ? law_lower : law_sum;
     law_target = (law_target < law_lower) ? law_lower : law_target;
     law_target = (law_target > law_upper) ? law_upper : law_target;
   end
 
-  assign law_clamped = log_t'(law_target);
-  assign log_f_next  = manual_q ? log_f_now : law_clamped;
+  assign log_f_next = log_t'(law_target);
 
   for (genvar c = 0; c < NCL; c++) begin : g_log_f
     logic log_f_clk;
@@ -218,7 +218,7 @@ module chb_limit_law
     if (!rst_n) begin
       alog_req_valid_o <= 1'b0;
     end else begin
-      alog_req_valid_o <= step_valid_i;
+      alog_req_valid_o <= step_valid_i && !abort_i;
     end
   end
 
@@ -237,7 +237,7 @@ module chb_limit_law
   logic               alog_hit;
   logic [        3:0] alog_count;
 
-  assign alog_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_LIMIT);
+  assign alog_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_LIMIT) && active_i;
   assign rounded    = {1'b0, alog_rsp_i.res[ALOG_FRAC_W+:RATIO_W]}
                       + (RATIO_W + 1)'(alog_rsp_i.res[ALOG_FRAC_W-1]);
   assign ratio_high = (alog_rsp_i.res[ALOG_OUT_W-1:ALOG_FRAC_W+RATIO_W] != '0) || rounded[RATIO_W];
@@ -278,8 +278,8 @@ module chb_limit_law
         alog_count <= alog_count + 1'b1;
       end
 
-      target_valid_o <= post_o;
-      if (post_o) begin
+      target_valid_o <= post_o && !abort_i;
+      if (post_o && !abort_i) begin
         finish_cycle_o <= epoch_cycle_i;
       end
     end
@@ -297,6 +297,15 @@ module chb_limit_law
 
   a_eight_ratios_per_run :
   assert property (@(posedge clk) disable iff (!rst_n) alog_hit |-> alog_count < 4'(NCL));
+
+  a_alog_request_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) alog_req_valid_o |-> active_i);
+
+  a_manual_within_clamps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid_i && manual_q |-> log_f_next == min_log(
+      (log_f_now < lower) ? lower : log_f_now, upper
+  ));
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module chb_limit_seq
   /* verilator lint_on UNUSEDSIGNAL */
   input logic           run_start_i,
   input logic           post_i,
+  input logic           abort_i,
 
   input  logic     [           LNS_W-1:0]            die_power_i,
   input  logic     [CFG.num_clusters-1:0][LNS_W-1:0] cluster_log_v_i,
@@ -205,7 +206,7 @@ module chb_limit_seq
       phase <= PH_DECAY;
       index <= '0;
       gap   <= '0;
-    end else if (post_i) begin
+    end else if (post_i || abort_i) begin
       phase <= PH_IDLE;
     end else if (advance && gap != '0) begin
       gap <= gap - 1'b1;
@@ -426,8 +427,11 @@ module chb_limit_seq
     endcase
   end
 
+  // An aborted run drops its request even when the arbiter has not taken it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lns_req_valid_o <= 1'b0;
+    end else if (abort_i) begin
       lns_req_valid_o <= 1'b0;
     end else if (advance) begin
       lns_req_valid_o <= form;
@@ -453,9 +457,12 @@ module chb_limit_seq
 `ifndef SYNTHESIS
   a_lns_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lns_req_valid_o && !lns_req_ready_i |=> lns_req_valid_o && $stable(
+    lns_req_valid_o && !lns_req_ready_i && !abort_i |=> lns_req_valid_o && $stable(
       lns_req_o
   ));
+
+  a_abort_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_i |=> !lns_req_valid_o);
 
   a_no_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) phase inside {PH_IDLE, PH_POST} |-> !form);

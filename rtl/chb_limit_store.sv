@@ -13,6 +13,7 @@ module chb_limit_store
   input logic                 rst_n,
   /* verilator lint_on SYNCASYNCNET */
   input logic                 enable_i,
+  input logic                 active_i,
   input logic     [LNS_W-1:0] die_power_i,
   input chb_lns_t             power_read_i,
 
@@ -68,7 +69,8 @@ module chb_limit_store
   chb_lns_t                 result_cap;
   logic                     capped;
 
-  assign result_hit_o   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_LIMIT);
+  // Responses of an aborted run drain in the skipped epoch and are dropped
+  assign result_hit_o   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_LIMIT) && active_i;
   assign result_dest    = chb_limit_dst_e'(lns_rsp_i.tag[6:3]);
   assign result_index   = lns_rsp_i.tag[2:0];
   assign result         = lns_rsp_i.res;

@@ -61,11 +61,14 @@ class TimedLnsResponder(LnsResponder):
         super().__init__(dut, src=1, ready=ready)
         self.late = {}
         self.items = {}
+        self.refused = []
 
     def step(self, cycle):
         dut = self.dut
         ready = self.ready(cycle)
         dut.lns_req_ready_i.value = int(ready)
+        if int(dut.lns_req_valid_o.value) and not ready:
+            self.refused.append(cycle)
         if int(dut.lns_req_valid_o.value) and ready:
             request = unpack(LNS_REQ_FIELDS, int(dut.lns_req_o.value))
             epoch = cycle // EPOCH
@@ -578,14 +581,18 @@ async def test_overrun(dut):
     model = LimitModel()
     for epoch in range(6):
         bench.inputs[epoch] = random_inputs(rng)
-    starve = set(range(EPOCH + 40, EPOCH + 300))
+    # Item 20 returns in cycle 319 and counts, items 21 to 26 return after the boundary, and
+    # item 27, presented in cycle 318, is still waiting at the boundary and is withdrawn
+    starve = set(range(EPOCH + 40, EPOCH + 290)) | {2 * EPOCH - 2, 2 * EPOCH - 1}
     bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
     await bench.reset()
     await bench.run(EPOCH)
     await run_aborted(bench, model, 1, label="starved")
     await run_epochs(bench, model, 1, first_run_epoch=3, label="after the overrun")
 
-    assert len(bench.accepted_in(1)) < len(GAPS)
+    assert 2 * EPOCH - 1 in bench.lns.refused
+    assert len(bench.accepted_in(1)) == 26
+    assert bench.arrived(1) == set(range(1, 21))
     assert bench.overrun_cycles == [2 * EPOCH]
     _, last_alog = item_cycles(bench.ready, 0)
     assert bench.target_valid_cycles == [3 * EPOCH + last_alog + 1]
@@ -613,7 +620,7 @@ async def test_lost_responses(dut):
     assert bench.ratios()[3] == ratios[3]
     assert bench.status()["log_f"] != log_f
 
-    await run_epochs(bench, model, 2, first_run_epoch=4, label="lost")
+    await run_epochs(bench, model, 1, first_run_epoch=4, label="lost")
     ratios = bench.ratios()
     await run_aborted(bench, model, 5, label="lost antilog")
     assert bench.ratios()[5] == ratios[5]
@@ -631,16 +638,18 @@ async def test_late_responses(dut):
     cfg = base_config(rng)
     bench = LimitBench(dut, cfg)
     model = LimitModel()
-    for epoch in range(9):
+    for epoch in range(11):
         bench.inputs[epoch] = random_inputs(rng)
 
     # Run 2 takes the step of cluster 6 in cycle 319 and loses that of cluster 7 to the boundary
     bench.lns.late[(2, STEP_ITEM + 6)] = 3 * EPOCH - 1
     bench.lns.late[(2, STEP_ITEM + 7)] = 3 * EPOCH + 3
 
-    # Run 5 takes its last antilog result in cycle 319, one cycle short of posting
+    # Run 5 takes its last antilog result in cycle 319, one cycle short of posting, and run 8
+    # takes it in cycle 318 and posts in cycle 319
     latency = bench.alog.latency
     bench.lns.late[(5, STEP_ITEM + 7)] = 6 * EPOCH - 2 - latency
+    bench.lns.late[(8, STEP_ITEM + 7)] = 9 * EPOCH - 3 - latency
     await bench.reset()
     await bench.run(EPOCH)
     await run_epochs(bench, model, 1, label="late")
@@ -651,14 +660,20 @@ async def test_late_responses(dut):
     assert bench.ratios()[6:] == ratios[6:]
     assert STEP_ITEM + 6 in bench.arrived(2)
 
-    await run_epochs(bench, model, 2, first_run_epoch=4, label="late")
+    await run_epochs(bench, model, 1, first_run_epoch=4, label="late")
     await run_aborted(bench, model, 5, label="late antilog")
-    assert bench.posted(5) == set(range(CLUSTERS))
-
-    await run_epochs(bench, model, 1, first_run_epoch=7, label="late")
-    assert bench.overrun_cycles == [3 * EPOCH, 6 * EPOCH]
     _, last_alog = item_cycles(bench.ready, 0)
-    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in (1, 4, 7)]
+    assert bench.posted(5) == set(range(CLUSTERS))
+    assert bench.status()["finish_cycle"] == last_alog
+
+    await run_epochs(bench, model, 2, first_run_epoch=7, label="late")
+    assert bench.status()["finish_cycle"] == EPOCH - 2
+    await run_epochs(bench, model, 1, first_run_epoch=9, label="late")
+
+    posts = [epoch * EPOCH + last_alog + 1 for epoch in (1, 4, 7)]
+    posts += [9 * EPOCH - 1, 9 * EPOCH + last_alog + 1]
+    assert bench.target_valid_cycles == posts
+    assert bench.overrun_cycles == [3 * EPOCH, 6 * EPOCH]
 
 
 @cocotb.test()

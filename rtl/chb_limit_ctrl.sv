@@ -57,7 +57,7 @@ module chb_limit_ctrl
   logic abort;
   logic overrun_q;
 
-  // A run still active in cycle 319 would post after the boundary, so it ends there
+  // A run still active in cycle 319 cannot post before the boundary and ends there
   assign abort     = epoch_last_i && active;
   assign run_start = (epoch_cycle_i == '0) && fresh && cfg_i.enable && !overrun_q;
 

@@ -161,7 +161,7 @@ module chb_limit_law
   log_t                      law_step;
   log_t                      log_f_next;
 
-  // Manual mode and a zero power hold the state, so their step counts as zero
+  // Manual mode and a zero power take no step, only the clamps
   assign law_step  = (step_i.zero || power_zero_i || manual_q) ? '0 : step_i.log_mag;
   assign law_sum   = {log_f_now[LNS_LOG_W-1], log_f_now} + {law_step[LNS_LOG_W-1], law_step};
   assign law_lower = {lower[LNS_LOG_W-1], lower};

@@ -25,7 +25,7 @@ SEED_STALLS      = 0x5EED_0804
 SEED_LOST        = 0x5EED_0805
 SEED_LATE        = 0x5EED_0806
 
-# Item numbers of the step results
+# Item number of the first step result
 STEP_ITEM = 68
 
 # Epoch cycles in which the power stage presents a request
@@ -613,7 +613,7 @@ async def test_lost_responses(dut):
     await bench.run(EPOCH)
     await run_epochs(bench, model, 1, label="lost")
 
-    # Cluster 3 never gets its step, so its state and ratio stay
+    # Cluster 3 never gets its step and keeps its state and ratio
     log_f, ratios = bench.status()["log_f"], bench.ratios()
     await run_aborted(bench, model, 2, label="lost step")
     assert bench.status()["log_f"][3] == log_f[3]

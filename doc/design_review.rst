@@ -307,8 +307,8 @@ The changes made for area after the revised plan (the energy counter ring, the D
 reading the limit controller's held targets, the DVFS tick timebase and commit hold, the recomputed
 budgets and the per-cluster power store) were read by a reviewer with no part in them, after their
 RTL was written, with only the requirements and the specification. RV-15 was a gap in the
-specification only, and the design already resets that state. The other findings are open and
-stand in the README known issues.
+specification only, and the design already resets that state. The fixes of the other findings were
+specified first and reviewed before their RTL (next section).
 
 .. list-table::
    :header-rows: 1
@@ -325,42 +325,44 @@ stand in the README known issues.
        PLL request is in flight, so the cluster runs at 24 on a rail the active table calls too low
        until the following voltage raise completes.
      - high
-     - Open. Hold the commit while a frequency raise is in flight as well, and start no raise while
-       a commit waits.
-     - None yet
+     - A frequency raise holds the table commit like a lower, and no frequency raise starts while a
+       table commit is pending.
+     - ``test_dvfs.test_commit_blocks_raise_start``, ``test_dvfs.test_commit_during_raise`` (unit),
+       DVFS proof ``dvfs:prove`` (raise invariant)
    * - RV-10
      - A voltage raise for ratio 40 completes while the hot cap has lowered the target to 24. The
        frequency goes to 24 as a raise, and no rule lowers the rail from 120 to the 90 that ratio 24
        needs while the cap holds.
      - medium
-     - Open. Lower the rail whenever the frequency is at its target and the voltage is above its
-       need.
-     - None yet
+     - Rule 3 lowers the rail whenever the frequency is at its target and the rail is above its
+       need. The lowered flag is gone.
+     - ``test_dvfs.test_cap_cuts_raise``, ``test_dvfs.test_uncertain_settle`` (unit)
    * - RV-11
      - A commit changes a timeout setting while a request waits, so the request ends by the new
        setting and its bound is neither the old nor the new one.
      - medium
-     - Open. State the bound with the largest timeout in force since the request rose.
-     - None yet
+     - The bound is stated with the smallest and largest bounds in force since the wait started.
+       The assertions and the proof track the largest bound across changes.
+     - ``test_dvfs.test_timeout_change_mid_request`` (unit), ``dvfs:prove``, ``dvfs:drain``
    * - RV-12
      - The limit controller's flop table says the DVFS sequencer copies the targets at the posting
        pulse, while the DVFS section says it reads them live at each visit.
      - medium
-     - Open. The design reads them live. The limit section must be reworded.
-     - None yet
+     - The limit section now says the ratios are read live.
+     - None (wording)
    * - RV-13
      - One voltage lower in flight holds back every computation setting, so a limit written
        mid-epoch can wait for a whole request lifetime.
      - medium
-     - Open. Give the operating-point table its own commit.
-     - None yet
+     - The operating-point table is a bank of its own, and only its commit waits for the DVFS hold.
+     - ``test_regs.test_main_commit_while_held``, ``test_regs.test_table_commit_held`` (unit)
    * - RV-14
      - Leaving manual mode resumes the law from the log frequency held before manual mode, unclamped
        by settings committed meanwhile, and DVFS can act on that target before the first clamped
        post.
      - medium
-     - Open. Load the log frequency from the applied ratio when manual mode ends.
-     - None yet
+     - Manual mode keeps the log frequency clamped by the run's clamps and takes no step.
+     - ``test_limit_ctrl.test_manual_clamped_by_new_maximum`` (unit)
    * - RV-15
      - The telemetry reset list left out the counter ring position and the request and adder
        stages, which keep the ring aligned with the clusters.
@@ -372,5 +374,73 @@ stand in the README known issues.
        limit run would read the next epoch's powers for its remaining items, and a lost response
        would stop the limit stage for good.
      - low
-     - Open. Abort a late run at the boundary and end a run with a missing response.
-     - None yet
+     - A run still active in cycle 319 is aborted on the boundary edge and the next start is
+       skipped, so late responses drain unused.
+     - ``test_limit_ctrl.test_lost_responses``, ``test_limit_ctrl.test_late_responses``,
+       ``test_limit_ctrl.test_overrun`` (unit)
+
+Review of the commit and overrun fixes
+======================================
+
+The specification of the fixes for RV-9 to RV-16 was read by a reviewer with no part in it, before
+its RTL was written, with only the requirements and the specification. Every finding below was
+fixed in the specification and then in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-17
+     - Cluster 3 lowers its rail from 120 to 105 at ratio 24 under a held table commit that raises
+       every need by 20. Two regulator timeouts fault it and release the hold, and a late done keeps
+       the drain open past the boundary that commits the table. The safe ratio 16 now needs 110
+       against a rail of 105, so rule 2 never lowers the frequency and the faulted cluster stays at
+       24.
+     - medium
+     - A frequency lower and its retry need no check of the rail, because a lower only adds
+       margin. The first ordering invariant covers raises only.
+     - ``test_dvfs.test_fault_falls_after_commit``, ``test_dvfs.test_fault_lower_retry_after_commit``
+       (unit)
+   * - RV-18
+     - ``CTRL.COMMIT`` read 1 until the table commit, so firmware that waits for it before the next
+       group waited up to about 93 epochs for a limit change.
+     - medium
+     - ``COMMIT`` shows the main commit only and the read-only bit ``CTRL.TABLE`` the table commit,
+       with a wait rule for each bank.
+     - ``test_regs.test_table_commit_held``, ``test_regs.test_op_point_waits_for_commit`` (unit)
+   * - RV-19
+     - A limit run whose last antilog result arrives in cycle 318 posts in cycle 319, and whether
+       it has also overrun was not defined.
+     - low
+     - A run overruns when its posting pulse would come after cycle 319.
+     - ``test_limit_ctrl.test_late_responses`` (unit)
+   * - RV-20
+     - The abort drops an LNS request that was never accepted, against the hold-until-ready rule of
+       the port.
+     - low
+     - The withdrawal is the one stated exception, and the handshake assertion is exempt in the
+       abort cycle only.
+     - ``test_limit_ctrl.test_overrun`` (unit), assertion ``a_abort_withdraws``
+   * - RV-21
+     - A lost LNS response would still stop the power stage for good.
+     - low
+     - The power section states that the LNS unit has no drop path, which its latency assertions
+       check, so the power stage needs no abort.
+     - None (a lost response needs a fault of the LNS unit)
+   * - RV-22
+     - The DVFS and register flop inventories and the review table were not updated for the change.
+     - low
+     - Inventories updated (489 and 2,223 bits).
+     - ``make synth-units``
+   * - RV-23
+     - The state table defined L too broadly, and "a new bound at or below its E" compared visits
+       with ticks.
+     - low
+     - L is defined as a rule 3 lower or a rule 2 raise with its retry, and a changed bound is
+       checked as E x 2^K >= B.
+     - ``test_dvfs.test_timeout_change_mid_request`` (unit)

@@ -40,7 +40,8 @@ flow.
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state.
 - DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
   down, four-phase handshakes, timeouts on a shared timebase, one retry, fault and stuck-acknowledge
-  detection, and no voltage lower while a settings commit waits.
+  detection, rails that follow the running ratio down, and an operating-point table that never
+  changes under a voltage lower or a frequency raise.
 - Telemetry: a 64-bit energy counter per cluster with an atomic two-word read, a 32-entry droop log
   read through a pop register, a saturating lost-record counter that accounts for every ended droop
   event, and log-level and lost-record interrupts.
@@ -97,6 +98,7 @@ The cover points below are written as `cover property` in the assertion section 
 | `c_all_cores_saturated` | `chb_activity_acc` | Last window of all 32 cores saturated |
 | `c_invalid_at_critical` | `chb_thermal` | Invalid code while critical at exactly the critical set threshold |
 | `c_limit_written_mid_epoch` | `chb_regs_settings` | Power limit written outside the boundary cycle |
+| `c_table_held_main_committed` | `chb_regs_settings` | Main bank committed while the table commit is held |
 
 ## Measured results
 
@@ -118,7 +120,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
-| DVFS ordering, request bounds and commit hold during a lower, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
+| DVFS ordering, request bounds across timeout changes and the table hold during a lower or a frequency raise, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.6%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
 | Cover points hit | all | 8 of 8 | `make coverage` |
@@ -139,19 +141,19 @@ than the flat run of record.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|
-| Register block, APB4 slave | 5,161 | 2,187 | 4,900 |
+| Register block, APB4 slave | 5,178 | 2,189 | 4,900 |
 | Margin aggregator | 2,474 | 417 | 2,400 |
 | Droop response sequencer | 927 | 168 | 1,000 |
 | Activity accumulator | 12,357 | 2,969 | 12,300 |
 | Log and antilog converters | 2,312 | 147 | 2,400 |
-| LNS arithmetic unit | 4,795 | 271 | 4,800 |
+| LNS arithmetic unit | 4,794 | 271 | 4,800 |
 | Power model sequencer | 3,784 | 1,628 | 2,800 |
-| Limit controller | 4,977 | 736 | 4,200 |
-| DVFS sequencer | 2,775 | 497 | 3,200 |
-| Thermal and external throttle | 1,584 | 252 | 1,500 |
-| Telemetry | 4,184 | 1,644 | 3,300 |
-| Top and glue | 570 | 123 | 600 |
-| Total | 45,900 | 11,039 | 43,400 |
+| Limit controller | 5,208 | 736 | 4,200 |
+| DVFS sequencer | 2,702 | 489 | 3,200 |
+| Thermal and external throttle | 1,561 | 252 | 1,500 |
+| Telemetry | 4,179 | 1,644 | 3,300 |
+| Top and glue | 554 | 123 | 600 |
+| Total | 46,030 | 11,033 | 43,400 |
 
 ## Known issues
 
@@ -183,8 +185,7 @@ Each line below is a missed target or a known weakness.
 - The DVFS proofs run at two clusters, a tick of two visits and a 2-bit timer, with each
   operating-point table reduced to two steps, timeouts of 0 to 3 visits and a slew of 0 or 1. The
   k-induction leans on helper invariants that read the ring and the schedule inside the
-  sequencer. One of them (elapsed ticks within the bound) holds only while the timeouts keep their
-  values, so the design checks it only until the first change of a timeout setting.
+  sequencer. The proof lets the timeouts change in any cycle, more often than a commit can.
 - Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
   loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
   M32 is waived: it counts the DVFS timebase phase down instead of up, which passes phase 0 at the
@@ -201,13 +202,15 @@ Each line below is a missed target or a known weakness.
   clusters, the partial-sum ring, the complement storage, the energy counter ring and the DVFS
   sequencer reading the limit controller's held targets) have not had an independent review of
   their own.
-- A review of the area changes after their RTL (RV-9 to RV-16 in `doc/design_review.rst`) left
-  seven findings open. The most severe (RV-9) is a settings commit that can land while a frequency
-  raise is in flight, so a cluster can run for one request lifetime on a rail below the need of the
-  newly committed operating-point table. The others are a rail left high when a hot cap lowers the
-  target during a raise, the request bound when a timeout setting changes mid-request, a wording
-  conflict on how the DVFS sequencer reads targets, one lower holding back every setting, the
-  return from manual mode, and the overrun paths.
+- The limit stage ends a run only when a step or antilog response is missing at the boundary. A
+  lost response to an earlier item of the run would go unseen, and the run would post on time with
+  a stale working word. The LNS unit has no drop path, so either needs a fault of that unit.
+- After an aborted limit run the `clamped` and `current_limited` status flags mix the aborted run
+  and the run before it.
+- The DVFS table invariants in simulation (`a_lower_sufficient`, `a_raise_supported`) skip a request
+  during which the table changed, because the unit bench writes tables freely. At the top level
+  the register block keeps the table under the hold, so they check every request there. The fall
+  of a faulted cluster to the safe ratio under any committed table is tested, not proved.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its

@@ -125,8 +125,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.6%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
 | Cover points hit | all | 8 of 8 | `make coverage` |
 | Deliberate one-line faults of the mutant table (34 rows) killed, proved equivalent or waived | at most 2 waived | 30 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Whole block, cells (flops) | 40,000 | 42,507 (11,026) | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 624.6 ps, 952.6 ps | `make synth` |
+| Whole block, cells (flops) | 40,000 | 42,460 (11,020) | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 626.2 ps, 958.1 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 | Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
@@ -159,7 +159,7 @@ than the flat run of record.
 
 Each line below is a missed target or a known weakness.
 
-- The block is 42,507 cells in `make synth` against the specification's limit of 40,000, so
+- The block is 42,460 cells in `make synth` against the specification's limit of 40,000, so
   `make synth` ends with an error. This is the best figure after two rounds of area work on every
   unit over its guidance. The first held less state (the power sequencer keeps per-cluster values
   only and no core powers, the limit controller one per-cluster bank with the budgets recomputed,

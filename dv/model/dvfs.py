@@ -57,8 +57,7 @@ class ClusterState:
     source: int = BOOT_RATIO
     elapsed: int = 0
     retry: bool = False
-    lowered: bool = False
-    lowering: bool = False
+    holding: bool = False
     fault: bool = False
     stuck: bool = False
     volt_req: int = 0
@@ -146,14 +145,14 @@ class DvfsModel:
                         self._raise(time, cluster, state, rail, retry=True)
                     else:
                         state.retry = False
-                        state.lowering = False
+                        state.holding = False
                 else:
                     self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
             elif self._expired(state, settings["drain_time"]):
                 state.fault = True
                 state.stuck = True
                 state.retry = False
-                state.lowering = False
+                state.holding = False
                 state.drain = None
         else:
             self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
@@ -176,19 +175,17 @@ class DvfsModel:
             state.volt_target = needed
             state.volt_slew = settings["volt_slew"]
             self._raise(time, cluster, state, VOLT)
-            state.lowered = False
-        elif target != state.ratio and needed <= state.vlow:
-            if target > state.ratio:
-                state.lowered = False
+        elif (target != state.ratio and needed <= state.vlow
+              and (target < state.ratio or not self.commit_pending)):
             state.freq_ratio = target
             self._raise(time, cluster, state, FREQ)
-        elif (not state.fault and state.lowered and target == state.ratio
+            state.holding = target > state.ratio
+        elif (not state.fault and target == state.ratio
               and (state.vlow > needed or state.uncertain) and not self.commit_pending):
             state.volt_target = needed
             state.volt_slew = settings["volt_slew"]
             self._raise(time, cluster, state, VOLT)
-            state.lowered = False
-            state.lowering = True
+            state.holding = True
 
     def _raise(self, time, cluster, state, rail, retry=False):
         if rail == VOLT:
@@ -225,14 +222,12 @@ class DvfsModel:
             if rail == VOLT:
                 state.vlow = state.volt_target
                 state.uncertain = False
-                state.lowering = False
                 state.volt_req = 0
             else:
-                if state.freq_ratio < state.ratio:
-                    state.lowered = True
                 state.ratio = state.freq_ratio
                 state.freq_req = 0
             state.retry = False
+            state.holding = False
             state.drain = rail
             state.elapsed = 0
         elif self._expired(state, self._bound(settings, state, rail)):
@@ -248,7 +243,7 @@ class DvfsModel:
             if state.retry:
                 state.retry = False
                 state.fault = True
-                state.lowering = False
+                state.holding = False
             else:
                 state.retry = True
             state.drain = rail
@@ -275,8 +270,8 @@ class DvfsModel:
         return int(any(state.fault for state in self.clusters))
 
     def commit_hold(self):
-        """A voltage lower is in flight, so a pending commit waits."""
-        return any(state.lowering for state in self.clusters)
+        """A lower or a frequency raise is in flight (L), so a pending table commit waits."""
+        return any(state.holding for state in self.clusters)
 
 
 class OrderingChecker:
@@ -288,7 +283,9 @@ class OrderingChecker:
     hold, and every voltage request must support the highest applied ratio,
     both in the active table of the cycle before the request is seen. A lower
     (a code below the rail, or the retry of one) must keep supporting that
-    ratio in the table in force in every cycle until it completes.
+    ratio in the table in force in every cycle until it completes, and a
+    frequency raise (a ratio above the applied one, or the retry of one) must
+    stay supported by the rail in that table until it completes.
     """
 
     def __init__(self):
@@ -302,6 +299,7 @@ class OrderingChecker:
         self.volt_open = [None] * NUM_CLUSTERS
         self.freq_open = [None] * NUM_CLUSTERS
         self.lower_code = [None] * NUM_CLUSTERS
+        self.raise_ratio = [None] * NUM_CLUSTERS
         self.volt_prev = 0
         self.freq_prev = 0
         self.done_prev = 0
@@ -342,6 +340,16 @@ class OrderingChecker:
                         f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
                         f"{required}, rail may be at {self.vlow[cluster]}")
                 self.freq_open[cluster] = [ratio, False]
+                raised = ratio > self.rhigh[cluster] or ratio == self.raise_ratio[cluster]
+                self.raise_ratio[cluster] = ratio if raised else None
+            if freq_req & bit and self.raise_ratio[cluster] is not None:
+                ratio = (freq_ratio >> (8 * cluster)) & 0xFF
+                required = need(table_now, ratio)
+                if required > self.vlow[cluster]:
+                    self.errors.append(
+                        f"cycle {cycle}: cluster {cluster} frequency raise to {ratio} in flight "
+                        f"while it needs {required} in the active table, rail may be at "
+                        f"{self.vlow[cluster]}")
             if volt_req & bit and volt_done & bit and self.volt_open[cluster]:
                 self.volt_open[cluster][1] = True
             if freq_req & bit and freq_lock & bit and self.freq_open[cluster]:
@@ -355,6 +363,8 @@ class OrderingChecker:
             if self.freq_prev & bit and not freq_req & bit and self.freq_open[cluster]:
                 ratio, locked = self.freq_open[cluster]
                 self.rhigh[cluster] = ratio if locked else max(self.rhigh[cluster], ratio)
+                if locked:
+                    self.raise_ratio[cluster] = None
                 self.freq_open[cluster] = None
         self.volt_prev = volt_req
         self.freq_prev = freq_req
@@ -362,3 +372,7 @@ class OrderingChecker:
     def lower_in_flight(self):
         """A lower or its retry is outstanding on some rail, as the ports show it."""
         return any(code is not None for code in self.lower_code)
+
+    def hold_in_flight(self):
+        """A lower or a frequency raise, or the retry of one, is outstanding as the ports show it."""
+        return self.lower_in_flight() or any(ratio is not None for ratio in self.raise_ratio)

@@ -217,10 +217,8 @@ class LimitModel:
 
         # Frequency law
         for c in range(NUM_CLUSTERS):
-            if manual:
-                continue
             clamp = lambda x: min(max(x, low[c]), high[c])
-            if cluster_power[c].zero:
+            if manual or cluster_power[c].zero:
                 state.log_f[c] = clamp(state.log_f[c])
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])

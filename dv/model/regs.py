@@ -247,14 +247,19 @@ class RegisterMap:
     def __init__(self):
         self.by_name = {reg.name: reg for reg in REGISTERS}
         self.by_address = {reg.address: reg for reg in REGISTERS}
+        self.table_addresses = {reg.address for reg in REGISTERS if reg.name.startswith("OP_POINT")}
         self.reset()
 
     def reset(self):
         self.program = {reg.address: reg.reset for reg in REGISTERS if reg.access in (RW, RWS)}
         self.active = {reg.address: reg.reset for reg in REGISTERS if reg.access == RWS}
         self.commit_writes = []
+        self.table_writes = []
+        self.table_written = False
+        self.last_table_write = None
         self.last_write = {}
         self.commits = 0
+        self.table_commits = 0
 
     def lookup(self, name):
         return self.by_name[name]
@@ -309,34 +314,62 @@ class RegisterMap:
         if address in self.program:
             self.last_write[address] = (cycle, self.program[address])
             self.program[address] = value & reg.mask
+        if address in self.table_addresses:
+            self.table_written = True
+            self.last_table_write = cycle
         if reg.name == "CTRL" and value & 1:
             self.commit_writes.append(cycle)
+            if self.table_written:
+                self.table_writes.append(cycle)
         return False
 
     @property
     def commit_pending(self):
-        return bool(self.commit_writes)
+        return bool(self.commit_writes or self.table_writes)
 
     def commit_pending_in(self, cycle):
-        """CTRL.COMMIT as it reads in `cycle`."""
-        return any(when is None or when < cycle for when in self.commit_writes)
+        """CTRL.COMMIT as it reads in `cycle`, a main or a table commit pending."""
+        return any(when is None or when < cycle for when in self.commit_writes + self.table_writes)
+
+    def table_pending_in(self, cycle):
+        """A table commit is pending in `cycle` (commit_pending_o of the register block)."""
+        return any(when is None or when < cycle for when in self.table_writes)
 
     def boundary(self, cycle, hold=False):
-        """Boundary edge ending `cycle` (an epoch cycle 319).
+        """Boundary edge ending `cycle` (an epoch cycle 319). Returns True when a bank loads.
 
         A commit or a programming write accepted in that same cycle is left
-        for the next boundary. A commit held by a DVFS voltage lower stays
-        pending.
+        for the next boundary. The main bank loads whenever a main commit is
+        due, and the table bank only when `hold` (a DVFS lower or frequency
+        raise in flight) is low.
         """
-        due = [when for when in self.commit_writes if when is None or when < cycle]
-        if not due or hold:
-            return False
-        self.commit_writes = [when for when in self.commit_writes if when is not None and when >= cycle]
+        def due(writes):
+            return any(when is None or when < cycle for when in writes)
+
+        def later(writes):
+            return [when for when in writes if when is not None and when >= cycle]
+
+        loaded = False
+        if due(self.commit_writes):
+            self.commit_writes = later(self.commit_writes)
+            self._load(cycle, table=False)
+            loaded = True
+        if due(self.table_writes) and not hold:
+            self.table_writes = later(self.table_writes)
+            self._load(cycle, table=True)
+            self.table_written = self.last_table_write == cycle
+            self.table_commits += 1
+            loaded = True
+        if loaded:
+            self.commits += 1
+        return loaded
+
+    def _load(self, cycle, table):
         for address in self.active:
+            if (address in self.table_addresses) != table:
+                continue
             written, previous = self.last_write.get(address, (None, None))
             self.active[address] = previous if written == cycle else self.program[address]
-        self.commits += 1
-        return True
 
     def active_field(self, name, field_name):
         reg = self.by_name[name]

@@ -217,13 +217,12 @@ class Tb:
         await self.write_field(*self.regs.COMMIT_FIELD, 1)
 
     async def commit_and_wait(self):
-        """Commit, then return in cycle 0 of the epoch where the settings are active.
+        """Commit, then return in cycle 0 of the epoch where every new setting is active.
 
-        A commit held by a DVFS voltage lower takes a later boundary.
+        A table commit held by a DVFS lower or frequency raise takes a later boundary.
         """
-        commits = self.regs.commits
         await self.commit()
-        while self.regs.commits == commits:
+        while self.regs.commit_pending:
             await self.clock.until_epoch_cycle(0)
 
 

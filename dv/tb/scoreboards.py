@@ -254,6 +254,7 @@ class DvfsScoreboard(Scoreboard):
         self.fault_now = 0
         self.commit_hold = False
         self.history = []
+        self.timeout_history = []
         self.enabled = True
         tb.clock.checkers.append(self._check)
 
@@ -301,6 +302,9 @@ class DvfsScoreboard(Scoreboard):
         volt_done = tb.regulators.ack_word()
         freq_lock = tb.plls.ack_word()
         settings = self._settings()
+        timeouts = (settings["volt_timeout"], settings["pll_timeout"])
+        if not self.timeout_history or self.timeout_history[-1][1:] != timeouts:
+            self.timeout_history.append((cycle, *timeouts))
 
         # Ordering on the ports
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
@@ -331,14 +335,14 @@ class DvfsScoreboard(Scoreboard):
             self.history.pop(0)
         self.stuck_now = self.model.stuck()
         self.fault_now = self.model.any_fault()
-        # Without the model in step, the hold is read from the lowers on the ports
+        # Without the model in step, the hold is read from the requests on the ports
         if self.compare_model:
             self.commit_hold = self.model.commit_hold()
         else:
-            self.commit_hold = self.ordering.lower_in_flight()
+            self.commit_hold = self.ordering.hold_in_flight()
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
                         critical, hot, ext_active, fault_clear=self.clear_next,
-                        commit_pending=tb.regs.commit_pending_in(cycle))
+                        commit_pending=tb.regs.table_pending_in(cycle))
         self.ack_history.append((volt_done, freq_lock))
         self.ack_history.pop(0)
         self.previous_settings = settings
@@ -384,24 +388,35 @@ class DvfsScoreboard(Scoreboard):
             self._settings_value = dvfs_settings_from(self.tb.regs)
         return self._settings_value
 
+    def timeouts_in_force(self, start, end):
+        """Timeout settings (volt, pll) active at any cycle from `start` to `end`."""
+        found = []
+        for index, (cycle, volt, pll) in enumerate(self.timeout_history):
+            following = self.timeout_history[index + 1][0] if index + 1 < len(self.timeout_history) else None
+            if cycle <= end and (following is None or following > start):
+                found.append((volt, pll))
+        return found
+
     def request_bounds(self):
-        """Every request is high for at most N x 2^K x (Bt + 1) cycles, B at its largest."""
-        settings = self.previous_settings
+        """Every request is high for at most N x 2^K x (Bt + 1) cycles, B the largest in force."""
         now = self.tb.cycle
 
         def cycles(bound):
             ticks = min(-(-bound >> TICK_SHIFT), TIMER_MAX)
             return DVFS_CLUSTERS * (ticks + 1) << TICK_SHIFT
 
-        bounds = (
-            (self.tb.regulators, cycles(settings["volt_timeout"] + (255 << settings["volt_slew"]))),
-            (self.tb.plls, cycles(settings["pll_timeout"])),
-        )
-        for responder, bound in bounds:
+        for responder in (self.tb.regulators, self.tb.plls):
             for shake in responder.log:
                 if shake.req_cycle is None:
                     continue
                 end = shake.req_fall_cycle if shake.req_fall_cycle is not None else now
+                in_force = self.timeouts_in_force(shake.req_cycle - 1, end)
+                if not in_force:
+                    continue
+                if responder is self.tb.regulators:
+                    bound = cycles(max(volt for volt, _ in in_force) + (255 << shake.payload[1]))
+                else:
+                    bound = cycles(max(pll for _, pll in in_force))
                 self.compare(f"{responder.get_name()} request of cluster {shake.cluster} at cycle "
                              f"{shake.req_cycle} high {end - shake.req_cycle} cycles, bound {bound}",
                              end - shake.req_cycle <= bound, True)

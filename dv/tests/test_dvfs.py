@@ -4,7 +4,7 @@
 
 import random
 
-from model.dvfs import TICK_SHIFT, need
+from model.dvfs import TICK_SHIFT, dvfs_settings_from, need
 from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT
 from tb import (AFTER_RESET, DOUBLE, LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest,
                 test)
@@ -537,4 +537,393 @@ class OpTableCommitDuringLower(ChbTest):
                          f"{lower.req_fall_cycle}, commit written in cycle {committed_from}, "
                          f"made at the boundary ending cycle {commit_cycle}, cluster 5 requests "
                          f"{codes}")
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Table commit during a frequency raise
+# ============================================================================
+# Ratios 16 to 24 run at code 100. The raised table asks 110 from ratio 22 on.
+RAISE_TABLE = [(16 + 2 * index, 100 + 4 * max(index - 4, 0)) for index in range(16)]
+RAISED_RAISE_TABLE = [(ratio, max(vcode, 110)) if ratio >= 22 else (ratio, vcode)
+                      for ratio, vcode in RAISE_TABLE]
+RAISE_CLUSTER   = 2
+WAITING_CLUSTER = 5
+SLOW_LOCK       = 700
+
+
+def table_settings(table):
+    return {"op_ratio": [ratio for ratio, _ in table], "op_vcode": [vcode for _, vcode in table]}
+
+
+async def write_table(tb, table):
+    for index, (ratio, vcode) in enumerate(table):
+        await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+
+
+async def wait_request(tb, responders, cluster, payload, limit=4000, since=0):
+    """First handshake of the cluster from cycle `since` with `payload` as its code or ratio."""
+    for _ in range(limit):
+        shake = next((shake for shake in responders.handshakes(cluster)
+                      if shake.payload[0] == payload and (shake.req_cycle or 0) >= since), None)
+        if shake is not None:
+            return shake
+        await tb.cycles(1)
+    raise AssertionError(f"cluster {cluster} requested no {payload} in {limit} cycles")
+
+
+async def pending_boundary(tb, errors, what):
+    """Poll CTRL.COMMIT until it reads 0 and return the boundary cycle that cleared it."""
+    last_pending = tb.cycle
+    while await read_commit(tb):
+        last_pending = tb.apb.last.cycle - 1
+        await tb.cycles(POLL_CYCLES)
+    first_clear = tb.apb.last.cycle - 1
+    boundaries = [cycle for cycle in range(last_pending, first_clear)
+                  if tb.epoch_cycle(cycle) == 319]
+    if len(boundaries) != 1:
+        errors.append(f"{what}: COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}")
+    return boundaries[0] if boundaries else first_clear
+
+
+def boundary_after(tb, cycle):
+    """First boundary cycle (epoch cycle 319) at or after `cycle`."""
+    while tb.epoch_cycle(cycle) != 319:
+        cycle += 1
+    return cycle
+
+
+class RunningPointWatch:
+    """The ratio a cluster runs at never needs more than its completed code.
+
+    Ratio and code are taken from completed handshakes on the pins, and the
+    need from the table the register model has active. A table commit that
+    raises the need of the running ratio opens an exception for the voltage
+    raise it causes, which closes when the rail completes at that need.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.errors = []
+        self.excused = {}
+        self.table_commits = tb.regs.table_commits
+        self.table = dvfs_settings_from(tb.regs)
+        tb.clock.checkers.append(self._check)
+
+    def _check(self, cycle):
+        tb = self.tb
+        if tb.clock.in_reset:
+            return
+        if tb.regs.table_commits != self.table_commits:
+            self.table_commits = tb.regs.table_commits
+            self.table = dvfs_settings_from(tb.regs)
+            for cluster in range(NUM_CLUSTERS):
+                needed = need(self.table, tb.plls.ratio[cluster])
+                if needed > tb.regulators.vcode[cluster]:
+                    self.excused[cluster] = needed
+        for cluster in range(NUM_CLUSTERS):
+            needed = need(self.table, tb.plls.ratio[cluster])
+            code = tb.regulators.vcode[cluster]
+            if cluster in self.excused and code >= self.excused[cluster]:
+                del self.excused[cluster]
+            if needed > code and cluster not in self.excused and len(self.errors) < 20:
+                self.errors.append(f"cycle {cycle}: cluster {cluster} runs at ratio "
+                                   f"{tb.plls.ratio[cluster]}, which needs {needed}, on code {code}")
+
+
+@test()
+class OpTableCommitDuringRaise(ChbTest):
+    """RV-9: a table commit waits for a frequency raise in flight and blocks new raises."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[RAISE_CLUSTER] = 20
+        await program_dvfs(tb, ratios=ratios, table=RAISE_TABLE, pll_timeout=200)
+        await wait_quiet(tb, errors)
+        watch = RunningPointWatch(tb)
+
+        # Cluster 2 raises its frequency from 20 to 24 on code 100, locking slowly
+        tb.plls.delay[RAISE_CLUSTER] = SLOW_LOCK
+        ratios[RAISE_CLUSTER] = 24
+        await set_manual_ratios(tb, ratios)
+        raise_shake = await wait_request(tb, tb.plls, RAISE_CLUSTER, 24)
+
+        # While it is in flight: a table raising ratio 24 to 110, cluster 2 on to 26, cluster 5 to 20
+        await write_table(tb, RAISED_RAISE_TABLE)
+        ratios[RAISE_CLUSTER] = 26
+        ratios[WAITING_CLUSTER] = 20
+        await set_manual_ratios(tb, ratios)
+        committed_from = tb.apb.last.cycle
+        if raise_shake.req_fall_cycle is not None:
+            errors.append(f"the raise of cluster 2 ended in cycle {raise_shake.req_fall_cycle}, "
+                          f"before the commit in cycle {committed_from}")
+        commit_cycle = await pending_boundary(tb, errors, "table commit during a raise")
+
+        # The table commit is the first boundary after the lock
+        fall = raise_shake.req_fall_cycle
+        if fall is None or fall > commit_cycle:
+            errors.append(f"table committed at the boundary ending cycle {commit_cycle} while the "
+                          f"raise of cluster 2 to 24 was in flight (request fell in cycle {fall})")
+        elif commit_cycle != boundary_after(tb, fall):
+            errors.append(f"table committed at the boundary ending cycle {commit_cycle}, the first "
+                          f"after the lock is the one ending cycle {boundary_after(tb, fall)}")
+
+        # No frequency raise starts while the table commit is pending
+        applied = {}
+        for shake in sorted(tb.plls.log, key=lambda shake: shake.req_cycle or 0):
+            if shake.req_cycle is None:
+                continue
+            before = applied.get(shake.cluster, 16)
+            if committed_from < shake.req_cycle <= commit_cycle + 1 and shake.payload[0] > before:
+                errors.append(f"cluster {shake.cluster} raised its frequency to {shake.payload[0]} "
+                              f"in cycle {shake.req_cycle} while the table commit was pending")
+            if shake.ack_cycle is not None:
+                applied[shake.cluster] = shake.payload[0]
+        waiting = [shake for shake in tb.plls.handshakes(WAITING_CLUSTER)
+                   if shake.req_cycle > committed_from]
+        if not waiting or waiting[0].payload != (20,):
+            errors.append(f"cluster 5 PLL requests after the commit {[(h.req_cycle, h.payload) for h in waiting]}")
+
+        # Cluster 2 raises its rail to 110 before its next frequency raise
+        await wait_quiet(tb, errors)
+        after = sorted([(shake.req_cycle, "volt", shake.payload[0])
+                        for shake in tb.regulators.handshakes(RAISE_CLUSTER)
+                        if shake.req_cycle > commit_cycle]
+                       + [(shake.req_cycle, "freq", shake.payload[0])
+                          for shake in tb.plls.handshakes(RAISE_CLUSTER)
+                          if shake.req_cycle > commit_cycle])
+        if [(rail, value) for _, rail, value in after] != [("volt", 110), ("freq", 26)]:
+            errors.append(f"cluster 2 after the table commit: {after}, expected the rail to 110 "
+                          f"and then ratio 26")
+        final = await applied_ratios(tb)
+        if final != ratios:
+            errors.append(f"applied ratios {final}, manual targets {ratios}")
+        errors.extend(watch.errors)
+        self.logger.info(f"raise of cluster 2 from cycle {raise_shake.req_cycle} to {fall}, commit "
+                         f"written in cycle {committed_from}, table made at the boundary ending "
+                         f"cycle {commit_cycle}, cluster 2 then {after}")
+        finish(self, tb, errors)
+
+
+@test()
+class SettingsCommitWithoutTable(ChbTest):
+    """RV-13: a commit without an OP_POINT write lands at once and holds back no raise."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[LOWER_CLUSTER] = 40
+        await program_dvfs(tb, ratios=ratios, table=RAISE_TABLE, volt_timeout=600)
+        await wait_quiet(tb, errors)
+        settings = table_settings(RAISE_TABLE)
+
+        # Cluster 2 lowers slowly from the need of 40 to that of 30
+        tb.regulators.step_cycles = SLOW_STEP
+        ratios[LOWER_CLUSTER] = 30
+        await set_manual_ratios(tb, ratios)
+        lower = await wait_request(tb, tb.regulators, LOWER_CLUSTER, need(settings, 30))
+
+        # Manual ratios alone while it is in flight: cluster 0 raises at the next boundary
+        ratios[0] = 20
+        await set_manual_ratios(tb, ratios)
+        committed_from = tb.apb.last.cycle
+        boundary = tb.boundary_cycle(tb.epoch(committed_from))
+        cleared = await pending_boundary(tb, errors, "commit without a table")
+        if cleared != boundary:
+            errors.append(f"COMMIT cleared at the boundary ending cycle {cleared}, expected {boundary}")
+        if lower.req_fall_cycle is not None and lower.req_fall_cycle <= boundary:
+            errors.append(f"the lower ended in cycle {lower.req_fall_cycle}, before the boundary "
+                          f"{boundary}, so it held nothing")
+        raised = await wait_request(tb, tb.plls, 0, 20, limit=2000)
+        if raised.req_cycle > boundary + 2 * VISIT_CYCLES:
+            errors.append(f"cluster 0 raised to 20 in cycle {raised.req_cycle}, the commit was "
+                          f"made at the boundary ending cycle {boundary}")
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class MainCommitWhileTableHeld(ChbTest):
+    """RV-13: settings commit at the next boundary while a lower holds the table commit."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[LOWER_CLUSTER] = ratios[HOT_CLUSTER] = 40
+        await program_dvfs(tb, ratios=ratios, table=LOWER_TABLE, volt_timeout=600)
+        await wait_quiet(tb, errors)
+
+        # Cluster 2 lowers slowly from 120 to 100
+        tb.regulators.step_cycles = SLOW_STEP
+        ratios[LOWER_CLUSTER] = 30
+        await set_manual_ratios(tb, ratios)
+        lower = await wait_request(tb, tb.regulators, LOWER_CLUSTER, 100)
+
+        # Raised table and a lower target for cluster 5 in one commit
+        await write_table(tb, RAISED_TABLE)
+        ratios[HOT_CLUSTER] = 24
+        await set_manual_ratios(tb, ratios)
+        committed_from = tb.apb.last.cycle
+        main_boundary = tb.boundary_cycle(tb.epoch(committed_from))
+        table_boundary = await pending_boundary(tb, errors, "table held by a lower")
+
+        fall = lower.req_fall_cycle
+        if fall is None or fall > table_boundary:
+            errors.append(f"table committed at the boundary ending cycle {table_boundary} while "
+                          f"the lower was in flight (request fell in cycle {fall})")
+        elif table_boundary != boundary_after(tb, fall):
+            errors.append(f"table committed at the boundary ending cycle {table_boundary}, the "
+                          f"first after the lower is the one ending cycle {boundary_after(tb, fall)}")
+        if table_boundary <= main_boundary:
+            errors.append(f"table committed at the boundary ending cycle {table_boundary}, the "
+                          f"lower did not hold it past {main_boundary}")
+
+        # Cluster 5 took its new target at the first boundary
+        lowered = [shake for shake in tb.plls.handshakes(HOT_CLUSTER)
+                   if shake.req_cycle > committed_from]
+        if not lowered or lowered[0].payload != (24,):
+            errors.append(f"cluster 5 PLL requests after the commit "
+                          f"{[(h.req_cycle, h.payload) for h in lowered]}, expected 24")
+        elif not main_boundary < lowered[0].req_cycle <= main_boundary + 2 * VISIT_CYCLES:
+            errors.append(f"cluster 5 lowered to 24 in cycle {lowered[0].req_cycle}, the main "
+                          f"commit was made at the boundary ending cycle {main_boundary}")
+        await wait_quiet(tb, errors)
+        vcodes = await tb.read("DVFS_VCODE_LO")
+        if vcodes >> (8 * LOWER_CLUSTER) & 0xFF != 110:
+            errors.append(f"cluster 2 at code {vcodes >> (8 * LOWER_CLUSTER) & 0xFF}, the raised "
+                          f"table needs 110")
+        self.logger.info(f"lower of cluster 2 from cycle {lower.req_cycle} to {fall}, commit "
+                         f"written in cycle {committed_from}, main bank at the boundary ending "
+                         f"cycle {main_boundary}, table bank at {table_boundary}")
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Rail lowered after a cap cuts a raise short
+# ============================================================================
+CAPPED_CLUSTER = 1
+
+
+@test()
+class HotCapCutsRaise(ChbTest):
+    """RV-10: a hot cap stops a raise at 24, and the rail comes down to the need of 24."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await tb.write("THERMAL_HOT", (550 << 16) | 600)
+        await tb.write("THERMAL_CTRL", (4 << 16) | 0)
+        tb.sensors.set_all(500)
+        await program_dvfs(tb, ratios=[16] * NUM_CLUSTERS, volt_timeout=600, hot=24)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+
+        # Raise to 40, and go hot while the rail climbs to the need of 40
+        tb.regulators.step_cycles = SLOW_STEP
+        ratios = [16] * NUM_CLUSTERS
+        ratios[CAPPED_CLUSTER] = 40
+        await set_manual_ratios(tb, ratios)
+        raise_shake = await wait_request(tb, tb.regulators, CAPPED_CLUSTER, need(settings, 40))
+        await tb.cycles(100)
+        tb.sensors.set_code(CAPPED_CLUSTER, 640)
+        await tb.cycles(100)
+        if raise_shake.ack_cycle is not None:
+            errors.append(f"the rail reached {need(settings, 40)} in cycle {raise_shake.ack_cycle}, "
+                          f"before the cap")
+        await wait_quiet(tb, errors)
+
+        # Rail to 80, frequency to 24, rail down to the need of 24
+        seen = sorted([(shake.req_cycle, "volt", shake.payload[0])
+                       for shake in tb.regulators.handshakes(CAPPED_CLUSTER)]
+                      + [(shake.req_cycle, "freq", shake.payload[0])
+                         for shake in tb.plls.handshakes(CAPPED_CLUSTER)])
+        steps = [(rail, value) for _, rail, value in seen]
+        expected = [("volt", need(settings, 40)), ("freq", 24), ("volt", need(settings, 24))]
+        if steps != expected:
+            errors.append(f"cluster 1 requests {steps}, expected {expected}")
+        vcodes = await tb.read("DVFS_VCODE_LO")
+        if vcodes >> (8 * CAPPED_CLUSTER) & 0xFF != need(settings, 24):
+            errors.append(f"cluster 1 at code {vcodes >> (8 * CAPPED_CLUSTER) & 0xFF}, ratio 24 "
+                          f"needs {need(settings, 24)}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Timeout setting committed while a request waits
+# ============================================================================
+TICK_VISITS = 1 << TICK_SHIFT
+
+
+def expected_fall(tb, cluster, req_cycle, bounds):
+    """Cycle in which a request that is never answered falls.
+
+    `bounds` lists (first active cycle, PLL_TIMEOUT) in order. Every tick
+    visit checks the elapsed ticks E against the bound active in its cycle.
+    """
+    release = tb.clock.release_cycle
+    visit = req_cycle - 1 - release
+    elapsed = 0
+    while True:
+        visit += VISIT_CYCLES
+        if (visit // VISIT_CYCLES) % TICK_VISITS:
+            continue
+        bound = [value for start, value in bounds if start <= visit + release][-1]
+        if elapsed * TICK_VISITS >= bound:
+            return visit + release + 1
+        elapsed += 1
+
+
+@test()
+class TimeoutChangedMidRequest(ChbTest):
+    """RV-11: PLL_TIMEOUT committed up and down while a PLL request waits."""
+
+    CASES = [(3, 96, 320, 0), (6, 480, 64, 5)]
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios=ratios, pll_timeout=self.CASES[0][1], drain=20)
+        await wait_quiet(tb, errors)
+        for cluster, first, second, ticks in self.CASES:
+            bounds = [(tb.cycle, first)]
+            if tb.regs.active_field("DVFS_TIMEOUT", "PLL") != first:
+                await tb.write_field("DVFS_TIMEOUT", "PLL", first)
+                await tb.commit_and_wait()
+                bounds = [(tb.cycle, first)]
+
+            # The PLL never locks, and the setting changes after `ticks` ticks
+            tb.plls.set_mode(cluster, NEVER)
+            ratios[cluster] = 20
+            await set_manual_ratios(tb, ratios)
+            shake = await wait_request(tb, tb.plls, cluster, 20)
+            await tb.cycles(ticks * TICK_CYCLES)
+            await tb.write_field("DVFS_TIMEOUT", "PLL", second)
+            await tb.commit_and_wait()
+            bounds.append((tb.cycle, second))
+            while shake.req_fall_cycle is None:
+                await tb.cycles(1)
+            expected = expected_fall(tb, cluster, shake.req_cycle, bounds)
+            length = shake.req_fall_cycle - shake.req_cycle
+            smallest, largest = (min(first, second) + TICK_VISITS - 1) // TICK_VISITS, \
+                (max(first, second) + TICK_VISITS - 1) // TICK_VISITS
+            if shake.req_fall_cycle != expected:
+                errors.append(f"cluster {cluster}: PLL_TIMEOUT {first} then {second}, request "
+                              f"from cycle {shake.req_cycle} fell in cycle {shake.req_fall_cycle}, "
+                              f"expected {expected}")
+            if not smallest * TICK_CYCLES < length <= (largest + 1) * TICK_CYCLES:
+                errors.append(f"cluster {cluster}: request high {length} cycles, limits "
+                              f"{smallest * TICK_CYCLES} to {(largest + 1) * TICK_CYCLES}")
+            self.logger.info(f"cluster {cluster}: PLL_TIMEOUT {first} then {second} at cycle "
+                             f"{bounds[-1][0]}, request from {shake.req_cycle} to "
+                             f"{shake.req_fall_cycle}, expected fall {expected}")
+
+            # The retry locks
+            tb.plls.set_mode(cluster, NORMAL)
+            await wait_quiet(tb, errors)
         finish(self, tb, errors)

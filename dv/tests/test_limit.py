@@ -15,8 +15,9 @@ from model.limit import log_code
 from model.lns import Lns
 from model.plant import PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from model.dvfs import need
 from power_bench import (OP_POINTS, RATIO_MAX, EventDriver, LimitChecker, cluster_activity, commit,
-                         loop_settings, plant_settings, program, start_plant)
+                         loop_settings, manual_words, plant_settings, program, start_plant)
 from tb import ChbTest, test
 
 SEED_AVERAGE  = 0x5EED_7201
@@ -27,6 +28,8 @@ SEED_COMMIT   = 0x5EED_7206
 SEED_ENABLE   = 0x5EED_7207
 SEED_IDLE     = 0x5EED_7208
 SEED_MIDEPOCH = 0x5EED_7209
+SEED_MANUAL   = 0x5EED_720A
+SEED_HELD     = 0x5EED_720B
 
 DR13_BAND     = 0.003
 
@@ -442,4 +445,168 @@ class LimitZeroBudgetTest(ChbTest):
             zero_runs += 1
         await writer
         assert zero_runs >= self.EPOCHS_ZERO, f"only {zero_runs} zero splits were checked"
+        await checker.report()
+
+
+# ============================================================================
+# Manual mode under a lowered maximum
+# ============================================================================
+OP_SETTINGS = {"op_ratio": [ratio for ratio, _ in OP_POINTS],
+               "op_vcode": [vcode for _, vcode in OP_POINTS]}
+
+
+@test()
+class LimitManualClampTest(ChbTest):
+    """RV-14: LOG_F_MAX lowered in manual mode clamps log f, and automatic mode resumes clamped."""
+
+    RATIO_CLAMP     = 24
+    MANUAL_RATIO    = 16
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(400.0, 300.0), gain_coef=64, gain_shift=7)
+        clamped = replace(settings, ratio_max=self.RATIO_CLAMP)
+        _, _, start = await start_plant(tb, np.full(NUM_CORES, 0.3), SEED_MANUAL, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+        high = log_code(RATIO_MAX)
+
+        async def run_until(epoch):
+            readout = None
+            while tb.epoch() < epoch:
+                readout, _ = await checker.epoch()
+            return readout
+
+        # Under budget every cluster climbs to the maximum
+        readout = await run_until(start + 20)
+        assert readout.log_f == [high] * NUM_CLUSTERS, f"log f below the maximum: {readout.log_f}"
+
+        # Manual mode, then LOG_F_MAX lowered while it lasts
+        await program(tb, manual_words(self.MANUAL_RATIO))
+        manual_from = await commit(tb)
+        for epoch in range(manual_from, manual_from + 60):
+            checker.flag(epoch, manual=True)
+        readout = await run_until(manual_from + 3)
+        assert readout.log_f == [high] * NUM_CLUSTERS, f"manual mode moved log f: {readout.log_f}"
+        await program(tb, {"LOG_F_MAX": clamped.high() & lns.LOG_MASK})
+        clamp_from = await commit(tb)
+        checker.settings.set(clamp_from, clamped)
+        readout = await run_until(clamp_from + 2)
+        assert readout.log_f == [clamped.high()] * NUM_CLUSTERS, (
+            f"log f in manual mode under LOG_F_MAX {clamped.high()}: {readout.log_f}")
+
+        # Automatic mode starts from the clamped target
+        await program(tb, {"DVFS_CTRL": 0})
+        auto_from = await commit(tb)
+        left = tb.cycle
+        for epoch in range(auto_from, manual_from + 60):
+            checker.flags.pop(epoch, None)
+        await run_until(auto_from + 6)
+        limit_code = need(OP_SETTINGS, self.RATIO_CLAMP)
+        early = [(shake.req_cycle, shake.cluster, shake.payload[0]) for shake in tb.plls.log
+                 if shake.req_cycle is not None and shake.req_cycle >= left
+                 and shake.payload[0] > self.RATIO_CLAMP]
+        early += [(shake.req_cycle, shake.cluster, shake.payload[0]) for shake in tb.regulators.log
+                  if shake.req_cycle is not None and shake.req_cycle >= left
+                  and shake.payload[0] > limit_code]
+        assert not early, (f"requests above ratio {self.RATIO_CLAMP} or code {limit_code} after "
+                           f"manual mode ended in cycle {left}: {early[:8]}")
+        assert list(tb.plls.ratio) == [self.RATIO_CLAMP] * NUM_CLUSTERS, (
+            f"ratios {list(tb.plls.ratio)} in automatic mode, posted {self.RATIO_CLAMP}")
+        await checker.report()
+
+
+# ============================================================================
+# Limit commit while a lower holds the table
+# ============================================================================
+HELD_CLUSTER = 2
+HELD_RATIO   = 30
+LOWER_RATIO  = 20
+HELD_STEP    = 60
+HELD_TABLE   = [(ratio, max(vcode, 50)) for ratio, vcode in OP_POINTS]
+
+
+@test()
+class LimitCommitWhileTableHeldTest(ChbTest):
+    """RV-13: limits commit at the next boundary while a DVFS lower holds the table commit."""
+
+    EPOCHS_AFTER    = 12
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        settings = loop_settings(limit=(70.0, 60.0), alpha=(1.0 / 4, 1.0 / 16))
+        lowered = loop_settings(limit=(50.0, 40.0), alpha=(1.0 / 4, 1.0 / 16))
+        plant, _, start = await start_plant(tb, np.full(NUM_CORES, 0.6), SEED_HELD, settings)
+        checker = LimitChecker(tb, settings, self.logger)
+        await program(tb, manual_words(HELD_RATIO))
+        manual_from = await commit(tb)
+        for epoch in range(manual_from, manual_from + 40):
+            checker.flag(epoch, manual=True)
+        while tb.epoch() < manual_from + 4:
+            await checker.epoch()
+
+        # Cluster 2 lowers slowly, and the table, the limits and COMMIT are written meanwhile
+        plant.config.cycles_per_code = HELD_STEP
+        ratios = [HELD_RATIO] * NUM_CLUSTERS
+        ratios[HELD_CLUSTER] = LOWER_RATIO
+        since = tb.cycle
+        await program(tb, manual_words(ratios))
+        await tb.commit()
+        lower_code = need(OP_SETTINGS, LOWER_RATIO)
+        found = {}
+
+        async def write_during_lower():
+            while True:
+                shake = next((shake for shake in tb.regulators.handshakes(HELD_CLUSTER)
+                              if shake.payload[0] == lower_code and shake.req_cycle > since), None)
+                if shake is not None:
+                    break
+                await tb.cycles(1)
+            found["lower"] = shake
+            await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 130))
+            found["epoch"] = tb.epoch()
+            await program(tb, {f"OP_POINT{index}": ratio | (vcode << 8)
+                               for index, (ratio, vcode) in enumerate(HELD_TABLE)})
+            await program(tb, {"LIMIT_SHORT": lowered.limit_word(0).pack(),
+                               "LIMIT_LONG": lowered.limit_word(1).pack()})
+            await tb.commit()
+            found["written"] = tb.apb.last.cycle
+            last_pending = tb.cycle
+            while await tb.read_field("CTRL", "COMMIT"):
+                last_pending = tb.apb.last.cycle - 1
+                await tb.cycles(16)
+            found["pending"] = (last_pending, tb.apb.last.cycle - 1)
+
+        writer = cocotb.start_soon(write_during_lower())
+        while "epoch" not in found:
+            await checker.epoch()
+        change = found["epoch"]
+        checker.settings.set(change + 1, lowered)
+        while tb.epoch() < change + self.EPOCHS_AFTER:
+            await checker.epoch()
+        await writer
+
+        # The limits took the first boundary, the table the first one after the lower
+        written = found["written"]
+        assert tb.epoch(written) == change and tb.epoch_cycle(written) < 300, (
+            f"commit accepted in cycle {tb.epoch_cycle(written)} of epoch {tb.epoch(written)}")
+        lower = found["lower"]
+        last_pending, first_clear = found["pending"]
+        boundaries = [cycle for cycle in range(last_pending, first_clear)
+                      if tb.epoch_cycle(cycle) == 319]
+        fall = lower.req_fall_cycle
+        assert fall is not None and fall > tb.boundary_cycle(change), (
+            f"the lower of cluster 2 ended in cycle {fall}, before the first boundary")
+        expected = fall
+        while tb.epoch_cycle(expected) != 319:
+            expected += 1
+        self.logger.info(f"lower of cluster 2 from cycle {lower.req_cycle} to {fall}, commit "
+                         f"written in cycle {written}, COMMIT read 1 in cycle {last_pending} and "
+                         f"0 in cycle {first_clear}")
+        assert boundaries == [expected], (
+            f"COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}, the table "
+            f"commit is due at the boundary ending cycle {expected}")
+        vcode = await tb.read("DVFS_VCODE_LO") >> (8 * HELD_CLUSTER) & 0xFF
+        assert vcode == need({"op_ratio": [r for r, _ in HELD_TABLE],
+                              "op_vcode": [v for _, v in HELD_TABLE]}, LOWER_RATIO), (
+            f"cluster 2 at code {vcode} under the committed table")
         await checker.report()

@@ -175,8 +175,8 @@ class DvfsModel:
             state.volt_target = needed
             state.volt_slew = settings["volt_slew"]
             self._raise(time, cluster, state, VOLT)
-        elif (target != state.ratio and needed <= state.vlow
-              and (target < state.ratio or not self.commit_pending)):
+        elif target < state.ratio or (target > state.ratio and needed <= state.vlow
+                                      and not self.commit_pending):
             state.freq_ratio = target
             self._raise(time, cluster, state, FREQ)
             state.holding = target > state.ratio
@@ -200,7 +200,7 @@ class DvfsModel:
     def _retry_holds(self, settings, state, rail):
         if rail == VOLT:
             return not state.fault and state.volt_target >= need(settings, state.ratio)
-        return need(settings, state.freq_ratio) <= state.vlow
+        return state.freq_ratio < state.ratio or need(settings, state.freq_ratio) <= state.vlow
 
     def _bound(self, settings, state, rail):
         if rail == VOLT:
@@ -279,7 +279,7 @@ class OrderingChecker:
 
     The rail is known from completed handshakes. A request that times out
     leaves the rail anywhere between the old and the new point. Every
-    frequency request must be supported by the lowest voltage the rail may
+    frequency raise must be supported by the lowest voltage the rail may
     hold, and every voltage request must support the highest applied ratio,
     both in the active table of the cycle before the request is seen. A lower
     (a code below the rail, or the retry of one) must keep supporting that
@@ -335,7 +335,7 @@ class OrderingChecker:
                 ratio = (freq_ratio >> (8 * cluster)) & 0xFF
                 self.checked += 1
                 required = need(settings, ratio)
-                if required > self.vlow[cluster]:
+                if ratio > self.rhigh[cluster] and required > self.vlow[cluster]:
                     self.errors.append(
                         f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
                         f"{required}, rail may be at {self.vlow[cluster]}")

@@ -105,7 +105,7 @@ def _build():
 
     # Global
     add("ID", 0x000, RO, Field("ID", 0, 32, ID_VALUE))
-    add("CTRL", 0x004, W1S, Field("COMMIT", 0, 1))
+    add("CTRL", 0x004, W1S, Field("COMMIT", 0, 1), Field("TABLE", 1, 1))
     add("TIMESTAMP", 0x008, RO, Field("TIMESTAMP", 0, 32))
     add("IRQ_STATUS", 0x010, W1C, Field("STATUS", 0, IRQ_SOURCES))
     add("IRQ_ENABLE", 0x014, RW, Field("ENABLE", 0, IRQ_SOURCES))
@@ -328,11 +328,11 @@ class RegisterMap:
         return bool(self.commit_writes or self.table_writes)
 
     def commit_pending_in(self, cycle):
-        """CTRL.COMMIT as it reads in `cycle`, a main or a table commit pending."""
-        return any(when is None or when < cycle for when in self.commit_writes + self.table_writes)
+        """CTRL.COMMIT as it reads in `cycle`, a main commit pending."""
+        return any(when is None or when < cycle for when in self.commit_writes)
 
     def table_pending_in(self, cycle):
-        """A table commit is pending in `cycle` (commit_pending_o of the register block)."""
+        """CTRL.TABLE as it reads in `cycle`, a table commit pending (commit_pending_o)."""
         return any(when is None or when < cycle for when in self.table_writes)
 
     def boundary(self, cycle, hold=False):
@@ -354,8 +354,9 @@ class RegisterMap:
             self.commit_writes = later(self.commit_writes)
             self._load(cycle, table=False)
             loaded = True
+        # A COMMIT in the boundary cycle counts this table commit as its last one
         if due(self.table_writes) and not hold:
-            self.table_writes = later(self.table_writes)
+            self.table_writes = []
             self._load(cycle, table=True)
             self.table_written = self.last_table_write == cycle
             self.table_commits += 1

@@ -445,8 +445,8 @@ SLOW_STEP      = 30
 POLL_CYCLES    = 16
 
 
-async def read_commit(tb):
-    return await tb.read_field("CTRL", "COMMIT")
+async def read_table_pending(tb):
+    return await tb.read_field("CTRL", "TABLE")
 
 
 @test()
@@ -486,14 +486,14 @@ class OpTableCommitDuringLower(ChbTest):
         # Cluster 5 goes hot, locks at ratio 30 and must not lower while the commit waits
         tb.sensors.set_code(HOT_CLUSTER, 640)
         last_pending = tb.cycle
-        while await read_commit(tb):
+        while await read_table_pending(tb):
             last_pending = tb.apb.last.cycle - 1
             await tb.cycles(POLL_CYCLES)
         first_clear = tb.apb.last.cycle - 1
         boundaries = [cycle for cycle in range(last_pending, first_clear)
                       if tb.epoch_cycle(cycle) == 319]
         if len(boundaries) != 1:
-            errors.append(f"COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}")
+            errors.append(f"TABLE read 1 in cycle {last_pending} and 0 in cycle {first_clear}")
         commit_cycle = boundaries[0] if boundaries else first_clear
 
         if lower.req_fall_cycle is None or lower.req_fall_cycle > commit_cycle:
@@ -572,18 +572,36 @@ async def wait_request(tb, responders, cluster, payload, limit=4000, since=0):
     raise AssertionError(f"cluster {cluster} requested no {payload} in {limit} cycles")
 
 
-async def pending_boundary(tb, errors, what):
-    """Poll CTRL.COMMIT until it reads 0 and return the boundary cycle that cleared it."""
-    last_pending = tb.cycle
-    while await read_commit(tb):
-        last_pending = tb.apb.last.cycle - 1
+async def pending_boundaries(tb, errors, what):
+    """Poll CTRL until both bits read 0. Returns the boundary cycle that cleared COMMIT and TABLE.
+
+    A bit that never read 1 gives None.
+    """
+    last_set = {"COMMIT": None, "TABLE": None}
+    first_clear = {}
+    register = tb.regs.lookup("CTRL")
+    while len(first_clear) < 2:
+        word = await tb.read("CTRL")
+        setup = tb.apb.last.cycle - 1
+        for name in last_set:
+            if name in first_clear:
+                continue
+            if register.get_field(word, name):
+                last_set[name] = setup
+            else:
+                first_clear[name] = setup
         await tb.cycles(POLL_CYCLES)
-    first_clear = tb.apb.last.cycle - 1
-    boundaries = [cycle for cycle in range(last_pending, first_clear)
-                  if tb.epoch_cycle(cycle) == 319]
-    if len(boundaries) != 1:
-        errors.append(f"{what}: COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}")
-    return boundaries[0] if boundaries else first_clear
+    cleared = {}
+    for name, last in last_set.items():
+        if last is None:
+            cleared[name] = None
+            continue
+        boundaries = [cycle for cycle in range(last, first_clear[name])
+                      if tb.epoch_cycle(cycle) == 319]
+        if len(boundaries) != 1:
+            errors.append(f"{what}: {name} read 1 in cycle {last} and 0 in cycle {first_clear[name]}")
+        cleared[name] = boundaries[0] if boundaries else first_clear[name]
+    return cleared["COMMIT"], cleared["TABLE"]
 
 
 def boundary_after(tb, cycle):
@@ -659,7 +677,13 @@ class OpTableCommitDuringRaise(ChbTest):
         if raise_shake.req_fall_cycle is not None:
             errors.append(f"the raise of cluster 2 ended in cycle {raise_shake.req_fall_cycle}, "
                           f"before the commit in cycle {committed_from}")
-        commit_cycle = await pending_boundary(tb, errors, "table commit during a raise")
+        main_boundary, commit_cycle = await pending_boundaries(tb, errors, "table commit during a raise")
+        if commit_cycle is None:
+            errors.append("TABLE never read 1 after the OP_POINT writes and COMMIT")
+            commit_cycle = tb.cycle
+        if main_boundary != tb.boundary_cycle(tb.epoch(committed_from)):
+            errors.append(f"COMMIT cleared at the boundary ending cycle {main_boundary}, written "
+                          f"in cycle {committed_from}")
 
         # The table commit is the first boundary after the lock
         fall = raise_shake.req_fall_cycle
@@ -731,9 +755,10 @@ class SettingsCommitWithoutTable(ChbTest):
         await set_manual_ratios(tb, ratios)
         committed_from = tb.apb.last.cycle
         boundary = tb.boundary_cycle(tb.epoch(committed_from))
-        cleared = await pending_boundary(tb, errors, "commit without a table")
-        if cleared != boundary:
-            errors.append(f"COMMIT cleared at the boundary ending cycle {cleared}, expected {boundary}")
+        cleared, table = await pending_boundaries(tb, errors, "commit without a table")
+        if cleared != boundary or table is not None:
+            errors.append(f"COMMIT cleared at the boundary ending cycle {cleared}, expected "
+                          f"{boundary}, TABLE cleared at {table}, expected never set")
         if lower.req_fall_cycle is not None and lower.req_fall_cycle <= boundary:
             errors.append(f"the lower ended in cycle {lower.req_fall_cycle}, before the boundary "
                           f"{boundary}, so it held nothing")
@@ -769,7 +794,13 @@ class MainCommitWhileTableHeld(ChbTest):
         await set_manual_ratios(tb, ratios)
         committed_from = tb.apb.last.cycle
         main_boundary = tb.boundary_cycle(tb.epoch(committed_from))
-        table_boundary = await pending_boundary(tb, errors, "table held by a lower")
+        cleared, table_boundary = await pending_boundaries(tb, errors, "table held by a lower")
+        if table_boundary is None:
+            errors.append("TABLE never read 1 after the OP_POINT writes and COMMIT")
+            table_boundary = tb.cycle
+        if cleared != main_boundary:
+            errors.append(f"COMMIT cleared at the boundary ending cycle {cleared}, the main commit "
+                          f"is due at {main_boundary}")
 
         fall = lower.req_fall_cycle
         if fall is None or fall > table_boundary:

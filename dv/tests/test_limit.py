@@ -571,7 +571,7 @@ class LimitCommitWhileTableHeldTest(ChbTest):
             await tb.commit()
             found["written"] = tb.apb.last.cycle
             last_pending = tb.cycle
-            while await tb.read_field("CTRL", "COMMIT"):
+            while await tb.read_field("CTRL", "TABLE"):
                 last_pending = tb.apb.last.cycle - 1
                 await tb.cycles(16)
             found["pending"] = (last_pending, tb.apb.last.cycle - 1)
@@ -600,10 +600,10 @@ class LimitCommitWhileTableHeldTest(ChbTest):
         while tb.epoch_cycle(expected) != 319:
             expected += 1
         self.logger.info(f"lower of cluster 2 from cycle {lower.req_cycle} to {fall}, commit "
-                         f"written in cycle {written}, COMMIT read 1 in cycle {last_pending} and "
+                         f"written in cycle {written}, TABLE read 1 in cycle {last_pending} and "
                          f"0 in cycle {first_clear}")
         assert boundaries == [expected], (
-            f"COMMIT read 1 in cycle {last_pending} and 0 in cycle {first_clear}, the table "
+            f"TABLE read 1 in cycle {last_pending} and 0 in cycle {first_clear}, the table "
             f"commit is due at the boundary ending cycle {expected}")
         vcode = await tb.read("DVFS_VCODE_LO") >> (8 * HELD_CLUSTER) & 0xFF
         assert vcode == need({"op_ratio": [r for r, _ in HELD_TABLE],

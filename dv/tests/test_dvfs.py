@@ -868,10 +868,11 @@ class HotCapCutsRaise(ChbTest):
         await wait_quiet(tb, errors)
 
         # Rail to 80, frequency to 24, rail down to the need of 24
+        since = raise_shake.req_cycle
         seen = sorted([(shake.req_cycle, "volt", shake.payload[0])
-                       for shake in tb.regulators.handshakes(CAPPED_CLUSTER)]
+                       for shake in tb.regulators.handshakes(CAPPED_CLUSTER) if shake.req_cycle >= since]
                       + [(shake.req_cycle, "freq", shake.payload[0])
-                         for shake in tb.plls.handshakes(CAPPED_CLUSTER)])
+                         for shake in tb.plls.handshakes(CAPPED_CLUSTER) if shake.req_cycle >= since])
         steps = [(rail, value) for _, rail, value in seen]
         expected = [("volt", need(settings, 40)), ("freq", 24), ("volt", need(settings, 24))]
         if steps != expected:

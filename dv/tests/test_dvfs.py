@@ -668,7 +668,7 @@ class OpTableCommitDuringRaise(ChbTest):
         await set_manual_ratios(tb, ratios)
         raise_shake = await wait_request(tb, tb.plls, RAISE_CLUSTER, 24)
 
-        # While it is in flight: a table raising ratio 24 to 110, cluster 2 on to 26, cluster 5 to 20
+        # Table raising ratio 24 to 110, cluster 2 on to 26 and cluster 5 to 20, during the raise
         await write_table(tb, RAISED_RAISE_TABLE)
         ratios[RAISE_CLUSTER] = 26
         ratios[WAITING_CLUSTER] = 20
@@ -750,7 +750,7 @@ class SettingsCommitWithoutTable(ChbTest):
         await set_manual_ratios(tb, ratios)
         lower = await wait_request(tb, tb.regulators, LOWER_CLUSTER, need(settings, 30))
 
-        # Manual ratios alone while it is in flight: cluster 0 raises at the next boundary
+        # Manual ratios alone during the lower, so cluster 0 raises at the next boundary
         ratios[0] = 20
         await set_manual_ratios(tb, ratios)
         committed_from = tb.apb.last.cycle

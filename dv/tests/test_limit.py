@@ -212,7 +212,7 @@ class LimitCapsTest(ChbTest):
         assert readout.log_f[5] == log_code(settings.ratio_safe), (
             f"safe cap: log f {readout.log_f[5]}")
 
-        # Manual mode freezes the state and marks every cluster clamped
+        # Manual mode keeps log f inside its clamps and marks every cluster clamped
         tb.sensors.set_ext_throttle(0)
         plant.clusters[2].temperature_c = 300 / code_per_c
         plant.clusters[5].temperature_c = 300 / code_per_c

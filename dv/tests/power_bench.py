@@ -310,15 +310,18 @@ class LimitChecker:
         await tb.until(tb.clock.cycle_of(epoch, self.POWER_READ_CYCLE))
         die, cluster = await self.read_powers()
 
+        # A run is predicted only with the codes its power run sampled, which the
+        # rails may have left since (a lower right after the first commit)
         pending = None
         settings = self.settings.at(epoch)
-        if self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable:
+        if (self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable
+                and epoch - 1 in self.vcode):
             if self.loaded is None:
                 self.loaded = not self.previous.average[1].zero
             state = LimitState(average=list(self.previous.average),
                                log_f=list(self.previous.log_f), loaded=self.loaded)
             model = LimitModel(settings, state)
-            vcode = self.vcode.get(epoch - 1, self.tb.regulators.vcode)
+            vcode = self.vcode[epoch - 1]
             log_v = [voltage_word(vcode[c]) for c in range(NUM_CLUSTERS)]
             result = model.step(die, cluster, log_v, **self.flags.get(epoch, {}))
             pending = LimitRun(epoch, result, die, cluster, log_v, settings)

@@ -282,6 +282,7 @@ class LimitChecker:
         self.vcode = {}
         self.flags = {}
         tb.clock.listeners.append(self._boundary)
+        self._boundary(tb.cycle)
         tb.dvfs.start(compare_model=False)
 
     def _boundary(self, cycle):
@@ -314,8 +315,10 @@ class LimitChecker:
         # rails may have left since (a lower right after the first commit)
         pending = None
         settings = self.settings.at(epoch)
-        if (self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable
-                and epoch - 1 in self.vcode):
+        follows = self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable
+        if follows and epoch - 1 not in self.vcode:
+            self.loaded = True
+        elif follows:
             if self.loaded is None:
                 self.loaded = not self.previous.average[1].zero
             state = LimitState(average=list(self.previous.average),

@@ -327,8 +327,8 @@ specified first and reviewed before their RTL (next section).
      - high
      - A frequency raise holds the table commit like a lower, and no frequency raise starts while a
        table commit is pending.
-     - ``test_dvfs.test_commit_blocks_raise_start``, ``test_dvfs.test_commit_during_raise`` (unit),
-       DVFS proof ``dvfs:prove`` (raise invariant)
+     - ``test_dvfs.OpTableCommitDuringRaise``, ``test_dvfs.test_commit_blocks_raise_start`` and
+       ``test_dvfs.test_commit_during_raise`` (unit), ``dvfs:prove`` (raise invariant)
    * - RV-10
      - A voltage raise for ratio 40 completes while the hot cap has lowered the target to 24. The
        frequency goes to 24 as a raise, and no rule lowers the rail from 120 to the 90 that ratio 24
@@ -336,14 +336,16 @@ specified first and reviewed before their RTL (next section).
      - medium
      - Rule 3 lowers the rail whenever the frequency is at its target and the rail is above its
        need. The lowered flag is gone.
-     - ``test_dvfs.test_cap_cuts_raise``, ``test_dvfs.test_uncertain_settle`` (unit)
+     - ``test_dvfs.HotCapCutsRaise``, ``test_dvfs.test_cap_cuts_raise`` and
+       ``test_dvfs.test_uncertain_settle`` (unit)
    * - RV-11
      - A commit changes a timeout setting while a request waits, so the request ends by the new
        setting and its bound is neither the old nor the new one.
      - medium
      - The bound is stated with the smallest and largest bounds in force since the wait started.
        The assertions and the proof track the largest bound across changes.
-     - ``test_dvfs.test_timeout_change_mid_request`` (unit), ``dvfs:prove``, ``dvfs:drain``
+     - ``test_dvfs.TimeoutChangedMidRequest``, ``test_dvfs.test_timeout_change_mid_request``
+       (unit), ``dvfs:prove``, ``dvfs:drain``
    * - RV-12
      - The limit controller's flop table says the DVFS sequencer copies the targets at the posting
        pulse, while the DVFS section says it reads them live at each visit.
@@ -355,14 +357,17 @@ specified first and reviewed before their RTL (next section).
        mid-epoch can wait for a whole request lifetime.
      - medium
      - The operating-point table is a bank of its own, and only its commit waits for the DVFS hold.
-     - ``test_regs.test_main_commit_while_held``, ``test_regs.test_table_commit_held`` (unit)
+     - ``test_dvfs.SettingsCommitWithoutTable``, ``test_dvfs.MainCommitWhileTableHeld``,
+       ``test_limit.LimitCommitWhileTableHeldTest``, ``test_regs.test_main_commit_while_held`` and
+       ``test_regs.test_table_commit_held`` (unit)
    * - RV-14
      - Leaving manual mode resumes the law from the log frequency held before manual mode, unclamped
        by settings committed meanwhile, and DVFS can act on that target before the first clamped
        post.
      - medium
      - Manual mode keeps the log frequency clamped by the run's clamps and takes no step.
-     - ``test_limit_ctrl.test_manual_clamped_by_new_maximum`` (unit)
+     - ``test_limit.LimitManualClampTest``, ``test_limit_ctrl.test_manual_clamped_by_new_maximum``
+       (unit)
    * - RV-15
      - The telemetry reset list left out the counter ring position and the request and adder
        stages, which keep the ring aligned with the clusters.

@@ -1,0 +1,526 @@
+# ============================================================================
+# ordering.py : DVFS ordering monitor on the top-level ports
+# ============================================================================
+
+from dataclasses import dataclass, replace
+
+NUM_CLUSTERS   = 8
+NUM_OP_POINTS  = 16
+EPOCH_CYCLES   = 320
+VISIT_CYCLES   = 8
+TICK_SHIFT     = 5
+TICK_CYCLES    = VISIT_CYCLES << TICK_SHIFT
+TIMER_MAX      = (1 << 12) - 1
+FIRST_VISIT    = 2
+BOOT_RATIO     = 16
+BOOT_VCODE     = 64
+UNCERTAIN_STEP = 255
+FULL_STROBE    = 0xF
+
+CTRL_ADDRESS     = 0x004
+TIMEOUT_ADDRESS  = 0x504
+DRAIN_ADDRESS    = 0x508
+OP_POINT_ADDRESS = 0x540
+RESET_TIMEOUT    = 1024
+RESET_OP_POINT   = (255, BOOT_VCODE)
+RESET_TABLE      = (RESET_OP_POINT,) * NUM_OP_POINTS
+RESET_TIMEOUTS   = (RESET_TIMEOUT, RESET_TIMEOUT, RESET_TIMEOUT)
+
+VOLT  = "volt"
+FREQ  = "freq"
+RAILS = (VOLT, FREQ)
+
+# Rules
+FREQ_NEED     = "freq-need"
+VOLT_NEED     = "volt-need"
+ONE_REQUEST   = "one-request"
+PENDING_START = "pending-start"
+COMMIT_HOLD   = "commit-hold"
+COMMIT_MISSED = "commit-missed"
+LIFETIME      = "lifetime"
+VISIT         = "visit"
+
+# Commit hold of one cluster
+CLEAR = 0
+MAYBE = 1
+HELD  = 2
+
+
+def need(table, ratio):
+    for op_ratio, vcode in table[:NUM_OP_POINTS - 1]:
+        if op_ratio >= ratio:
+            return vcode
+    return table[NUM_OP_POINTS - 1][1]
+
+
+def bound_ticks(visits):
+    return min((visits + (1 << TICK_SHIFT) - 1) >> TICK_SHIFT, TIMER_MAX)
+
+
+@dataclass
+class PortSample:
+    """Top-level pins in one cycle, the acknowledges as driven in the cycle before."""
+    rst_n: int       = 0
+    freq_req: int    = 0
+    freq_ratio: int  = 0
+    freq_lock: int   = 0
+    volt_req: int    = 0
+    volt_target: int = 0
+    volt_slew: int   = 0
+    volt_done: int   = 0
+    psel: int        = 0
+    penable: int     = 0
+    pwrite: int      = 0
+    pready: int      = 0
+    paddr: int       = 0
+    pwdata: int      = 0
+    pstrb: int       = 0
+    prdata: int      = 0
+    pslverr: int     = 0
+
+
+@dataclass
+class Violation:
+    cycle: int
+    cluster: int
+    rule: str
+    text: str
+
+    def __str__(self):
+        where = "block" if self.cluster is None else f"cluster {self.cluster}"
+        return f"cycle {self.cycle}, {where}, {self.rule}: {self.text}"
+
+
+@dataclass
+class Request:
+    rail: str
+    payload: int
+    edge: int
+    guarded: bool
+    attempt: int = 1
+    step: int    = 0
+    slew: int    = 0
+    low: int     = None
+    high: int    = None
+    overdue: bool = False
+
+    @property
+    def kind(self):
+        if self.rail == VOLT:
+            return "voltage lower" if self.guarded else "voltage raise"
+        return "frequency raise" if self.guarded else "frequency lower"
+
+    def widen(self, timeouts):
+        for volt_timeout, pll_timeout, _ in timeouts:
+            if self.rail == VOLT:
+                ticks = bound_ticks(volt_timeout + (self.step << self.slew))
+            else:
+                ticks = bound_ticks(pll_timeout)
+            self.low = ticks if self.low is None else min(self.low, ticks)
+            self.high = ticks if self.high is None else max(self.high, ticks)
+
+
+@dataclass
+class Drain:
+    """Drain wait after a first timeout, with the retry still pending."""
+    request: Request
+    edge: int
+    low: int = None
+
+    def widen(self, timeouts):
+        for _, _, drain_time in timeouts:
+            ticks = bound_ticks(drain_time)
+            self.low = ticks if self.low is None else min(self.low, ticks)
+
+
+@dataclass
+class Cluster:
+    ratio: int     = BOOT_RATIO
+    vcode: int     = BOOT_VCODE
+    uncertain: bool = False
+    request: Request = None
+    drain: Drain     = None
+
+    def hold(self, cycle):
+        if self.request is not None:
+            return HELD if self.request.guarded else CLEAR
+        if self.drain is not None and self.drain.request.guarded:
+            expiry = self.drain.edge + TICK_CYCLES * self.drain.low
+            return HELD if cycle <= expiry else MAYBE
+        return CLEAR
+
+
+@dataclass(frozen=True)
+class Bank:
+    """One possible state of the active table and the pending commits."""
+    table: tuple           = RESET_TABLE
+    table_pending: bool    = False
+    table_written: bool    = False
+    main_pending: bool     = False
+    held: tuple            = ()
+
+    @property
+    def commit_bit(self):
+        return int(self.main_pending or self.table_pending)
+
+    def key(self):
+        return (self.table, self.table_pending, self.table_written, self.main_pending)
+
+
+# ============================================================================
+# Monitor
+# ============================================================================
+class OrderingMonitor:
+    """Checks the DVFS ordering rules from the pins alone.
+
+    Feed one PortSample per cycle to `sample`. Requests, acknowledges and
+    the APB bus give the completed code and applied ratio of every cluster,
+    the active operating-point table and the pending commits. Where the pins
+    leave a table commit undecided, both outcomes are kept until a read of
+    CTRL or a later boundary settles it, and a rule fails only if it fails
+    for every outcome.
+    """
+
+    def __init__(self):
+        self.violations = []
+        self.requests = 0
+        self.table_commits = 0
+        self.held_boundaries = 0
+        self.commit_reads = 0
+        self.timeouts = 0
+        self.in_reset = True
+        self.release = None
+        self.previous = PortSample()
+        self.acks_seen = (0, 0)
+        self.pending_write = None
+        self._reset_state()
+
+    def _reset_state(self):
+        self.clusters = [Cluster() for _ in range(NUM_CLUSTERS)]
+        self.banks = [Bank()]
+        self.program_table = list(RESET_TABLE)
+        self.program_timeouts = RESET_TIMEOUTS
+        self.timeouts_in_force = {RESET_TIMEOUTS}
+        self.pending_write = None
+
+    def fail(self, cycle, cluster, rule, text):
+        self.violations.append(Violation(cycle, cluster, rule, text))
+
+    # ========================================================================
+    # Per-cycle entry
+    # ========================================================================
+    def sample(self, cycle, port):
+        if not port.rst_n:
+            if not self.in_reset:
+                self._reset_state()
+            self.in_reset = True
+            self.release = None
+            self.previous = port
+            self.acks_seen = (0, 0)
+            return
+        if self.in_reset:
+            self.in_reset = False
+            self.release = cycle + 1
+        if cycle <= self.release:
+            self.acks_seen = (self.previous.volt_done, self.previous.freq_lock)
+            self.previous = port
+            return
+
+        edge = cycle - 1
+        write = self.pending_write
+        self.pending_write = None
+        self._apb_access(cycle, port)
+        hold = self._hold(edge)
+        changed = (port.freq_req != self.previous.freq_req or port.volt_req != self.previous.volt_req)
+        local = edge - self.release
+        visited = local % VISIT_CYCLES if local >= FIRST_VISIT else None
+        for cluster, state in enumerate(self.clusters):
+            if changed or (cluster == visited and state.drain is not None):
+                self._edge(cluster, state, edge, port, cluster == visited)
+        if port.freq_req & port.volt_req:
+            both = port.freq_req & port.volt_req & ~(self.previous.freq_req & self.previous.volt_req)
+            for cluster in range(NUM_CLUSTERS):
+                if both >> cluster & 1:
+                    self.fail(cycle, cluster, ONE_REQUEST, "voltage and frequency requests both high")
+        if (edge - self.release) % EPOCH_CYCLES == EPOCH_CYCLES - 1:
+            self._boundary(edge, hold)
+        if write is not None:
+            self._apply_write(*write)
+        self._overdue(cycle)
+
+        self.acks_seen = (self.previous.volt_done, self.previous.freq_lock)
+        self.previous = port
+
+    # ========================================================================
+    # Requests and acknowledges
+    # ========================================================================
+    def _edge(self, cluster, state, edge, port, visit):
+        """Changes made by the visit in cycle `edge`, which saw the acknowledges `acks_seen`."""
+        bit = 1 << cluster
+        before = {VOLT: self.previous.volt_req & bit, FREQ: self.previous.freq_req & bit}
+        after = {VOLT: port.volt_req & bit, FREQ: port.freq_req & bit}
+        seen = {VOLT: self.acks_seen[0] & bit, FREQ: self.acks_seen[1] & bit}
+
+        for rail in RAILS:
+            if before[rail] and not after[rail]:
+                if not visit:
+                    self.fail(edge + 1, cluster, VISIT, f"{rail} request fell outside a visit")
+                self._fall(cluster, state, edge, rail, bool(seen[rail]))
+
+        retry_rail = None
+        drain = state.drain
+        if visit and drain is not None and drain.edge < edge and not seen[drain.request.rail]:
+            state.drain = None
+            retry_rail = drain.request.rail
+
+        for rail in RAILS:
+            if after[rail] and not before[rail]:
+                if not visit:
+                    self.fail(edge + 1, cluster, VISIT, f"{rail} request rose outside a visit")
+                retry = drain.request if rail == retry_rail else None
+                self._rise(cluster, state, edge, port, rail, retry)
+
+    def _fall(self, cluster, state, edge, rail, acknowledged):
+        request = state.request
+        if request is None or request.rail != rail:
+            return
+        state.request = None
+        if acknowledged:
+            if rail == VOLT:
+                state.vcode = request.payload
+                state.uncertain = False
+            else:
+                state.ratio = request.payload
+            return
+
+        self.timeouts += 1
+        local = edge - self.release
+        if (local // VISIT_CYCLES) % (1 << TICK_SHIFT):
+            self.fail(edge + 1, cluster, LIFETIME,
+                      f"{request.kind} to {request.payload} fell unacknowledged at a visit that is "
+                      f"not a tick visit")
+        if edge - request.edge <= TICK_CYCLES * request.low:
+            self.fail(edge + 1, cluster, LIFETIME,
+                      f"{request.kind} to {request.payload} raised in cycle {request.edge + 1} timed "
+                      f"out after {edge - request.edge} cycles, the limit is more than "
+                      f"{TICK_CYCLES * request.low}")
+        if rail == VOLT:
+            state.vcode = min(state.vcode, request.payload)
+            state.uncertain = True
+        else:
+            state.ratio = max(state.ratio, request.payload)
+        if request.attempt == 1:
+            state.drain = Drain(request, edge)
+            state.drain.widen(self.timeouts_in_force)
+
+    def _rise(self, cluster, state, edge, port, rail, retry):
+        shift = 8 * cluster
+        if rail == VOLT:
+            payload = port.volt_target >> shift & 0xFF
+            guarded = payload <= state.vcode
+        else:
+            payload = port.freq_ratio >> shift & 0xFF
+            guarded = payload > state.ratio
+        if retry is not None:
+            guarded = retry.guarded
+        request = Request(rail, payload, edge, guarded, attempt=1 if retry is None else 2)
+        if rail == VOLT:
+            request.slew = port.volt_slew >> (3 * cluster) & 0x7
+            request.step = UNCERTAIN_STEP if state.uncertain else abs(payload - state.vcode)
+        request.widen(self.timeouts_in_force)
+        state.request = request
+        self.requests += 1
+        cycle = edge + 1
+
+        tables = {bank.table for bank in self.banks}
+        if rail == FREQ:
+            needs = sorted({need(table, payload) for table in tables})
+            if needs[0] > state.vcode:
+                self.fail(cycle, cluster, FREQ_NEED,
+                          f"frequency request to ratio {payload} needs code {needs[0]} in the "
+                          f"active table, the completed code is {state.vcode}")
+        else:
+            needs = sorted({need(table, state.ratio) for table in tables})
+            if payload < needs[0]:
+                self.fail(cycle, cluster, VOLT_NEED,
+                          f"voltage request to code {payload} is below {needs[0]}, the need of "
+                          f"applied ratio {state.ratio} in the active table")
+        if guarded and retry is None and all(bank.table_pending for bank in self.banks):
+            self.fail(cycle, cluster, PENDING_START,
+                      f"{request.kind} to {payload} started while a table commit was pending")
+
+    def _overdue(self, cycle):
+        for cluster, state in enumerate(self.clusters):
+            request = state.request
+            if request is None or request.overdue:
+                continue
+            limit = TICK_CYCLES * (request.high + 1)
+            if cycle - request.edge > limit:
+                request.overdue = True
+                self.fail(cycle, cluster, LIFETIME,
+                          f"{request.kind} to {request.payload} raised in cycle {request.edge + 1} "
+                          f"still high after {limit} cycles")
+
+    def _hold(self, cycle):
+        return max(state.hold(cycle) for state in self.clusters)
+
+    def _holders(self, cycle):
+        return tuple((cluster, state.request or state.drain.request)
+                     for cluster, state in enumerate(self.clusters)
+                     if state.hold(cycle) == HELD)
+
+    # ========================================================================
+    # Register bus and commits
+    # ========================================================================
+    def _apb_access(self, cycle, port):
+        if not (port.psel and port.penable and port.pready):
+            return
+        if port.pwrite:
+            if not port.pslverr and port.pstrb == FULL_STROBE:
+                self.pending_write = (port.paddr, port.pwdata)
+        elif port.paddr == CTRL_ADDRESS and not port.pslverr:
+            self._commit_read(cycle, port.prdata & 1)
+
+    def _apply_write(self, address, data):
+        if address == CTRL_ADDRESS and data & 1:
+            self.banks = [replace(bank, main_pending=True,
+                                  table_pending=bank.table_pending or bank.table_written)
+                          for bank in self.banks]
+        elif OP_POINT_ADDRESS <= address < OP_POINT_ADDRESS + 4 * NUM_OP_POINTS:
+            self.program_table[(address - OP_POINT_ADDRESS) // 4] = (data & 0xFF, data >> 8 & 0xFF)
+            self.banks = [replace(bank, table_written=True) for bank in self.banks]
+        elif address == TIMEOUT_ADDRESS:
+            self.program_timeouts = (data & 0xFFFF, data >> 16 & 0xFFFF, self.program_timeouts[2])
+        elif address == DRAIN_ADDRESS:
+            self.program_timeouts = self.program_timeouts[:2] + (data & 0xFFFF,)
+
+    def _boundary(self, edge, hold):
+        """Boundary edge ending cycle `edge`, with the commit hold of that cycle."""
+        table = tuple(self.program_table)
+        holders = self._holders(edge) if hold == HELD else ()
+        banks = []
+        main_commit = False
+        for bank in self.banks:
+            main_commit = main_commit or bank.main_pending
+            bank = replace(bank, main_pending=False)
+            if not bank.table_pending:
+                banks.append(bank)
+                continue
+            committed = replace(bank, table=table, table_pending=False, table_written=False, held=())
+            if hold == CLEAR:
+                banks.append(committed)
+            elif hold == HELD:
+                banks.append(replace(bank, held=bank.held + ((edge, holders),)))
+            else:
+                banks.extend((committed, bank))
+        if any(bank.table_pending for bank in self.banks):
+            self.table_commits += hold != HELD
+            self.held_boundaries += hold != CLEAR
+        self.banks = self._merge(banks)
+
+        # A main commit held along with the table keeps the old timeouts possible
+        if main_commit:
+            force = {self.program_timeouts}
+            if hold != CLEAR:
+                force |= self.timeouts_in_force
+            self.timeouts_in_force = force
+            for state in self.clusters:
+                for wait in (state.request, state.drain):
+                    if wait is not None:
+                        wait.widen(force)
+
+    @staticmethod
+    def _merge(banks):
+        merged = {}
+        for bank in banks:
+            merged.setdefault(bank.key(), bank)
+        return list(merged.values())
+
+    def _commit_read(self, cycle, value):
+        """CTRL read whose setup phase was the cycle before `cycle`."""
+        self.commit_reads += 1
+        matching = [bank for bank in self.banks if bank.commit_bit == value]
+        if matching:
+            self.banks = matching
+            return
+        if value:
+            self.fail(cycle, None, COMMIT_MISSED,
+                      "CTRL.COMMIT reads 1 although every commit was due at an earlier boundary")
+            self.banks = [replace(bank, main_pending=True,
+                                  table_pending=bank.table_pending or bank.table_written)
+                          for bank in self.banks[:1]]
+            return
+
+        held = [bank.held for bank in self.banks if bank.held]
+        if held:
+            boundary, holders = held[0][0]
+            cluster, request = holders[0]
+            self.fail(boundary, cluster, COMMIT_HOLD,
+                      f"table commit made at or after the boundary ending cycle {boundary} while "
+                      f"the {request.kind} to {request.payload} raised in cycle {request.edge + 1} "
+                      f"was in flight (CTRL.COMMIT read 0 in cycle {cycle - 1})")
+        else:
+            self.fail(cycle, None, COMMIT_HOLD,
+                      "CTRL.COMMIT reads 0 while a commit written before is still due")
+        self.banks = [Bank(table=tuple(self.program_table))]
+
+
+# ============================================================================
+# Pin sources
+# ============================================================================
+class OrderingProbe:
+    """Samples the pins of the design once per cycle for a monitor."""
+
+    def __init__(self, dut, monitor=None):
+        self.dut = dut
+        self.monitor = monitor or OrderingMonitor()
+        self.port = PortSample()
+
+    def attach(self, clock):
+        clock.samplers.append(self.sample)
+
+    def sample(self, cycle):
+        dut = self.dut
+        last = self.port
+        port = PortSample(
+            rst_n=int(dut.rst_n.value),
+            freq_req=int(dut.freq_req.value),
+            freq_ratio=last.freq_ratio,
+            freq_lock=int(dut.freq_lock.value),
+            volt_req=int(dut.volt_req.value),
+            volt_target=last.volt_target,
+            volt_slew=last.volt_slew,
+            volt_done=int(dut.volt_done.value),
+            psel=int(dut.psel.value),
+        )
+        if port.freq_req != last.freq_req:
+            port.freq_ratio = int(dut.freq_ratio.value)
+        if port.volt_req != last.volt_req:
+            port.volt_target = int(dut.volt_target.value)
+            port.volt_slew = int(dut.volt_slew.value)
+        if port.psel:
+            port.penable = int(dut.penable.value)
+            port.pready = int(dut.pready.value)
+            if port.penable and port.pready:
+                port.pwrite = int(dut.pwrite.value)
+                port.paddr = int(dut.paddr.value)
+                port.pwdata = int(dut.pwdata.value)
+                port.pstrb = int(dut.pstrb.value)
+                port.prdata = int(dut.prdata.value)
+                port.pslverr = int(dut.pslverr.value)
+        self.port = port
+        self.monitor.sample(cycle, port)
+
+
+def replay(trace, monitor=None, tail=2):
+    """Run a recorded trace, a list of (cycle, {pin: value}) changes, through a monitor."""
+    monitor = monitor or OrderingMonitor()
+    changes = {}
+    for cycle, values in trace:
+        changes.setdefault(cycle, {}).update(values)
+    port = PortSample()
+    for cycle in range(max(changes) + tail + 1):
+        if cycle in changes:
+            port = replace(port, **changes[cycle])
+        monitor.sample(cycle, port)
+    return monitor

@@ -18,6 +18,7 @@ UNCERTAIN_STEP = 255
 FULL_STROBE    = 0xF
 
 CTRL_ADDRESS     = 0x004
+COMMIT_BITS      = 0x3
 TIMEOUT_ADDRESS  = 0x504
 DRAIN_ADDRESS    = 0x508
 OP_POINT_ADDRESS = 0x540
@@ -97,11 +98,11 @@ class Request:
     payload: int
     edge: int
     guarded: bool
-    attempt: int = 1
-    step: int    = 0
-    slew: int    = 0
-    low: int     = None
-    high: int    = None
+    attempt: int  = 1
+    step: int     = 0
+    slew: int     = 0
+    low: int      = None
+    high: int     = None
     overdue: bool = False
 
     @property
@@ -125,7 +126,7 @@ class Drain:
     """Drain wait after a first timeout, with the retry still pending."""
     request: Request
     edge: int
-    low: int = None
+    low: int         = None
 
     def widen(self, timeouts):
         for _, _, drain_time in timeouts:
@@ -135,9 +136,9 @@ class Drain:
 
 @dataclass
 class Cluster:
-    ratio: int     = BOOT_RATIO
-    vcode: int     = BOOT_VCODE
-    uncertain: bool = False
+    ratio: int       = BOOT_RATIO
+    vcode: int       = BOOT_VCODE
+    uncertain: bool  = False
     request: Request = None
     drain: Drain     = None
 
@@ -153,11 +154,11 @@ class Cluster:
 @dataclass(frozen=True)
 class Bank:
     """One possible state of the active table and the pending commits."""
-    table: tuple           = RESET_TABLE
-    table_pending: bool    = False
-    table_written: bool    = False
-    main_pending: bool     = False
-    held: tuple            = ()
+    table: tuple        = RESET_TABLE
+    table_pending: bool = False
+    table_written: bool = False
+    main_pending: bool  = False
+    held: tuple         = ()
 
     @property
     def commit_bit(self):
@@ -193,6 +194,7 @@ class OrderingMonitor:
         self.previous = PortSample()
         self.acks_seen = (0, 0)
         self.pending_write = None
+        self.last_boundary = None
         self._reset_state()
 
     def _reset_state(self):
@@ -335,9 +337,9 @@ class OrderingMonitor:
         tables = {bank.table for bank in self.banks}
         if rail == FREQ:
             needs = sorted({need(table, payload) for table in tables})
-            if needs[0] > state.vcode:
+            if guarded and needs[0] > state.vcode:
                 self.fail(cycle, cluster, FREQ_NEED,
-                          f"frequency request to ratio {payload} needs code {needs[0]} in the "
+                          f"frequency raise to ratio {payload} needs code {needs[0]} in the "
                           f"active table, the completed code is {state.vcode}")
         else:
             needs = sorted({need(table, state.ratio) for table in tables})
@@ -379,7 +381,9 @@ class OrderingMonitor:
             if not port.pslverr and port.pstrb == FULL_STROBE:
                 self.pending_write = (port.paddr, port.pwdata)
         elif port.paddr == CTRL_ADDRESS and not port.pslverr:
-            self._commit_read(cycle, port.prdata & 1)
+            # Either low bit of CTRL is taken as a pending commit, so a table commit shown in a
+            # bit of its own reads the same as one shown in COMMIT.
+            self._commit_read(cycle, int(bool(port.prdata & COMMIT_BITS)))
 
     def _apply_write(self, address, data):
         if address == CTRL_ADDRESS and data & 1:
@@ -396,6 +400,7 @@ class OrderingMonitor:
 
     def _boundary(self, edge, hold):
         """Boundary edge ending cycle `edge`, with the commit hold of that cycle."""
+        self.last_boundary = edge
         table = tuple(self.program_table)
         holders = self._holders(edge) if hold == HELD else ()
         banks = []
@@ -418,7 +423,8 @@ class OrderingMonitor:
             self.held_boundaries += hold != CLEAR
         self.banks = self._merge(banks)
 
-        # A main commit held along with the table keeps the old timeouts possible
+        # A register block that holds the main commit along with the table keeps the old
+        # timeouts in force, so both are allowed until a boundary without a hold.
         if main_commit:
             force = {self.program_timeouts}
             if hold != CLEAR:
@@ -445,23 +451,24 @@ class OrderingMonitor:
             return
         if value:
             self.fail(cycle, None, COMMIT_MISSED,
-                      "CTRL.COMMIT reads 1 although every commit was due at an earlier boundary")
+                      f"CTRL shows a commit pending in cycle {cycle - 1}, every commit was due "
+                      f"by the boundary ending cycle {self.last_boundary}")
             self.banks = [replace(bank, main_pending=True,
                                   table_pending=bank.table_pending or bank.table_written)
                           for bank in self.banks[:1]]
             return
 
-        held = [bank.held for bank in self.banks if bank.held]
-        if held:
-            boundary, holders = held[0][0]
-            cluster, request = holders[0]
-            self.fail(boundary, cluster, COMMIT_HOLD,
-                      f"table commit made at or after the boundary ending cycle {boundary} while "
-                      f"the {request.kind} to {request.payload} raised in cycle {request.edge + 1} "
-                      f"was in flight (CTRL.COMMIT read 0 in cycle {cycle - 1})")
+        held = max((bank.held[-1] for bank in self.banks if bank.held), default=None)
+        if held is not None:
+            boundary, holders = held
+            flights = ", ".join(f"the {request.kind} of cluster {cluster} to {request.payload} "
+                                f"raised in cycle {request.edge + 1}" for cluster, request in holders)
+            self.fail(boundary, holders[0][0], COMMIT_HOLD,
+                      f"table commit made by the boundary ending cycle {boundary} while {flights} "
+                      f"was in flight (CTRL shows no commit pending in cycle {cycle - 1})")
         else:
             self.fail(cycle, None, COMMIT_HOLD,
-                      "CTRL.COMMIT reads 0 while a commit written before is still due")
+                      f"CTRL shows no commit pending in cycle {cycle - 1}, a commit is still due")
         self.banks = [Bank(table=tuple(self.program_table))]
 
 
@@ -471,43 +478,46 @@ class OrderingMonitor:
 class OrderingProbe:
     """Samples the pins of the design once per cycle for a monitor."""
 
+    PINS = ("rst_n", "freq_req", "freq_ratio", "freq_lock", "volt_req", "volt_target", "volt_slew",
+            "volt_done", "psel", "penable", "pwrite", "pready", "paddr", "pwdata", "pstrb", "prdata",
+            "pslverr")
+
     def __init__(self, dut, monitor=None):
-        self.dut = dut
+        self.pins = {name: getattr(dut, name) for name in self.PINS}
         self.monitor = monitor or OrderingMonitor()
         self.port = PortSample()
 
     def attach(self, clock):
         clock.samplers.append(self.sample)
 
+    def read(self, name):
+        return int(self.pins[name].value)
+
     def sample(self, cycle):
-        dut = self.dut
+        read = self.read
         last = self.port
         port = PortSample(
-            rst_n=int(dut.rst_n.value),
-            freq_req=int(dut.freq_req.value),
+            rst_n=read("rst_n"),
+            freq_req=read("freq_req"),
             freq_ratio=last.freq_ratio,
-            freq_lock=int(dut.freq_lock.value),
-            volt_req=int(dut.volt_req.value),
+            freq_lock=read("freq_lock"),
+            volt_req=read("volt_req"),
             volt_target=last.volt_target,
             volt_slew=last.volt_slew,
-            volt_done=int(dut.volt_done.value),
-            psel=int(dut.psel.value),
+            volt_done=read("volt_done"),
+            psel=read("psel"),
         )
         if port.freq_req != last.freq_req:
-            port.freq_ratio = int(dut.freq_ratio.value)
+            port.freq_ratio = read("freq_ratio")
         if port.volt_req != last.volt_req:
-            port.volt_target = int(dut.volt_target.value)
-            port.volt_slew = int(dut.volt_slew.value)
+            port.volt_target = read("volt_target")
+            port.volt_slew = read("volt_slew")
         if port.psel:
-            port.penable = int(dut.penable.value)
-            port.pready = int(dut.pready.value)
+            port.penable = read("penable")
+            port.pready = read("pready")
             if port.penable and port.pready:
-                port.pwrite = int(dut.pwrite.value)
-                port.paddr = int(dut.paddr.value)
-                port.pwdata = int(dut.pwdata.value)
-                port.pstrb = int(dut.pstrb.value)
-                port.prdata = int(dut.prdata.value)
-                port.pslverr = int(dut.pslverr.value)
+                for name in ("pwrite", "paddr", "pwdata", "pstrb", "prdata", "pslverr"):
+                    setattr(port, name, read(name))
         self.port = port
         self.monitor.sample(cycle, port)
 

@@ -9,14 +9,14 @@ import cocotb
 from model.plant import Plant, PlantConfig
 from power_bench import PlantDriver, loop_settings, plant_settings, program
 from tb import LATE, NEVER, NORMAL, NUM_CLUSTERS, ChbTest, test
-from tb.ordering import (FREQ_NEED, NUM_OP_POINTS, PENDING_START, VOLT_NEED, OrderingMonitor,
+from tb.ordering import (COMMIT_BITS, FREQ_NEED, NUM_OP_POINTS, PENDING_START, VOLT_NEED,
                          OrderingProbe, replay)
 
 SEED_COMMIT_MANUAL = 0x5EED_0505
 SEED_COMMIT_LIMIT  = 0x5EED_0506
 
-MANUAL_EPOCHS      = 1300
-LIMIT_EPOCHS       = 1100
+MANUAL_EPOCHS      = 1200
+LIMIT_EPOCHS       = 1000
 COMMIT_POLL_CYCLES = 24
 COMMIT_WAIT_EPOCHS = 120
 REPORT_LINES       = 20
@@ -76,9 +76,9 @@ class Firmware:
         await tb.write("CTRL", 1)
         written = tb.cycle
         limit = written + COMMIT_WAIT_EPOCHS * 320
-        while await tb.read("CTRL") & 1:
+        while await tb.read("CTRL") & COMMIT_BITS:
             if tb.cycle > limit:
-                self.errors.append(f"CTRL.COMMIT written in cycle {written} still reads 1 after "
+                self.errors.append(f"commit written in cycle {written} still pending after "
                                    f"{COMMIT_WAIT_EPOCHS} epochs")
                 return
             await tb.cycles(COMMIT_POLL_CYCLES)

@@ -244,7 +244,7 @@ class OrderingMonitor:
             for cluster in range(NUM_CLUSTERS):
                 if both >> cluster & 1:
                     self.fail(cycle, cluster, ONE_REQUEST, "voltage and frequency requests both high")
-        if (edge - self.release) % EPOCH_CYCLES == EPOCH_CYCLES - 1:
+        if local % EPOCH_CYCLES == EPOCH_CYCLES - 1:
             self._boundary(edge, hold)
         if write is not None:
             self._apply_write(*write)

@@ -158,8 +158,8 @@ async def start_monitor(tb):
     for board in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
         board.enabled = False
 
-    # The port log feeds only the scoreboards switched off above, and it costs a
-    # third of the run time
+    # Unhook the port log, which only feeds the scoreboards switched off above and
+    # costs a third of the run time.
     tb.clock.samplers.remove(tb.ports._sample)
 
     probe = OrderingProbe(tb.dut)

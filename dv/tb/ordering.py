@@ -458,7 +458,8 @@ class OrderingMonitor:
                           for bank in self.banks[:1]]
             return
 
-        held = max((bank.held[-1] for bank in self.banks if bank.held), default=None)
+        held = max((bank.held[-1] for bank in self.banks if bank.held), default=None,
+                   key=lambda item: item[0])
         if held is not None:
             boundary, holders = held
             flights = ", ".join(f"the {request.kind} of cluster {cluster} to {request.payload} "

@@ -186,8 +186,10 @@ Each line below is a missed target or a known weakness.
   operating-point table reduced to two steps, timeouts of 0 to 3 visits and a slew of 0 or 1. The
   k-induction leans on helper invariants that read the ring and the schedule inside the
   sequencer. The proof lets the timeouts change in any cycle, more often than a commit can.
-- Mutants M11, M19 and M28 are not caught by any test. Each changes a constant-folded function or a
-  loop bound with no effect on the product configuration, and eqy proves each equivalent to the RTL.
+- Mutants M11, M19, M28 and M40 are not caught by any test. Each changes a constant-folded function
+  or a loop bound with no effect on the product configuration (M40 breaks the fraction of the boot
+  log frequency, which is zero for the product's boot ratio of 16), and eqy proves each equivalent
+  to the RTL.
   M32 is waived: it counts the DVFS timebase phase down instead of up, which passes phase 0 at the
   same visits, and eqy cannot pair the two phase encodings.
 - Coverage excludes 21 lines of constant functions that run only at elaboration

@@ -3,7 +3,8 @@
 # ============================================================================
 
 from model.fast_path import THERMAL_FRACTION
-from model.regs import IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_SENSOR_INVALID
+from model.regs import IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED, IRQ_SENSOR_INVALID
+from power_bench import cluster_activity, loop_settings, start_plant
 from tb import NUM_CLUSTERS, NUM_CORES, ChbTest, test
 
 EMERG_THRESHOLD  = 10
@@ -28,6 +29,15 @@ HOT_RISE_BIT     = 25
 CRIT_RISE_BIT    = 26
 INVALID_RISE_BIT = 27
 EXT_ACTIVE_BIT   = 24
+
+EXT_OUT_CRIT  = 0x1
+EXT_OUT_EMERG = 0x2
+EXT_OUT_LIMIT = 0x4
+EXT_OUT_FAULT = 0x8
+
+SEED_LIMIT_PLANT = 0x5EED_0A01
+PLANT_ACTIVITY   = 0.8
+LOW_LIMIT_W      = 1.0
 
 
 # ============================================================================
@@ -123,6 +133,12 @@ def stretch_changes(tb, cluster, since):
     return result
 
 
+def report_only(test, errors):
+    for line in errors[:30]:
+        test.logger.error(line)
+    assert not errors, f"{len(errors)} mismatches against the specification"
+
+
 async def wait_idle(tb, limit=4000):
     for _ in range(limit):
         if not tb.ports.throttle_word and not tb.ports.stretch:
@@ -211,6 +227,45 @@ class ResetThresholdsAtCodeZero(ChbTest):
             errors.append(f"critical at CRIT_LEVEL 0 gave throttle {tb.ports.cluster_throttle(2)}, "
                           f"ext_out {tb.ports.ext_out}")
         finish(self, tb, errors)
+
+
+@test()
+class CodeHeldThroughReset(ChbTest):
+    """Code 0 held through reset is an emergency from the second cycle out, with its IRQ edge."""
+
+    async def body(self, tb):
+        errors = []
+        cluster = 1
+        tb.cores.set_margin(4 * cluster + 2, 0)
+        tb.assert_reset()
+        await tb.cycles(5)
+        release = tb.clock.release()
+
+        # Read set up in cycle 1, the first cycle whose input register holds the code
+        value = await read_in(tb, MARGIN_STATE_ADDR, release + 1)
+        if value != 1 << (8 + cluster):
+            errors.append(f"MARGIN_STATE 0x{value:08x} in cycle 1, expected the emergency of "
+                          f"cluster {cluster} only")
+        await tb.until(release + 8)
+        rise = first_rise(tb, cluster, release - 1, EMERGENCY_LEVEL)
+        stretch = stretch_changes(tb, cluster, release - 1)
+        if rise != release + 2 or stretch[:1] != [(release + 2, 1)]:
+            errors.append(f"level 7 from {rise} and stretch {stretch[:1]}, expected both from "
+                          f"cycle 2 ({release + 2})")
+        status = await tb.read("IRQ_STATUS")
+        if status & 0x3 != 1 << IRQ_EMERGENCY:
+            errors.append(f"IRQ_STATUS 0x{status:04x}, expected EMERGENCY from the rise in cycle 1 "
+                          "and no DROOP_END")
+        tb.cores.set_margin(4 * cluster + 2, IDLE_CODE)
+        await tb.cycles(4)
+        value = await tb.read(f"MARGIN_LAST_EVENT{cluster}")
+        if value != 0:
+            errors.append(f"MARGIN_LAST_EVENT{cluster} 0x{value:08x}, expected start 0 and "
+                          "minimum 0")
+        count = await tb.read(f"DROOP_COUNT{cluster}")
+        if count != 1:
+            errors.append(f"DROOP_COUNT{cluster} {count} after the event, expected 1")
+        report_only(self, errors)
 
 
 # ============================================================================
@@ -579,6 +634,53 @@ class ExtPinEnableAndLatency(ChbTest):
         tb.sensors.set_ext_throttle(0)
         await wait_idle(tb)
         finish(self, tb, errors)
+
+
+@test()
+class ExtOutLimitSource(ChbTest):
+    """EXT_OUT_LIMIT drives ext_throttle_out one cycle after a window goes over its limit."""
+
+    async def body(self, tb):
+        errors = []
+
+        # The fast-path and interrupt models have no limit source, so the checks are explicit
+        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
+            scoreboard.enabled = False
+        await tb.write("THERMAL_CTRL", thermal_ctrl(ext_out_select=EXT_OUT_LIMIT))
+        await tb.write("IRQ_ENABLE", 1 << IRQ_LIMIT_EXCEEDED)
+        activity = cluster_activity([PLANT_ACTIVITY] * NUM_CLUSTERS)
+        settings = loop_settings(limit=(LOW_LIMIT_W, LOW_LIMIT_W))
+        _, driver, start = await start_plant(tb, activity, SEED_LIMIT_PLANT, settings)
+        await tb.epochs(6)
+        state = await tb.read("LIMIT_STATE")
+        die = driver.results[tb.epoch() - 2]["die"]
+        self.logger.info(f"plant die power {die:.1f} W against limits of {LOW_LIMIT_W} W, "
+                         f"LIMIT_STATE 0x{state:08x}")
+        if state & 0x3 != 0x3:
+            errors.append(f"LIMIT_STATE 0x{state:08x} with {die:.1f} W over both limits")
+
+        # ext_throttle_out rises with EXCEEDED_RISE, two cycles before irq
+        outs = [cycle for cycle, value in tb.ports.ext_out_log if value]
+        irqs = [cycle for cycle, value in tb.ports.irq_log if value]
+        if not outs or not irqs or outs[0] != irqs[0] - 2:
+            errors.append(f"ext_throttle_out from {outs[:1]}, irq from {irqs[:1]}, expected "
+                          "ext_throttle_out two cycles ahead")
+
+        # Select written while the limit is exceeded
+        for select, expected in ((EXT_OUT_CRIT | EXT_OUT_EMERG | EXT_OUT_FAULT, 0),
+                                 (EXT_OUT_LIMIT, 1), (0, 0), (0xF, 1)):
+            access = tb.cycle + 4
+            word = thermal_ctrl(ext_out_select=select)
+            await tb.apb.write_accepted_in(access, 0x180, word)
+            tb.regs.apb_write(0x180, word, 0xF, access)
+            before = tb.ports.ext_out
+            await tb.cycles(3)
+            changes = [(cycle, value) for cycle, value in tb.ports.ext_out_log if cycle > access]
+            wanted = [] if before == expected else [(access + 2, expected)]
+            if changes != wanted:
+                errors.append(f"EXT_OUT_SELECT 0x{select:x} written in cycle {access}: "
+                              f"ext_throttle_out changes {changes}, expected {wanted}")
+        report_only(self, errors)
 
 
 # ============================================================================

@@ -5,7 +5,8 @@
 from model.fast_path import THERMAL_FRACTION
 from model.regs import IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED, IRQ_SENSOR_INVALID
 from power_bench import cluster_activity, loop_settings, start_plant
-from tb import NUM_CLUSTERS, NUM_CORES, ChbTest, test
+from cocotb.triggers import RisingEdge, Timer
+from tb import NEVER, NUM_CLUSTERS, NUM_CORES, ChbTest, test
 
 EMERG_THRESHOLD  = 10
 WARN_THRESHOLD   = 30
@@ -36,6 +37,9 @@ EXT_OUT_LIMIT = 0x4
 EXT_OUT_FAULT = 0x8
 
 SEED_LIMIT_PLANT = 0x5EED_0A01
+
+RESET_EDGE_OFFSET_PS = 700
+RESET_SETTLE_PS      = 200
 PLANT_ACTIVITY   = 0.8
 LOW_LIMIT_W      = 1.0
 
@@ -982,3 +986,130 @@ class ControlAndStatusWrites(ChbTest):
         if value:
             errors.append(f"LNS_STATUS 0x{value:x} after a W1C of clear bits")
         finish(self, tb, errors)
+
+
+@test()
+class ResetClearsTableRecord(ChbTest):
+    """Reset forgets an OP_POINT write, and COMMIT reads 1 from the cycle after its write to 319."""
+
+    async def body(self, tb):
+        errors = []
+        await tb.write("OP_POINT5", (64 << 8) | 200)
+        await tb.cycles(4)
+        await tb.reset()
+        access = tb.cycle + 4
+        await tb.apb.write_accepted_in(access, 0x004, 1)
+        tb.regs.apb_write(0x004, 1, 0xF, access)
+        value = await read_in(tb, 0x004, access + 1)
+        if value != 1:
+            errors.append(f"CTRL 0x{value:x} in the cycle after COMMIT, expected 1 with the "
+                          "OP_POINT write lost in reset")
+
+        # Pending through cycle 319, then cleared by the boundary edge
+        for setup_epoch_cycle, expected in ((319, 0x3), (0, 0x0)):
+            await tb.write("OP_POINT5", (64 << 8) | 200)
+            await tb.commit()
+            boundary = tb.boundary_cycle()
+            setup = boundary if setup_epoch_cycle == 319 else boundary + 1
+            value = await read_in(tb, 0x004, setup)
+            if value != expected:
+                errors.append(f"CTRL 0x{value:x} in epoch cycle {setup_epoch_cycle}, "
+                              f"expected 0x{expected:x}")
+            await tb.epochs(1)
+        report_only(self, errors)
+
+
+@test()
+class PartialStrobeSideEffects(ChbTest):
+    """A write refused for its strobes neither clears status, counters and latches nor commits."""
+
+    async def body(self, tb):
+        errors = []
+        await tb.write("MARGIN_THRESHOLD2", EMERG_THRESHOLD << 8)
+        await tb.write("THERMAL_CTRL", thermal_ctrl(invalid_limit=1))
+        start_checkers(tb)
+        pulse_margin(tb, 9, tb.cycle + 3, [3])
+        tb.sensors.set_code(4, 300, 0)
+        await tb.cycles(24)
+        both = (1 << IRQ_DROOP_END) | (1 << IRQ_EMERGENCY)
+        cases = [("IRQ_STATUS", 0xFFFF_FFFF, 0x1), ("DROOP_COUNT2", 0, 0x3),
+                 ("SENSOR_INVALID", 1 << 4, 0x1), ("CTRL", 1, 0x1)]
+        before = {name: await tb.read(name) for name, _, _ in cases}
+        if before["IRQ_STATUS"] & both != both or before["DROOP_COUNT2"] != 1 \
+                or before["SENSOR_INVALID"] != 1 << 4:
+            errors.append(f"state before the writes {before}")
+        for name, data, strobe in cases:
+            error = await tb.write(name, data, strb=strobe)
+            if not error:
+                errors.append(f"{name} written with strobe {strobe:04b} without PSLVERR")
+        await tb.cycles(24)
+        for name, _, _ in cases:
+            value = await tb.read(name)
+            if value != before[name]:
+                errors.append(f"{name} 0x{value:x} after a refused write, before 0x{before[name]:x}")
+        await tb.epochs(1)
+        value = await tb.read("CTRL")
+        if value:
+            errors.append(f"CTRL 0x{value:x} after the boundary, expected no commit")
+        finish(self, tb, errors)
+
+
+@test()
+class ReadIgnoresStrobe(ChbTest):
+    """pstrb is ignored on reads."""
+
+    async def body(self, tb):
+        errors = []
+        await tb.write("DROOP_TIMING", 0x0123_0456)
+
+        # The master clears pstrb on the edge after each transfer, so set it once the bus is idle
+        await tb.cycles(2)
+        for strobe in (0xF, 0x5, 0x8):
+            tb.dut.pstrb.value = strobe
+            value, error = await tb.apb.read(0x144)
+            seen = tb.apb.last.strb
+            if error or value != 0x0123_0456 or seen != strobe:
+                errors.append(f"read with pstrb {strobe:04b} (sampled {seen:04b}): 0x{value:08x}, "
+                              f"PSLVERR {error}")
+            await tb.cycles(2)
+        report_only(self, errors)
+
+
+@test()
+class ResetAssertsAtOnce(ChbTest):
+    """Reset asserted between clock edges clears throttle, stretch, requests, irq and pins at once."""
+
+    async def body(self, tb):
+        errors = []
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(cluster, NEVER)
+        await tb.write("OP_POINT0", (70 << 8) | 255)
+        await tb.write("DVFS_TIMEOUT", (4000 << 16) | 4000)
+        await tb.write("DVFS_CTRL", 1)
+        await tb.write("MANUAL_RATIO_LO", 0x1414_1414)
+        await tb.write("MANUAL_RATIO_HI", 0x1414_1414)
+        await tb.commit_and_wait()
+        await tb.write("MARGIN_THRESHOLD0", EMERG_THRESHOLD << 8)
+        await tb.write("THERMAL_CTRL", thermal_ctrl(ext_out_select=EXT_OUT_EMERG))
+        await tb.write("IRQ_ENABLE", 1 << IRQ_EMERGENCY)
+        tb.cores.set_margin(0, 3)
+        await tb.cycles(30)
+
+        dut = tb.dut
+        ports = ("issue_throttle", "clock_stretch", "volt_req", "freq_req", "ext_throttle_out", "irq",
+                 "pready")
+        active = {name: int(getattr(dut, name).value) for name in ports}
+        if not all(active[name] for name in ports if name != "freq_req"):
+            errors.append(f"outputs before reset {active}")
+        await RisingEdge(dut.clk)
+        await Timer(RESET_EDGE_OFFSET_PS, unit="ps")
+        tb.assert_reset()
+        await Timer(RESET_SETTLE_PS, unit="ps")
+        seen = {name: int(getattr(dut, name).value) for name in ports}
+        if any(seen.values()):
+            errors.append(f"{RESET_SETTLE_PS} ps after reset, before any clock edge: {seen}")
+        tb.cores.set_margin(0, IDLE_CODE)
+        await tb.cycles(4)
+        tb.clock.release()
+        await tb.cycles(4)
+        report_only(self, errors)

@@ -401,6 +401,93 @@ class DroopEventStatus(ChbTest):
         finish(self, tb, errors)
 
 
+@test()
+class DebounceChangedInRun(ChbTest):
+    """DEBOUNCE present in the cycle before a run sets that run, and a change applies from the next."""
+
+    async def body(self, tb):
+        errors = []
+        core, cluster, slow, fast = 9, 2, 6, 2
+        await program(tb, debounce=slow, warn_level=3, hold=0, dwell=1)
+        start_checkers(tb)
+
+        # Written in the cycle before the run, in its first cycle and inside it. The last two
+        # runs also read the fall, which counts the new value from the end of the run.
+        trials = [(-1, fast, None), (0, slow, None), (2, slow, (20 + fast, 1 << cluster)),
+                  (2, slow, (21 + fast, 1 << (16 + cluster)))]
+        for offset, length, fall in trials:
+            await tb.write("MARGIN_DEBOUNCE", slow)
+            drive = tb.cycle + 6
+            pulse_margin(tb, core, drive, [25] * 20)
+            await tb.apb.write_accepted_in(drive + offset, 0x100, fast)
+            tb.regs.apb_write(0x100, fast, 0xF, drive + offset)
+            await tb.until(drive + 16)
+            rise = first_rise(tb, cluster, drive, 3)
+            if rise != drive + length + 2:
+                errors.append(f"DEBOUNCE {fast} written in cycle drive {offset:+d}: warning level "
+                              f"from drive + {rise - drive if rise else None}, expected "
+                              f"drive + {length + 2}")
+            if fall is not None:
+                await expect_in(tb, errors, "MARGIN_STATE", MARGIN_STATE_ADDR, drive + fall[0],
+                                fall[1], f"fall after DEBOUNCE {fast} written inside the run")
+            await tb.cycles(30)
+            await wait_idle(tb)
+        finish(self, tb, errors)
+
+
+@test()
+class EventContinuesInTail(ChbTest):
+    """A raw warning inside the debounced tail continues the event and can lower its minimum."""
+
+    async def body(self, tb):
+        errors = []
+        core, cluster = 14, 3
+        await program(tb, debounce=3)
+        start_checkers(tb)
+        drive = tb.cycle + 6
+        pulse_margin(tb, core, drive, [20] * 5 + [IDLE_CODE] * 2 + [15] * 2)
+        start = (local(tb, drive + 1) >> 3) & TIMESTAMP_MASK
+        await expect_in(tb, errors, "MARGIN_STATE", MARGIN_STATE_ADDR, drive + 13,
+                        1 << (16 + cluster), "end of an event with two bursts")
+        await tb.cycles(4)
+        value = await tb.read(f"MARGIN_LAST_EVENT{cluster}")
+        count = await tb.read(f"DROOP_COUNT{cluster}")
+        if (value, count) != ((start << 6) | 15, 1):
+            errors.append(f"MARGIN_LAST_EVENT{cluster} 0x{value:08x} and DROOP_COUNT{cluster} "
+                          f"{count}, expected 0x{(start << 6) | 15:08x} and one event")
+        finish(self, tb, errors)
+
+
+@test()
+class EmergencyEdgePerCluster(ChbTest):
+    """The EMERGENCY interrupt takes the rise of each cluster, also while another is in emergency."""
+
+    async def body(self, tb):
+        errors = []
+        await program(tb, hold=0, dwell=1)
+        await tb.write("IRQ_ENABLE", 1 << IRQ_EMERGENCY)
+        start_checkers(tb)
+        tb.cores.set_margin(0, 3)
+        await tb.cycles(8)
+        await tb.write("IRQ_STATUS", 1 << IRQ_EMERGENCY)
+        await tb.cycles(8)
+        value = await tb.read("IRQ_STATUS")
+        if value >> IRQ_EMERGENCY & 1 or tb.ports.irq:
+            errors.append(f"IRQ_STATUS 0x{value:04x}, irq {tb.ports.irq} with cluster 0 still "
+                          "in emergency")
+
+        drive = tb.cycle + 4
+        pulse_margin(tb, 21, drive, [3])
+        await tb.until(drive + 6)
+        rises = [cycle for cycle, level in tb.ports.irq_log if level and cycle > drive]
+        if rises[:1] != [drive + 3]:
+            errors.append(f"emergency of cluster 5 from cycle {drive + 1}: irq from {rises[:1]}, "
+                          f"expected {drive + 3}")
+        tb.cores.set_margin(0, IDLE_CODE)
+        await wait_idle(tb)
+        finish(self, tb, errors)
+
+
 # ============================================================================
 # Droop sequencer
 # ============================================================================
@@ -423,6 +510,34 @@ class ReleaseSlotsFromReset(ChbTest):
         seen = falls(tb, cluster, drive)
         if seen != expected:
             errors.append(f"steps of cluster {cluster} in {seen}, expected {expected}")
+        finish(self, tb, errors)
+
+
+@test()
+class HoldWrittenBeforeFirstVisit(ChbTest):
+    """HOLD written between the restart and visit 1 is the one used, and DWELL 0 acts as 1."""
+
+    async def body(self, tb):
+        errors = []
+        cluster, round_cycles = 3, 64
+        await tb.write(f"MARGIN_THRESHOLD{cluster}", EMERG_THRESHOLD << 8)
+        await tb.write("DROOP_TIMING", (0 << 16) | 5)
+        start_checkers(tb)
+
+        # SLOT_LEN 8 since reset: cluster 3 is visited at 24 mod 64
+        visit = next_phase(tb, tb.cycle + 6, 8 * cluster, round_cycles)
+        pulse_margin(tb, 4 * cluster, visit, [3])
+        restart = visit + 1
+        access = restart + 10
+        await tb.apb.write_accepted_in(access, 0x144, (0 << 16) | 1)
+        tb.regs.apb_write(0x144, (0 << 16) | 1, 0xF, access)
+        expected = [visit + 2 * round_cycles + 1 + round_cycles * step
+                    for step in range(EMERGENCY_LEVEL)]
+        await tb.until(expected[-1] + 4)
+        seen = falls(tb, cluster, visit)
+        if seen != expected:
+            errors.append(f"steps in {seen}, expected {expected} from HOLD 1 read at visit 1 "
+                          "and DWELL 0")
         finish(self, tb, errors)
 
 
@@ -732,9 +847,11 @@ class FirstValidSampleLoads(ChbTest):
         await program(tb, crit_level=2, hold=0, dwell=1, slot_len=1)
         await tb.write("THERMAL_HOT", (590 << 16) | 600)
         await tb.write("THERMAL_CRIT", (890 << 16) | 900)
-        await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=7))
+        await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=7, ext_out_select=EXT_OUT_CRIT))
         start_checkers(tb)
         await tb.cycles(60)
+        if not tb.ports.ext_out:
+            errors.append("ext_throttle_out low with EXT_OUT_CRIT and two invalid latches set")
 
         state = await tb.read("THERMAL_STATE")
         expected = (0x30 << 8) | (0x30 << 16)
@@ -769,6 +886,45 @@ class FirstValidSampleLoads(ChbTest):
         if state & (1 << (8 + 4) | 1 << (16 + 4)):
             errors.append(f"after the clear: THERMAL_STATE 0x{state:08x}, expected sensor 4 "
                           "neither critical nor invalid at code 650")
+        finish(self, tb, errors)
+
+
+@test()
+class ThresholdsOnInvalidSamples(ChbTest):
+    """States follow the thresholds at invalid samples too, but not before the first valid one."""
+
+    async def body(self, tb):
+        errors = []
+        sensor = 2
+        tb.sensors.set_code(sensor, 650, 0)
+        await tb.reset()
+        await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=0, invalid_limit=255))
+        await tb.write("THERMAL_HOT", 0)
+        await tb.write("THERMAL_CRIT", 0)
+        start_checkers(tb)
+        await tb.cycles(24)
+        state = await tb.read("THERMAL_STATE")
+        others = 0xFF & ~(1 << sensor)
+        if state & 0xFFFF != others | (others << 8):
+            errors.append(f"thresholds 0 before a valid sample of sensor {sensor}: THERMAL_STATE "
+                          f"0x{state:08x}, expected 0x{others | (others << 8):04x}")
+
+        # First valid sample, then invalid again with the thresholds moved around T = 650
+        tb.sensors.set_code(sensor, 650, 1)
+        await tb.write("THERMAL_CRIT", (690 << 16) | 700)
+        await tb.cycles(16)
+        tb.sensors.set_code(sensor, 650, 0)
+        await tb.cycles(16)
+        for hot_set, hot_clear, expected in ((700, 660, 0), (640, 600, 1), (700, 660, 0)):
+            await tb.write("THERMAL_HOT", (hot_clear << 16) | hot_set)
+            await tb.cycles(16)
+            state = await tb.read("THERMAL_STATE")
+            temperature = await tb.read(f"THERMAL_TEMP{sensor}")
+            if (state >> sensor & 1, temperature) != (expected, 650):
+                errors.append(f"HOT {hot_set}/{hot_clear} with sensor {sensor} invalid at T 650: "
+                              f"hot {state >> sensor & 1}, THERMAL_TEMP {temperature}, expected "
+                              f"hot {expected}")
+            errors.extend(await tb.compare_status(["THERMAL_STATE"]))
         finish(self, tb, errors)
 
 
@@ -845,6 +1001,11 @@ class ThermalRisePulses(ChbTest):
         await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=0, invalid_limit=1))
         start_checkers(tb)
         tb.sensors.set_code(sensor, 500)
+
+        # Sensor 5 stays hot and critical and sensor 6 invalid, so each pulse follows a bit of its own
+        tb.sensors.set_code(5, 750)
+        tb.sensors.set_code(6, 500, 0)
+        background = (1 << 5) | (1 << (8 + 5)) | (1 << (8 + 6)) | (1 << (16 + 6))
         cases = [
             ("hot", (650, 1), (1 << HOT_RISE_BIT) | (1 << sensor)),
             ("critical", (750, 1), (1 << HOT_RISE_BIT) | (1 << CRIT_RISE_BIT) | (1 << sensor)
@@ -858,7 +1019,7 @@ class ThermalRisePulses(ChbTest):
                 sample = next_phase(tb, tb.cycle + 4, sensor)
                 tb.sensors.at(sample, lambda code=code, valid=valid: tb.sensors.set_code(sensor, code, valid))
                 rising = (1 << HOT_RISE_BIT) | (1 << CRIT_RISE_BIT) | (1 << INVALID_RISE_BIT)
-                expected = {1: 0, 2: first}.get(offset, first & ~rising)
+                expected = background | {1: 0, 2: first}.get(offset, first & ~rising)
                 await expect_in(tb, errors, "THERMAL_STATE", THERMAL_STATE_ADDR, sample + offset,
                                 expected, f"{name} sample in cycle {sample}")
                 await tb.cycles(4)

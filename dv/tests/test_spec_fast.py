@@ -3,8 +3,9 @@
 # ============================================================================
 
 from model.fast_path import THERMAL_FRACTION
-from model.regs import IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED, IRQ_SENSOR_INVALID
+from model.regs import ADDRESS_SPACE, IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED, IRQ_SENSOR_INVALID
 from power_bench import cluster_activity, loop_settings, start_plant
+import cocotb
 from cocotb.triggers import RisingEdge, Timer
 from tb import NEVER, NUM_CLUSTERS, NUM_CORES, ChbTest, test
 
@@ -697,6 +698,44 @@ class StretchOnlyFromEmergency(ChbTest):
         finish(self, tb, errors)
 
 
+@test()
+class LevelSettingTakesEffect(ChbTest):
+    """A higher WARN_LEVEL, CRIT_LEVEL or EXT_LEVEL under an active source applies one cycle later."""
+
+    async def body(self, tb):
+        errors = []
+        await program(tb, debounce=1, warn_level=2, crit_level=2, ext_level=2, hold=0, dwell=1)
+        await tb.write("THERMAL_CRIT", (690 << 16) | 700)
+        await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=0, ext_in_enable=1))
+        start_checkers(tb)
+        cases = [("WARN_LEVEL", 0, 0), ("CRIT_LEVEL", 4, 5), ("EXT_LEVEL", 8, 0)]
+        for name, shift, cluster in cases:
+            if name == "WARN_LEVEL":
+                tb.cores.set_margin(0, 20)
+            elif name == "CRIT_LEVEL":
+                tb.sensors.set_code(cluster, 720)
+            else:
+                tb.sensors.set_ext_throttle(1)
+            await tb.cycles(24)
+            word = (2 << 8) | (2 << 4) | 2
+            word = (word & ~(0x7 << shift)) | (6 << shift)
+            access = tb.cycle + 4
+            await tb.apb.write_accepted_in(access, 0x140, word)
+            tb.regs.apb_write(0x140, word, 0xF, access)
+            await tb.cycles(4)
+            rise = first_rise(tb, cluster, access, 6)
+            if rise != access + 2:
+                errors.append(f"{name} 6 written in cycle {access} under its source: level 6 from "
+                              f"{rise}, expected {access + 2}")
+            tb.cores.set_margin(0, IDLE_CODE)
+            tb.sensors.set_code(cluster, 300)
+            tb.sensors.set_ext_throttle(0)
+            await tb.write("DROOP_LEVEL", (2 << 8) | (2 << 4) | 2)
+            await tb.cycles(24)
+            await wait_idle(tb)
+        finish(self, tb, errors)
+
+
 # ============================================================================
 # External pins
 # ============================================================================
@@ -832,6 +871,36 @@ class InvalidLimitWidth(ChbTest):
             tb.sensors.set_code(sensor, 300, 1)
             await tb.write("SENSOR_INVALID", 1 << sensor)
             await wait_idle(tb)
+        finish(self, tb, errors)
+
+
+@test()
+class InvalidLimitLowered(ChbTest):
+    """An invalid sample that brings the count above a lowered INVALID_LIMIT sets the latch."""
+
+    async def body(self, tb):
+        errors = []
+        sensor = 6
+        await program(tb, crit_level=3, hold=0, dwell=1)
+        await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=0, invalid_limit=10))
+        start_checkers(tb)
+        first = next_phase(tb, tb.cycle + 4, sensor)
+        tb.sensors.at(first, lambda: tb.sensors.set_code(sensor, 300, 0))
+
+        # Lowered to 3 after the sixth invalid sample, so the seventh sets the latch
+        access = first + 8 * 5 + 3
+        word = thermal_ctrl(filter_shift=0, invalid_limit=3)
+        await tb.apb.write_accepted_in(access, 0x180, word)
+        tb.regs.apb_write(0x180, word, 0xF, access)
+        seventh = first + 8 * 6
+        await tb.until(seventh + 8)
+        rise = first_rise(tb, sensor, first, 3)
+        if rise != seventh + 3:
+            errors.append(f"INVALID_LIMIT lowered from 10 to 3 after six invalid samples: critical "
+                          f"level from {rise}, expected {seventh + 3} from the seventh sample")
+        tb.sensors.set_code(sensor, 300, 1)
+        await tb.write("SENSOR_INVALID", 1 << sensor)
+        await wait_idle(tb)
         finish(self, tb, errors)
 
 
@@ -1273,4 +1342,49 @@ class ResetAssertsAtOnce(ChbTest):
         await tb.cycles(4)
         tb.clock.release()
         await tb.cycles(4)
+        report_only(self, errors)
+
+
+@test()
+class EveryOffsetDecoded(ChbTest):
+    """Every byte address reads with PSLVERR exactly when undefined, and undefined ones read 0."""
+
+    async def body(self, tb):
+        errors = []
+        for address in range(ADDRESS_SPACE):
+            value, error = await tb.apb.read(address)
+            undefined = tb.regs.read_error(address)
+            if error != undefined or undefined and value:
+                errors.append(f"read 0x{address:03x}: PSLVERR {error}, data 0x{value:08x}, "
+                              f"{'undefined' if undefined else 'defined'}")
+            if undefined and not address % 4:
+                if not await tb.apb.write(address, 0xFFFF_FFFF):
+                    errors.append(f"write 0x{address:03x}: undefined without PSLVERR")
+        report_only(self, errors)
+
+
+@test()
+class RefusedAcrossResetCommit(ChbTest):
+    """A COMMIT or an OP_POINT write set up in reset is refused and leaves nothing pending."""
+
+    async def body(self, tb):
+        errors = []
+        for name, value in (("CTRL", 1), ("OP_POINT3", (64 << 8) | 100)):
+            tb.assert_reset()
+            await tb.cycles(5)
+            release = tb.clock.release()
+            transfer = cocotb.start_soon(tb.write(name, value))
+            error = await transfer
+            done = tb.apb.last
+            if not done.spans_reset or not error or done.cycle != release + 1:
+                errors.append(f"{name} set up in reset: PSLVERR {error}, completed in "
+                              f"{done.cycle}, expected PSLVERR in {release + 1}")
+            if name == "OP_POINT3":
+                await tb.commit()
+            control = await tb.read("CTRL")
+            expected = 1 if name == "OP_POINT3" else 0
+            if control != expected:
+                errors.append(f"{name} refused across reset: CTRL 0x{control:x}, expected "
+                              f"0x{expected:x}")
+            await tb.cycles(4)
         report_only(self, errors)

@@ -543,6 +543,56 @@ class HoldWrittenBeforeFirstVisit(ChbTest):
 
 
 @test()
+class SlotShrinkExact(ChbTest):
+    """SLOT_LEN 20 from slot 0 of round two, then 3 after ten cycles of slot 1, ends slot 1 at once."""
+
+    async def body(self, tb):
+        errors = []
+        cluster = 2
+        await tb.write(f"MARGIN_THRESHOLD{cluster}", EMERG_THRESHOLD << 8)
+        await tb.write("DROOP_TIMING", (1 << 16) | 0)
+        start_checkers(tb)
+        release = tb.clock.release_cycle
+
+        # Slots of 8 until local cycle 63, slot 0 of 20 from 64 and slot 1 from 84
+        await tb.apb.write_accepted_in(release + 63, 0x148, 20)
+        tb.regs.apb_write(0x148, 20, 0xF, release + 63)
+        pulse_margin(tb, 4 * cluster, release + 78, [3])
+
+        # Length 3 present from 94, the eleventh cycle of slot 1: slot 2 starts in 95
+        await tb.apb.write_accepted_in(release + 93, 0x148, 3)
+        tb.regs.apb_write(0x148, 3, 0xF, release + 93)
+        expected = [release + 96 + 24 * step for step in range(EMERGENCY_LEVEL)]
+        await tb.until(expected[-1] + 4)
+        seen = falls(tb, cluster, release + 78)
+        if seen != expected:
+            errors.append(f"steps of cluster {cluster} in local cycles "
+                          f"{[local(tb, cycle) for cycle in seen]}, expected "
+                          f"{[local(tb, cycle) for cycle in expected]}")
+        finish(self, tb, errors)
+
+
+@test()
+class RestartOnVisit(ChbTest):
+    """A visit in the restart cycle is not counted, so HOLD 0 steps at the next visit."""
+
+    async def body(self, tb):
+        errors = []
+        cluster, round_cycles = 6, 64
+        await tb.write(f"MARGIN_THRESHOLD{cluster}", EMERG_THRESHOLD << 8)
+        await tb.write("DROOP_TIMING", (1 << 16) | 0)
+        start_checkers(tb)
+        visit = next_phase(tb, tb.cycle + 6, 8 * cluster, round_cycles)
+        pulse_margin(tb, 4 * cluster + 1, visit - 1, [3])
+        expected = [visit + round_cycles + 1 + round_cycles * step for step in range(EMERGENCY_LEVEL)]
+        await tb.until(expected[-1] + 4)
+        seen = falls(tb, cluster, visit)
+        if seen != expected:
+            errors.append(f"restart in the visit of cycle {visit}: steps in {seen}, expected {expected}")
+        finish(self, tb, errors)
+
+
+@test()
 class HoldDwellUpperBits(ChbTest):
     """HOLD 256, DWELL 257 and SLOT_LEN 129 use their upper bits."""
 

@@ -2,12 +2,21 @@
 # test_spec_fast.py : fast-path and register rules at the top level
 # ============================================================================
 
-from model.fast_path import THERMAL_FRACTION
-from model.regs import ADDRESS_SPACE, IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED, IRQ_SENSOR_INVALID
-from power_bench import cluster_activity, loop_settings, start_plant
+import json
+from pathlib import Path
+
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
+
+from model.fast_path import THERMAL_FRACTION
+from model.regs import (ADDRESS_SPACE, IRQ_DROOP_END, IRQ_EMERGENCY, IRQ_LIMIT_EXCEEDED,
+                        IRQ_SENSOR_INVALID)
+from power_bench import cluster_activity, loop_settings, start_plant
 from tb import NEVER, NUM_CLUSTERS, NUM_CORES, ChbTest, test
+
+CASES = Path(__file__).resolve().parent / "cases"
+
+SEED_LIMIT_PLANT = 0x5EED_0A01
 
 EMERG_THRESHOLD  = 10
 WARN_THRESHOLD   = 30
@@ -17,9 +26,16 @@ SENSORS_PER_SCAN = 8
 TIMESTAMP_MASK   = (1 << 23) - 1
 FULL_RANGE_LOW   = 1
 FULL_RANGE_HIGH  = 1022
+PLANT_ACTIVITY   = 0.8
+LOW_LIMIT_W      = 1.0
 
 # Valid samples until a full-range step is reached, per FILTER_SHIFT
 FULL_RANGE_SAMPLES = [1, 17, 39, 78, 149, 281, 521, 958]
+
+# Reset is asserted this long after a rising edge and the outputs are sampled
+# this long after it, both well before the next edge
+RESET_EDGE_OFFSET_PS = 700
+RESET_SETTLE_PS      = 200
 
 MARGIN_STATE_ADDR   = 0x600
 LAST_EVENT_ADDR     = 0x620
@@ -27,22 +43,15 @@ THERMAL_TEMP_ADDR   = 0x680
 THERMAL_STATE_ADDR  = 0x6A0
 SENSOR_INVALID_ADDR = 0x6A4
 
+EXT_ACTIVE_BIT   = 24
 HOT_RISE_BIT     = 25
 CRIT_RISE_BIT    = 26
 INVALID_RISE_BIT = 27
-EXT_ACTIVE_BIT   = 24
 
 EXT_OUT_CRIT  = 0x1
 EXT_OUT_EMERG = 0x2
 EXT_OUT_LIMIT = 0x4
 EXT_OUT_FAULT = 0x8
-
-SEED_LIMIT_PLANT = 0x5EED_0A01
-
-RESET_EDGE_OFFSET_PS = 700
-RESET_SETTLE_PS      = 200
-PLANT_ACTIVITY   = 0.8
-LOW_LIMIT_W      = 1.0
 
 
 # ============================================================================
@@ -69,13 +78,17 @@ def start_checkers(tb):
     tb.irq.start()
 
 
-def finish(test, tb, errors):
+def report(test, errors):
     for line in errors[:30]:
         test.logger.error(line)
+    assert not errors, f"{len(errors)} mismatches against the specification"
+
+
+def finish(test, tb, errors):
     tb.fast_path.check()
     tb.release.check()
     tb.irq.check()
-    assert not errors, f"{len(errors)} mismatches against the specification"
+    report(test, errors)
 
 
 def local(tb, cycle):
@@ -138,12 +151,6 @@ def stretch_changes(tb, cluster, since):
     return result
 
 
-def report_only(test, errors):
-    for line in errors[:30]:
-        test.logger.error(line)
-    assert not errors, f"{len(errors)} mismatches against the specification"
-
-
 async def wait_idle(tb, limit=4000):
     for _ in range(limit):
         if not tb.ports.throttle_word and not tb.ports.stretch:
@@ -202,7 +209,8 @@ class ResetThresholdsAtCodeZero(ChbTest):
         pulse_margin(tb, 5, drive, [1] * 4)
         await tb.until(drive + 10)
         if cluster_levels(tb, 1, drive):
-            errors.append(f"code 1 at reset thresholds moved cluster 1: {cluster_levels(tb, 1, drive)}")
+            errors.append(f"code 1 at reset thresholds moved cluster 1: "
+                          f"{cluster_levels(tb, 1, drive)}")
 
         # Code 0 meets the emergency threshold 0
         drive = tb.cycle + 4
@@ -241,6 +249,7 @@ class CodeHeldThroughReset(ChbTest):
     async def body(self, tb):
         errors = []
         cluster = 1
+        start_checkers(tb)
         tb.cores.set_margin(4 * cluster + 2, 0)
         tb.assert_reset()
         await tb.cycles(5)
@@ -270,7 +279,7 @@ class CodeHeldThroughReset(ChbTest):
         count = await tb.read(f"DROOP_COUNT{cluster}")
         if count != 1:
             errors.append(f"DROOP_COUNT{cluster} {count} after the event, expected 1")
-        report_only(self, errors)
+        finish(self, tb, errors)
 
 
 # ============================================================================
@@ -404,7 +413,7 @@ class DroopEventStatus(ChbTest):
 
 @test()
 class DebounceChangedInRun(ChbTest):
-    """DEBOUNCE present in the cycle before a run sets that run, and a change applies from the next."""
+    """The DEBOUNCE of the cycle before a run sets that run, and a change waits for the next."""
 
     async def body(self, tb):
         errors = []
@@ -461,7 +470,7 @@ class EventContinuesInTail(ChbTest):
 
 @test()
 class EmergencyEdgePerCluster(ChbTest):
-    """The EMERGENCY interrupt takes the rise of each cluster, also while another is in emergency."""
+    """The EMERGENCY interrupt takes the rise of each cluster, also with another in emergency."""
 
     async def body(self, tb):
         errors = []
@@ -544,7 +553,7 @@ class HoldWrittenBeforeFirstVisit(ChbTest):
 
 @test()
 class SlotShrinkExact(ChbTest):
-    """SLOT_LEN 20 from slot 0 of round two, then 3 after ten cycles of slot 1, ends slot 1 at once."""
+    """SLOT_LEN 3 written after ten cycles of a 20-cycle slot ends that slot at once."""
 
     async def body(self, tb):
         errors = []
@@ -584,11 +593,13 @@ class RestartOnVisit(ChbTest):
         start_checkers(tb)
         visit = next_phase(tb, tb.cycle + 6, 8 * cluster, round_cycles)
         pulse_margin(tb, 4 * cluster + 1, visit - 1, [3])
-        expected = [visit + round_cycles + 1 + round_cycles * step for step in range(EMERGENCY_LEVEL)]
+        expected = [visit + round_cycles + 1 + round_cycles * step
+                    for step in range(EMERGENCY_LEVEL)]
         await tb.until(expected[-1] + 4)
         seen = falls(tb, cluster, visit)
         if seen != expected:
-            errors.append(f"restart in the visit of cycle {visit}: steps in {seen}, expected {expected}")
+            errors.append(f"restart in the visit of cycle {visit}: steps in {seen}, "
+                          f"expected {expected}")
         finish(self, tb, errors)
 
 
@@ -697,7 +708,8 @@ class LevelEqualRestartsHold(ChbTest):
         await tb.until(end)
         levels = cluster_levels(tb, cluster, drive)
         if [level for _, level in levels] != [7, 6, 5, 4]:
-            errors.append(f"levels during the warning {levels}, expected 7, 6, 5, 4 and a hold at 4")
+            errors.append(f"levels during the warning {levels}, expected 7, 6, 5, 4 and a hold "
+                          "at 4")
         seven_to_six = next((cycle for cycle, level in levels if level == 6), None)
         stretch = stretch_changes(tb, cluster, drive)
         if [bit for _, bit in stretch] != [1, 0] or stretch[1][0] != seven_to_six:
@@ -706,7 +718,7 @@ class LevelEqualRestartsHold(ChbTest):
 
         # The last restart is the last cycle of the debounced warning, in end + 1
         await wait_idle(tb)
-        after = [cycle for cycle in falls(tb, cluster, end)]
+        after = falls(tb, cluster, end)
         if not after or not period + 1 <= after[0] - 1 - (end + 1) <= 2 * period:
             errors.append(f"first step after the warning in {after[:1]}, expected "
                           f"{period + 1} to {2 * period} cycles after cycle {end + 1}")
@@ -739,8 +751,8 @@ class StretchOnlyFromEmergency(ChbTest):
         released = tb.cycle
         tb.sensors.set_ext_throttle(0)
         await wait_idle(tb)
-        seven_to_six = next((cycle for cycle, level in cluster_levels(tb, 3, released) if level == 6),
-                            None)
+        seven_to_six = next((cycle for cycle, level in cluster_levels(tb, 3, released)
+                             if level == 6), None)
         stretch = stretch_changes(tb, 3, since)
         if stretch != [(drive + 2, 1), (seven_to_six, 0)]:
             errors.append(f"cluster 3 stretch {stretch}, expected high from {drive + 2} and low "
@@ -750,7 +762,7 @@ class StretchOnlyFromEmergency(ChbTest):
 
 @test()
 class LevelSettingTakesEffect(ChbTest):
-    """A higher WARN_LEVEL, CRIT_LEVEL or EXT_LEVEL under an active source applies one cycle later."""
+    """A higher WARN_LEVEL, CRIT_LEVEL or EXT_LEVEL under its source applies one cycle later."""
 
     async def body(self, tb):
         errors = []
@@ -822,8 +834,9 @@ class ExtPinEnableAndLatency(ChbTest):
             tb.sensors.at(change, lambda: tb.sensors.set_ext_throttle(0))
             value = await read_in(tb, THERMAL_STATE_ADDR, change + setup_offset)
             if value >> EXT_ACTIVE_BIT & 1 != expected:
-                errors.append(f"pin low in cycle {change}: EXT_ACTIVE {value >> EXT_ACTIVE_BIT & 1} "
-                              f"in cycle {change + setup_offset}, expected {expected}")
+                errors.append(f"pin low in cycle {change}: EXT_ACTIVE "
+                              f"{value >> EXT_ACTIVE_BIT & 1} in cycle {change + setup_offset}, "
+                              f"expected {expected}")
             await wait_idle(tb)
             tb.sensors.set_ext_throttle(1)
             await tb.cycles(10)
@@ -858,7 +871,7 @@ class ExtOutLimitSource(ChbTest):
         await tb.write("IRQ_ENABLE", 1 << IRQ_LIMIT_EXCEEDED)
         activity = cluster_activity([PLANT_ACTIVITY] * NUM_CLUSTERS)
         settings = loop_settings(limit=(LOW_LIMIT_W, LOW_LIMIT_W))
-        _, driver, start = await start_plant(tb, activity, SEED_LIMIT_PLANT, settings)
+        _, driver, _ = await start_plant(tb, activity, SEED_LIMIT_PLANT, settings)
         await tb.epochs(6)
         state = await tb.read("LIMIT_STATE")
         die = driver.results[tb.epoch() - 2]["die"]
@@ -888,7 +901,7 @@ class ExtOutLimitSource(ChbTest):
             if changes != wanted:
                 errors.append(f"EXT_OUT_SELECT 0x{select:x} written in cycle {access}: "
                               f"ext_throttle_out changes {changes}, expected {wanted}")
-        report_only(self, errors)
+        report(self, errors)
 
 
 # ============================================================================
@@ -956,7 +969,7 @@ class InvalidLimitLowered(ChbTest):
 
 @test()
 class FirstValidSampleLoads(ChbTest):
-    """An invalid sensor reads 0 with its latch working, and its first valid sample loads the filter."""
+    """An invalid sensor reads 0 with a working latch, and one valid sample loads the filter."""
 
     async def body(self, tb):
         errors = []
@@ -1054,24 +1067,43 @@ class ClearAtOrAboveSet(ChbTest):
     async def body(self, tb):
         errors = []
         sensor = 1
+        cases = json.loads((CASES / "thermal_thresholds.json").read_text())["threshold_cases"]
         await program(tb, crit_level=4, hold=0, dwell=1, slot_len=1)
-        await tb.write("THERMAL_HOT", (650 << 16) | 600)
-        await tb.write("THERMAL_CRIT", (700 << 16) | 700)
         await tb.write("THERMAL_CTRL", thermal_ctrl(filter_shift=0))
         start_checkers(tb)
-        steps = [(590, 0, 0), (620, 1, 0), (640, 1, 0), (590, 0, 0), (655, 1, 0), (700, 1, 1),
-                 (699, 1, 0), (700, 1, 1), (640, 1, 0), (599, 0, 0)]
-        for code, hot, critical in steps:
-            tb.sensors.set_code(sensor, code)
-            await tb.cycles(12)
+        for case in cases:
+            (hot_set, hot_clear), (crit_set, crit_clear) = case["hot"], case["critical"]
+            await tb.write("THERMAL_HOT", (hot_clear << 16) | hot_set)
+            await tb.write("THERMAL_CRIT", (crit_clear << 16) | crit_set)
             state = await tb.read("THERMAL_STATE")
-            seen = (state >> sensor & 1, state >> (8 + sensor) & 1)
-            if seen != (hot, critical):
-                errors.append(f"code {code} with HOT 600/650 and CRIT 700/700: hot and critical "
-                              f"{seen}, expected {(hot, critical)}")
-            errors.extend(await tb.compare_status(["THERMAL_STATE"]))
-        await wait_idle(tb)
+            hot, critical = state >> sensor & 1, state >> (8 + sensor) & 1
+            for code in case["codes"]:
+                tb.sensors.set_code(sensor, code)
+                await tb.cycles(12)
+
+                # At FILTER_SHIFT 0 the temperature is the code after one sample
+                hot = hysteresis(code, hot_set, hot_clear, hot)
+                critical = hysteresis(code, crit_set, crit_clear, critical)
+                state = await tb.read("THERMAL_STATE")
+                seen = (state >> sensor & 1, state >> (8 + sensor) & 1)
+                if seen != (hot, critical):
+                    errors.append(f"code {code} with HOT {hot_set}/{hot_clear} and CRIT "
+                                  f"{crit_set}/{crit_clear}: hot and critical {seen}, expected "
+                                  f"{(hot, critical)}")
+                errors.extend(await tb.compare_status(["THERMAL_STATE"]))
+            tb.sensors.set_code(sensor, 300)
+            await tb.cycles(12)
+            await wait_idle(tb)
         finish(self, tb, errors)
+
+
+def hysteresis(temperature, set_threshold, clear_threshold, state):
+    """Set at or above the set threshold, else clear at or below the clear threshold, else held."""
+    if temperature >= set_threshold:
+        return 1
+    if temperature <= clear_threshold:
+        return 0
+    return state
 
 
 @test()
@@ -1121,7 +1153,7 @@ class ThermalRisePulses(ChbTest):
         start_checkers(tb)
         tb.sensors.set_code(sensor, 500)
 
-        # Sensor 5 stays hot and critical and sensor 6 invalid, so each pulse follows a bit of its own
+        # Sensor 5 stays hot and critical and sensor 6 invalid, so each pulse follows a new bit
         tb.sensors.set_code(5, 750)
         tb.sensors.set_code(6, 500, 0)
         background = (1 << 5) | (1 << (8 + 5)) | (1 << (8 + 6)) | (1 << (16 + 6))
@@ -1136,7 +1168,8 @@ class ThermalRisePulses(ChbTest):
             for offset in (1, 2, 3):
                 await tb.cycles(24)
                 sample = next_phase(tb, tb.cycle + 4, sensor)
-                tb.sensors.at(sample, lambda code=code, valid=valid: tb.sensors.set_code(sensor, code, valid))
+                tb.sensors.at(sample, lambda code=code, valid=valid:
+                              tb.sensors.set_code(sensor, code, valid))
                 rising = (1 << HOT_RISE_BIT) | (1 << CRIT_RISE_BIT) | (1 << INVALID_RISE_BIT)
                 expected = background | {1: 0, 2: first}.get(offset, first & ~rising)
                 await expect_in(tb, errors, "THERMAL_STATE", THERMAL_STATE_ADDR, sample + offset,
@@ -1156,7 +1189,8 @@ class FullRangeStepSamples(ChbTest):
 
         # The reference reaches the specified counts
         for shift, count in enumerate(FULL_RANGE_SAMPLES):
-            for start, target in ((FULL_RANGE_LOW, FULL_RANGE_HIGH), (FULL_RANGE_HIGH, FULL_RANGE_LOW)):
+            for start, target in ((FULL_RANGE_LOW, FULL_RANGE_HIGH),
+                                  (FULL_RANGE_HIGH, FULL_RANGE_LOW)):
                 seen = reference_samples(start, target, shift)
                 if seen != count:
                     errors.append(f"reference FILTER_SHIFT {shift}: {seen} samples from {start} "
@@ -1296,7 +1330,7 @@ class ResetClearsTableRecord(ChbTest):
                 errors.append(f"CTRL 0x{value:x} in epoch cycle {setup_epoch_cycle}, "
                               f"expected 0x{expected:x}")
             await tb.epochs(1)
-        report_only(self, errors)
+        report(self, errors)
 
 
 @test()
@@ -1326,7 +1360,8 @@ class PartialStrobeSideEffects(ChbTest):
         for name, _, _ in cases:
             value = await tb.read(name)
             if value != before[name]:
-                errors.append(f"{name} 0x{value:x} after a refused write, before 0x{before[name]:x}")
+                errors.append(f"{name} 0x{value:x} after a refused write, before "
+                              f"0x{before[name]:x}")
         await tb.epochs(1)
         value = await tb.read("CTRL")
         if value:
@@ -1352,12 +1387,12 @@ class ReadIgnoresStrobe(ChbTest):
                 errors.append(f"read with pstrb {strobe:04b} (sampled {seen:04b}): 0x{value:08x}, "
                               f"PSLVERR {error}")
             await tb.cycles(2)
-        report_only(self, errors)
+        report(self, errors)
 
 
 @test()
 class ResetAssertsAtOnce(ChbTest):
-    """Reset asserted between clock edges clears throttle, stretch, requests, irq and pins at once."""
+    """Reset between clock edges clears throttle, stretch, requests, irq and pins at once."""
 
     async def body(self, tb):
         errors = []
@@ -1376,8 +1411,8 @@ class ResetAssertsAtOnce(ChbTest):
         await tb.cycles(30)
 
         dut = tb.dut
-        ports = ("issue_throttle", "clock_stretch", "volt_req", "freq_req", "ext_throttle_out", "irq",
-                 "pready")
+        ports = ("issue_throttle", "clock_stretch", "volt_req", "freq_req", "ext_throttle_out",
+                 "irq", "pready")
         active = {name: int(getattr(dut, name).value) for name in ports}
         if not all(active[name] for name in ports if name != "freq_req"):
             errors.append(f"outputs before reset {active}")
@@ -1392,7 +1427,7 @@ class ResetAssertsAtOnce(ChbTest):
         await tb.cycles(4)
         tb.clock.release()
         await tb.cycles(4)
-        report_only(self, errors)
+        report(self, errors)
 
 
 @test()
@@ -1410,7 +1445,7 @@ class EveryOffsetDecoded(ChbTest):
             if undefined and not address % 4:
                 if not await tb.apb.write(address, 0xFFFF_FFFF):
                     errors.append(f"write 0x{address:03x}: undefined without PSLVERR")
-        report_only(self, errors)
+        report(self, errors)
 
 
 @test()
@@ -1437,4 +1472,4 @@ class RefusedAcrossResetCommit(ChbTest):
                 errors.append(f"{name} refused across reset: CTRL 0x{control:x}, expected "
                               f"0x{expected:x}")
             await tb.cycles(4)
-        report_only(self, errors)
+        report(self, errors)

@@ -1,0 +1,564 @@
+# ============================================================================
+# test_spec_dvfs.py : DVFS, telemetry and activity rules at their edges
+# ============================================================================
+
+from model.dvfs import TICK_SHIFT, TIMER_MAX, need
+from model.lns import SIGN_BIT, ZERO_BIT
+from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT, IRQ_LOG_LEVEL
+from model.telemetry import LOG_DEPTH, TIMESTAMP_MASK, antilog_results, pack_record
+from tb import NEVER, NORMAL, NUM_CLUSTERS, STUCK, ChbTest, test
+
+VISIT_CYCLES = 8
+TICK_VISITS  = 1 << TICK_SHIFT
+TICK_CYCLES  = VISIT_CYCLES << TICK_SHIFT
+FIRST_VISIT  = 2
+EPOCH_LAST   = 319
+
+CTRL_ADDR          = 0x004
+IRQ_STATUS_ADDR    = 0x010
+TIMEOUT_COUNT_ADDR = 0x060
+DVFS_STATE_ADDR    = 0x910
+DVFS_FAULT_ADDR    = 0x914
+
+STATE_TIMEOUT    = 1 << 24
+STATE_FAULT_RISE = 1 << 25
+DVFS_STATUS      = ["DVFS_STATE", "DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI",
+                    "IRQ_STATUS", "DVFS_TIMEOUT_COUNT"]
+
+# Ratio 8 + 4 i at code 40 + 5 i, so ratio 16 needs 50, 24 needs 60 and 40 needs 80
+TABLE = [(8 + 4 * index, 40 + 5 * index) for index in range(16)]
+
+# Ratio 16 + 2 i at code 72 + 4 i, so ratio 30 needs 100 and 40 needs 120
+LOWER_TABLE = [(16 + 2 * index, 72 + 4 * index) for index in range(16)]
+
+
+def table_settings(table):
+    return {"op_ratio": [ratio for ratio, _ in table], "op_vcode": [vcode for _, vcode in table]}
+
+
+# ============================================================================
+# Settings and waits
+# ============================================================================
+async def write_table(tb, table):
+    for index, (ratio, vcode) in enumerate(table):
+        await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
+
+
+async def set_manual_ratios(tb, ratios, commit=True):
+    await tb.write("MANUAL_RATIO_LO", sum(ratio << (8 * n) for n, ratio in enumerate(ratios[:4])))
+    await tb.write("MANUAL_RATIO_HI", sum(ratio << (8 * n) for n, ratio in enumerate(ratios[4:])))
+    if commit:
+        await tb.commit()
+
+
+async def program_dvfs(tb, ratios, table=TABLE, volt_timeout=40, pll_timeout=40, drain=20, slew=0,
+                       safe=12, hot=30, ext=24):
+    await write_table(tb, table)
+    await tb.write("DVFS_TIMEOUT", (pll_timeout << 16) | volt_timeout)
+    await tb.write("DVFS_DRAIN", drain)
+    await tb.write("DVFS_CAP_RATIO", (ext << 16) | (hot << 8) | safe)
+    await set_manual_ratios(tb, ratios, commit=False)
+    await tb.write("DVFS_CTRL", (slew << 4) | 1)
+    await tb.commit_and_wait()
+
+
+async def commit_field(tb, name, field, value):
+    """Commit one DVFS setting. Returns the first cycle in which it is active."""
+    await tb.write_field(name, field, value)
+    await tb.commit_and_wait()
+    return tb.cycle
+
+
+def start_checkers(tb):
+    tb.fast_path.start()
+    tb.release.start()
+    tb.dvfs.start()
+    tb.irq.start()
+
+
+def finish(test, tb, errors):
+    for line in errors[:30]:
+        test.logger.error(line)
+    tb.dvfs.check()
+    tb.fast_path.check()
+    tb.release.check()
+    tb.irq.check()
+    assert not errors, f"{len(errors)} errors"
+
+
+async def wait_quiet(tb, errors, limit=20000):
+    """Wait until no request is high and the model has had nothing pending for four visits."""
+    quiet = 0
+    for _ in range(limit // VISIT_CYCLES):
+        busy = any(state.volt_req or state.freq_req or state.drain or state.retry
+                   for state in tb.dvfs.model.clusters)
+        busy = busy or int(tb.dut.volt_req.value) or int(tb.dut.freq_req.value)
+        quiet = 0 if busy else quiet + 1
+        if quiet >= 4:
+            return
+        await tb.cycles(VISIT_CYCLES)
+    errors.append(f"DVFS did not settle within {limit} cycles")
+
+
+async def wait_request(tb, responders, cluster, payload=None, since=0, limit=6000):
+    """First handshake of the cluster raised from cycle `since`, with `payload` as its code or ratio."""
+    for _ in range(limit):
+        for shake in responders.handshakes(cluster):
+            if shake.req_cycle is None or shake.req_cycle < since:
+                continue
+            if payload is None or shake.payload[0] == payload:
+                return shake
+        await tb.cycles(1)
+    raise AssertionError(f"cluster {cluster} raised no request for {payload} in {limit} cycles")
+
+
+async def wait_fall(tb, shake, limit=20000):
+    for _ in range(limit):
+        if shake.req_fall_cycle is not None:
+            return shake.req_fall_cycle
+        await tb.cycles(1)
+    raise AssertionError(f"request of cluster {shake.cluster} from cycle {shake.req_cycle} never fell")
+
+
+async def read_bytes(tb, name):
+    word = await tb.read(f"{name}_LO") | (await tb.read(f"{name}_HI") << 32)
+    return [(word >> (8 * cluster)) & 0xFF for cluster in range(NUM_CLUSTERS)]
+
+
+def requests_since(responders, cluster, since):
+    return [shake for shake in responders.handshakes(cluster)
+            if shake.req_cycle is not None and shake.req_cycle >= since]
+
+
+# ============================================================================
+# Shared timebase
+# ============================================================================
+def local(tb, cycle):
+    return cycle - tb.clock.release_cycle
+
+
+def is_tick_visit(tb, cycle):
+    visit = local(tb, cycle)
+    return visit >= FIRST_VISIT and (visit // VISIT_CYCLES) % TICK_VISITS == 0
+
+
+def next_visit(tb, cluster, cycle):
+    """First visit of the cluster at or after `cycle`."""
+    while local(tb, cycle) % VISIT_CYCLES != cluster or local(tb, cycle) < FIRST_VISIT:
+        cycle += 1
+    return cycle
+
+
+def expiry_visit(tb, first_cycle, bound):
+    """Tick visit at which a wait that started on the edge ending `first_cycle - 1` expires.
+
+    `bound(cycle)` gives the bound in visits in force in a cycle. Every tick
+    visit compares the elapsed ticks E with it and counts on otherwise.
+    """
+    visit = first_cycle - 1
+    elapsed = 0
+    while True:
+        visit += VISIT_CYCLES
+        if not is_tick_visit(tb, visit):
+            continue
+        if elapsed * TICK_VISITS >= bound(visit) or elapsed == TIMER_MAX:
+            return visit
+        elapsed += 1
+
+
+def fixed(value):
+    return lambda cycle: value
+
+
+def stepped(changes):
+    """Bound from a list of (first active cycle, value) in order."""
+    return lambda cycle: [value for start, value in changes if start <= cycle][-1]
+
+
+def boundary_at_or_after(tb, cycle):
+    while tb.epoch_cycle(cycle) != EPOCH_LAST:
+        cycle += 1
+    return cycle
+
+
+class CycleHooks:
+    """Actions run in a chosen cycle, ahead of the responders driving their pins."""
+
+    def __init__(self, tb):
+        self.actions = {}
+        tb.clock.drivers.insert(0, self._run)
+
+    def at(self, cycle, action):
+        self.actions.setdefault(cycle, []).append(action)
+
+    def _run(self, cycle):
+        for action in self.actions.pop(cycle, ()):
+            action(cycle)
+
+
+def acknowledge(responders, cluster, stuck=False):
+    """Raise the acknowledge pin of a silent responder in the hook's cycle."""
+
+    def action(cycle):
+        responders.mode[cluster] = STUCK if stuck else NORMAL
+        responders.phase[cluster] = "acked"
+        responders.ack[cluster] = 1
+        shake = responders.active[cluster]
+        if shake is not None:
+            shake.ack_cycle = cycle
+            responders.completed(cluster, shake.payload)
+
+    return action
+
+
+# ============================================================================
+# Acknowledge against the timer
+# ============================================================================
+@test()
+class AcknowledgeInTimeoutVisit(ChbTest):
+    """An acknowledge first seen at the tick visit that would time out completes the request.
+
+    Seen one visit later, the request has timed out, the late acknowledge is
+    drained and the retry with the same payload completes.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        hooks = CycleHooks(tb)
+        ratios = [16] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios, volt_timeout=40, pll_timeout=40)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+
+        # (cluster, rail, cycles after the latest pin rise that is still seen at the expiry visit)
+        cases = [(1, tb.plls, 0), (2, tb.plls, 1), (3, tb.regulators, 0), (4, tb.regulators, 1)]
+        for cluster, responders, late in cases:
+            rail = "PLL" if responders is tb.plls else "regulator"
+            count = await tb.read("DVFS_TIMEOUT_COUNT")
+            responders.set_mode(cluster, NEVER)
+            since = tb.cycle
+            if responders is tb.plls:
+                ratios[cluster] = 12
+                bound = 40
+            else:
+                ratios[cluster] = 24
+                bound = 40 + abs(need(settings, 24) - need(settings, 16))
+            await set_manual_ratios(tb, ratios)
+            shake = await wait_request(tb, responders, cluster, since=since)
+            expiry = expiry_visit(tb, shake.req_cycle, fixed(bound))
+            hooks.at(expiry - 2 + late, acknowledge(responders, cluster))
+            fall = await wait_fall(tb, shake)
+            await wait_quiet(tb, errors)
+
+            what = f"cluster {cluster} {rail} request from cycle {shake.req_cycle}"
+            if fall != expiry + 1:
+                errors.append(f"{what} fell in cycle {fall}, expiry visit {expiry}")
+            shakes = requests_since(responders, cluster, since)
+            timeouts = await tb.read("DVFS_TIMEOUT_COUNT") - count
+            if late == 0 and (timeouts != 0 or len(shakes) != 1):
+                errors.append(f"{what}: acknowledge seen at the expiry visit gave {timeouts} "
+                              f"timeouts and {len(shakes)} requests, expected none and one")
+            if late and (timeouts != 1 or [h.payload for h in shakes] != [shake.payload] * 2):
+                errors.append(f"{what}: acknowledge seen after the expiry visit gave {timeouts} "
+                              f"timeouts and requests {[h.payload for h in shakes]}, expected one "
+                              f"timeout and one retry of {shake.payload}")
+            applied = await read_bytes(tb, "DVFS_RATIO")
+            if applied[cluster] != ratios[cluster]:
+                errors.append(f"{what}: applied ratio {applied[cluster]}, target {ratios[cluster]}")
+            self.logger.info(f"{what}: expiry visit {expiry}, pin raised {late} cycles late, "
+                             f"{timeouts} timeouts, {len(shakes)} requests")
+        state = await tb.read("DVFS_STATE")
+        if state & 0xFF00:
+            errors.append(f"DVFS_STATE 0x{state:08x}, no cluster may be faulted")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Timeout and fault pulses against register writes
+# ============================================================================
+@test()
+class TimeoutPulseCollisions(ChbTest):
+    """TIMEOUT and FAULT_RISE read in their pulse cycle, and clears meeting their sources."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        volt_timeout = 40
+        await program_dvfs(tb, ratios, volt_timeout=volt_timeout)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+        first_bound = volt_timeout + need(settings, 24) - need(settings, 16)
+        retry_bound = volt_timeout + 255
+
+        # Cluster 5: the first timeout meets a clear of DVFS_TIMEOUT_COUNT
+        tb.regulators.set_mode(5, NEVER)
+        since = tb.cycle
+        ratios[5] = 24
+        await set_manual_ratios(tb, ratios)
+        first = await wait_request(tb, tb.regulators, 5, since=since)
+        expiry = expiry_visit(tb, first.req_cycle, fixed(first_bound))
+        await tb.apb.write_accepted_in(expiry + 1, TIMEOUT_COUNT_ADDR, 0)
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+        if count != 0:
+            errors.append(f"DVFS_TIMEOUT_COUNT {count} after a clear in the timeout pulse cycle")
+
+        # Its retry times out again and faults the cluster
+        retry = await wait_request(tb, tb.regulators, 5, since=first.req_cycle + 1)
+        expiry = expiry_visit(tb, retry.req_cycle, fixed(retry_bound))
+        before, _ = await tb.apb.read_accepted_in(expiry, DVFS_STATE_ADDR)
+        state, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
+        after, _ = await tb.apb.read_accepted_in(expiry + 4, DVFS_STATE_ADDR)
+        pulses = STATE_TIMEOUT | STATE_FAULT_RISE
+        if before & (pulses | 1 << 13) or not before & (1 << 5):
+            errors.append(f"DVFS_STATE 0x{before:08x} in the expiry visit {expiry}")
+        if state & (pulses | 1 << 13 | 1 << 5) != pulses | 1 << 13 | 1 << 5:
+            errors.append(f"DVFS_STATE 0x{state:08x} in cycle {expiry + 1}, expected TIMEOUT, "
+                          f"FAULT_RISE, FAULT and BUSY of cluster 5")
+        if after & pulses or not after & (1 << 13):
+            errors.append(f"DVFS_STATE 0x{after:08x} in cycle {expiry + 3}")
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+        if count != 1:
+            errors.append(f"DVFS_TIMEOUT_COUNT {count}, expected the second timeout only")
+
+        # Cluster 6: W1C of both status bits in the pulse cycles
+        mask = (1 << IRQ_DVFS_TIMEOUT) | (1 << IRQ_DVFS_FAULT)
+        await tb.write("IRQ_STATUS", mask)
+        if await tb.read("IRQ_STATUS") & mask:
+            errors.append("DVFS status bits not cleared by W1C")
+        tb.regulators.set_mode(6, NEVER)
+        since = tb.cycle
+        ratios[6] = 24
+        await set_manual_ratios(tb, ratios)
+        first = await wait_request(tb, tb.regulators, 6, since=since)
+        expiry = expiry_visit(tb, first.req_cycle, fixed(first_bound))
+        await tb.apb.write_accepted_in(expiry + 1, IRQ_STATUS_ADDR, mask)
+        status = await tb.read("IRQ_STATUS") & mask
+        if status != 1 << IRQ_DVFS_TIMEOUT:
+            errors.append(f"IRQ_STATUS DVFS bits 0x{status:03x} after a W1C in the timeout pulse cycle")
+        retry = await wait_request(tb, tb.regulators, 6, since=first.req_cycle + 1)
+        expiry = expiry_visit(tb, retry.req_cycle, fixed(retry_bound))
+        await tb.write("IRQ_STATUS", mask)
+        await tb.apb.write_accepted_in(expiry + 1, IRQ_STATUS_ADDR, mask)
+        status = await tb.read("IRQ_STATUS") & mask
+        if status != mask:
+            errors.append(f"IRQ_STATUS DVFS bits 0x{status:03x} after a W1C in the fault pulse cycle")
+        await tb.write("IRQ_STATUS", mask)
+        await tb.cycles(2)
+        if await tb.read("IRQ_STATUS") & mask:
+            errors.append("DVFS status bits set again without a source")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Fault clear pulse against the visit
+# ============================================================================
+@test()
+class FaultClearAtVisit(ChbTest):
+    """A clear pulse in the visit cycle acts at once, one in the cycle after waits a round."""
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios, volt_timeout=8)
+        await wait_quiet(tb, errors)
+        for cluster in (2, 3):
+            tb.regulators.set_mode(cluster, NEVER)
+            ratios[cluster] = 24
+        await set_manual_ratios(tb, ratios)
+        for _ in range(60):
+            await tb.cycles(TICK_CYCLES // 2)
+            if (await tb.read("DVFS_FAULT")) & 0x0C == 0x0C:
+                break
+        faulted = await tb.read("DVFS_FAULT")
+        assert faulted == 0x0C, f"DVFS_FAULT 0x{faulted:02x}, clusters 2 and 3 did not fault"
+        await wait_quiet(tb, errors)
+        for cluster in (2, 3):
+            tb.regulators.set_mode(cluster, NORMAL)
+
+        # A write of 0 clears nothing
+        await tb.write("DVFS_FAULT", 0)
+        await tb.cycles(2 * VISIT_CYCLES)
+        if await tb.read("DVFS_FAULT") != 0x0C:
+            errors.append("DVFS_FAULT changed after a write of 0")
+
+        # The pulse falls in the visit of cluster 3 and one cycle after that of cluster 2
+        pulse = next_visit(tb, 3, tb.cycle + 12)
+        await tb.apb.write_accepted_in(pulse - 1, DVFS_FAULT_ADDR, 0x0C)
+        expected = [(pulse + 1, 0x04), (pulse + 7, 0x04), (pulse + 9, 0x00)]
+        for setup, value in expected:
+            seen, _ = await tb.apb.read_accepted_in(setup + 1, DVFS_FAULT_ADDR)
+            if seen != value:
+                errors.append(f"DVFS_FAULT 0x{seen:02x} in cycle {setup}, clear pulse in cycle "
+                              f"{pulse}, expected 0x{value:02x}")
+            model = tb.dvfs.status_at(setup)["DVFS_STATE"] >> 8 & 0xFF
+            if model != value:
+                errors.append(f"model fault flags 0x{model:02x} in cycle {setup}, spec 0x{value:02x}")
+        await wait_quiet(tb, errors)
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        if applied[2:4] != [24, 24]:
+            errors.append(f"clusters 2 and 3 at ratios {applied[2:4]} after the clear")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Fault while a lower holds the table commit
+# ============================================================================
+# Needs of 130 from ratio 24 up, above the code the lower leaves
+HOLD_TABLE = [(ratio, max(vcode, 130)) if ratio >= 24 else (ratio, vcode) for ratio, vcode in LOWER_TABLE]
+HOLD_CLUSTER = 2
+HOLD_SAFE    = 26
+
+
+@test()
+class FaultDuringTableHold(ChbTest):
+    """A lower that faults on its second timeout releases the held table commit.
+
+    The faulted cluster then falls to the safe ratio by a frequency lower,
+    although the new table needs more than its rail, and raises no voltage.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[HOLD_CLUSTER] = 40
+        volt_timeout = 100
+        await program_dvfs(tb, ratios, table=LOWER_TABLE, volt_timeout=volt_timeout, safe=HOLD_SAFE)
+        await wait_quiet(tb, errors)
+        old = table_settings(LOWER_TABLE)
+        new = table_settings(HOLD_TABLE)
+
+        # Frequency 40 to 30, then the rail from 120 to 100 on a silent regulator
+        tb.regulators.set_mode(HOLD_CLUSTER, NEVER)
+        since = tb.cycle
+        ratios[HOLD_CLUSTER] = 30
+        await set_manual_ratios(tb, ratios)
+        lower = await wait_request(tb, tb.regulators, HOLD_CLUSTER, need(old, 30), since=since)
+
+        # The new table is committed while the lower is in flight
+        await write_table(tb, HOLD_TABLE)
+        await tb.commit()
+        committed = tb.apb.last.cycle
+        first = expiry_visit(tb, lower.req_cycle, fixed(volt_timeout + need(old, 40) - need(old, 30)))
+        retry = await wait_request(tb, tb.regulators, HOLD_CLUSTER, since=lower.req_cycle + 1)
+        fault = expiry_visit(tb, retry.req_cycle, fixed(volt_timeout + 255))
+        boundary = boundary_at_or_after(tb, fault + 1)
+        held = boundary_at_or_after(tb, tb.cycle + 2)
+        if held >= boundary:
+            errors.append(f"no boundary between the retry in cycle {retry.req_cycle} and the fault "
+                          f"in cycle {fault}, the hold is not exercised")
+
+        # TABLE reads 1 at the held boundaries and 0 after the first one with the hold low
+        while held < boundary:
+            word, _ = await tb.apb.read_accepted_in(held + 3, CTRL_ADDR)
+            if not word & 2:
+                errors.append(f"CTRL 0x{word:x} in cycle {held + 2}, the table commit was made "
+                              f"while the lower was in flight")
+            held += 320
+        word, _ = await tb.apb.read_accepted_in(boundary + 1, CTRL_ADDR)
+        after, _ = await tb.apb.read_accepted_in(boundary + 3, CTRL_ADDR)
+        if not word & 2 or after & 2:
+            errors.append(f"CTRL 0x{word:x} in cycle {boundary} and 0x{after:x} in cycle "
+                          f"{boundary + 2}, the table commit is due at the boundary after the fault "
+                          f"in cycle {fault}")
+
+        # The faulted cluster lowers its frequency to the safe ratio, and nothing else
+        safe = await wait_request(tb, tb.plls, HOLD_CLUSTER, HOLD_SAFE, since=fault)
+        if safe.req_cycle != fault + VISIT_CYCLES + 1:
+            errors.append(f"safe-ratio request in cycle {safe.req_cycle}, the drain after the fault "
+                          f"ends at the visit in cycle {fault + VISIT_CYCLES}")
+        await wait_quiet(tb, errors)
+        volts = requests_since(tb.regulators, HOLD_CLUSTER, retry.req_cycle + 1)
+        if volts:
+            errors.append(f"faulted cluster raised voltage requests {[h.payload for h in volts]}")
+        applied = (await read_bytes(tb, "DVFS_RATIO"))[HOLD_CLUSTER]
+        vcode = (await read_bytes(tb, "DVFS_VCODE"))[HOLD_CLUSTER]
+        if applied != HOLD_SAFE or vcode != need(old, 30) or need(new, HOLD_SAFE) <= vcode:
+            errors.append(f"faulted cluster at ratio {applied} on code {vcode}, expected the safe "
+                          f"ratio {HOLD_SAFE} on {need(old, 30)} below its need {need(new, HOLD_SAFE)}")
+
+        # Repaired and cleared, the rail rises to the new need before the frequency
+        tb.regulators.set_mode(HOLD_CLUSTER, NORMAL)
+        since = tb.cycle
+        await tb.write("DVFS_FAULT", 1 << HOLD_CLUSTER)
+        await wait_quiet(tb, errors)
+        steps = sorted([(h.req_cycle, "volt", h.payload[0]) for h in requests_since(tb.regulators, HOLD_CLUSTER, since)]
+                       + [(h.req_cycle, "freq", h.payload[0]) for h in requests_since(tb.plls, HOLD_CLUSTER, since)])
+        expected = [("volt", need(new, 30)), ("freq", 30)]
+        if [(rail, value) for _, rail, value in steps] != expected:
+            errors.append(f"after the clear: {steps}, expected {expected}")
+        self.logger.info(f"lower from cycle {lower.req_cycle}, commit written in cycle {committed}, "
+                         f"first timeout at {first}, fault at {fault}, table made at the boundary "
+                         f"ending cycle {boundary}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Retry dropped after a table commit
+# ============================================================================
+# Every need 60 codes higher, so ratio 16 needs 110
+HIGHER_TABLE = [(ratio, vcode + 60) for ratio, vcode in TABLE]
+RETRY_CLUSTER = 4
+
+
+@test()
+class RetryDroppedByTableCommit(ChbTest):
+    """A voltage raise retry whose code no longer meets need(R) is dropped, not faulted.
+
+    The raise does not hold the table commit. The cluster is ready at its
+    next visit and asks for the need of the new table.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        volt_timeout = 40
+        await program_dvfs(tb, ratios, volt_timeout=volt_timeout)
+        await wait_quiet(tb, errors)
+        old = table_settings(TABLE)
+        new = table_settings(HIGHER_TABLE)
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+
+        tb.regulators.set_mode(RETRY_CLUSTER, NEVER)
+        since = tb.cycle
+        ratios[RETRY_CLUSTER] = 40
+        await set_manual_ratios(tb, ratios)
+        first = await wait_request(tb, tb.regulators, RETRY_CLUSTER, need(old, 40), since=since)
+        expiry = expiry_visit(tb, first.req_cycle, fixed(volt_timeout + need(old, 40) - need(old, 16)))
+
+        # The table commit lands while the raise waits
+        await write_table(tb, HIGHER_TABLE)
+        await tb.commit_and_wait()
+        if tb.cycle >= expiry:
+            errors.append(f"table active from cycle {tb.cycle}, after the expiry visit {expiry}")
+        tb.regulators.set_mode(RETRY_CLUSTER, NORMAL)
+        await wait_fall(tb, first)
+        await wait_quiet(tb, errors)
+
+        shakes = requests_since(tb.regulators, RETRY_CLUSTER, since)
+        codes = [shake.payload[0] for shake in shakes]
+        if codes != [need(old, 40), need(new, 40)]:
+            errors.append(f"regulator requests {codes}, expected {need(old, 40)} and then "
+                          f"{need(new, 40)} without a retry")
+        elif shakes[1].req_cycle != expiry + 2 * VISIT_CYCLES + 1:
+            errors.append(f"request for {need(new, 40)} in cycle {shakes[1].req_cycle}, the retry is "
+                          f"dropped at the visit in cycle {expiry + VISIT_CYCLES}")
+        timeouts = await tb.read("DVFS_TIMEOUT_COUNT") - count
+        state = await tb.read("DVFS_STATE")
+        if timeouts != 1 or state & 0xFFFF00:
+            errors.append(f"{timeouts} timeouts and DVFS_STATE 0x{state:08x}, expected one timeout "
+                          f"and no fault")
+        applied = (await read_bytes(tb, "DVFS_RATIO"))[RETRY_CLUSTER]
+        vcode = (await read_bytes(tb, "DVFS_VCODE"))[RETRY_CLUSTER]
+        if (applied, vcode) != (40, need(new, 40)):
+            errors.append(f"cluster {RETRY_CLUSTER} at ratio {applied} on code {vcode}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)

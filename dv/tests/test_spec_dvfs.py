@@ -6,7 +6,7 @@ from model.dvfs import TICK_SHIFT, TIMER_MAX, need
 from model.lns import SIGN_BIT, ZERO_BIT
 from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT, IRQ_LOG_LEVEL
 from model.telemetry import LOG_DEPTH, TIMESTAMP_MASK, antilog_results, pack_record
-from tb import NEVER, NORMAL, NUM_CLUSTERS, STUCK, ChbTest, test
+from tb import NEVER, NORMAL, NUM_CLUSTERS, STUCK, ChbTest, Handshake, test
 
 VISIT_CYCLES = 8
 TICK_VISITS  = 1 << TICK_SHIFT
@@ -123,6 +123,13 @@ async def wait_fall(tb, shake, limit=20000):
 async def read_bytes(tb, name):
     word = await tb.read(f"{name}_LO") | (await tb.read(f"{name}_HI") << 32)
     return [(word >> (8 * cluster)) & 0xFF for cluster in range(NUM_CLUSTERS)]
+
+
+def rail_steps(tb, cluster, since):
+    """(rail, code or ratio) of every request of the cluster from cycle `since`, in order."""
+    steps = sorted([(h.req_cycle, "volt", h.payload[0]) for h in requests_since(tb.regulators, cluster, since)]
+                   + [(h.req_cycle, "freq", h.payload[0]) for h in requests_since(tb.plls, cluster, since)])
+    return [(rail, value) for _, rail, value in steps]
 
 
 def requests_since(responders, cluster, since):
@@ -488,10 +495,9 @@ class FaultDuringTableHold(ChbTest):
         since = tb.cycle
         await tb.write("DVFS_FAULT", 1 << HOLD_CLUSTER)
         await wait_quiet(tb, errors)
-        steps = sorted([(h.req_cycle, "volt", h.payload[0]) for h in requests_since(tb.regulators, HOLD_CLUSTER, since)]
-                       + [(h.req_cycle, "freq", h.payload[0]) for h in requests_since(tb.plls, HOLD_CLUSTER, since)])
+        steps = rail_steps(tb, HOLD_CLUSTER, since)
         expected = [("volt", need(new, 30)), ("freq", 30)]
-        if [(rail, value) for _, rail, value in steps] != expected:
+        if steps != expected:
             errors.append(f"after the clear: {steps}, expected {expected}")
         self.logger.info(f"lower from cycle {lower.req_cycle}, commit written in cycle {committed}, "
                          f"first timeout at {first}, fault at {fault}, table made at the boundary "
@@ -562,3 +568,480 @@ class RetryDroppedByTableCommit(ChbTest):
             errors.append(f"cluster {RETRY_CLUSTER} at ratio {applied} on code {vcode}")
         errors.extend(await tb.compare_status(DVFS_STATUS))
         finish(self, tb, errors)
+
+
+# ============================================================================
+# Spurious acknowledges on both rails
+# ============================================================================
+SPURIOUS_CLUSTER = 6
+SPURIOUS_DRAIN   = 100
+
+
+def spurious(responders, cluster):
+    """Raise an acknowledge with no request, held until released."""
+
+    def action(cycle):
+        echo = Handshake(cluster=cluster, payload=(), req_cycle=None, ack_cycle=cycle, spurious=True)
+        responders.log.append(echo)
+        responders.active[cluster] = echo
+        responders.mode[cluster] = STUCK
+        responders.phase[cluster] = "acked"
+        responders.ack[cluster] = 1
+
+    return action
+
+
+@test()
+class SpuriousBothAcknowledges(ChbTest):
+    """Both acknowledges high at an idle cluster drain the voltage rail first.
+
+    No request is raised until both fall. The drain wait expires as stuck and
+    restarts on the voltage rail, so a release of the PLL acknowledge alone
+    does not move the next expiry.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        hooks = CycleHooks(tb)
+        ratios = [16] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios, drain=SPURIOUS_DRAIN)
+        await wait_quiet(tb, errors)
+        cluster = SPURIOUS_CLUSTER
+        stuck_bit = 1 << (16 + cluster)
+
+        # Both pins rise together, and a raise is asked for
+        rise = tb.cycle + 4
+        hooks.at(rise, spurious(tb.regulators, cluster))
+        hooks.at(rise, spurious(tb.plls, cluster))
+        ratios[cluster] = 24
+        await set_manual_ratios(tb, ratios)
+        start = next_visit(tb, cluster, rise + 2)
+        first = expiry_visit(tb, start + 1, fixed(SPURIOUS_DRAIN))
+        before, _ = await tb.apb.read_accepted_in(first, DVFS_STATE_ADDR)
+        after, _ = await tb.apb.read_accepted_in(first + 2, DVFS_STATE_ADDR)
+        if before & stuck_bit or not before & (1 << cluster):
+            errors.append(f"DVFS_STATE 0x{before:08x} in cycle {first - 1}, expected busy, not stuck")
+        flags = stuck_bit | 1 << (8 + cluster) | STATE_FAULT_RISE
+        if after & flags != flags:
+            errors.append(f"DVFS_STATE 0x{after:08x} in cycle {first + 1}, the drain wait started "
+                          f"at the visit in cycle {start} expires at the tick visit {first}")
+
+        # The PLL acknowledge falls alone, the voltage drain restarted at the next visit runs on
+        await tb.cycles(40)
+        tb.plls.release_stuck(cluster)
+        await tb.cycles(40)
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        second = expiry_visit(tb, first + VISIT_CYCLES + 1, fixed(SPURIOUS_DRAIN))
+        before, _ = await tb.apb.read_accepted_in(second, DVFS_STATE_ADDR)
+        after, _ = await tb.apb.read_accepted_in(second + 2, DVFS_STATE_ADDR)
+        if before & stuck_bit or not after & stuck_bit:
+            errors.append(f"DVFS_STATE 0x{before:08x} in cycle {second - 1} and 0x{after:08x} in "
+                          f"cycle {second + 1}, the voltage drain restarted in cycle "
+                          f"{first + VISIT_CYCLES} expires at the tick visit {second}")
+
+        # Released and cleared, the cluster moves
+        released = tb.cycle
+        tb.regulators.release_stuck(cluster)
+        await tb.cycles(4 * VISIT_CYCLES)
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        await wait_quiet(tb, errors)
+        early = [(name, shake.req_cycle) for name, responders in (("volt", tb.regulators), ("freq", tb.plls))
+                 for shake in requests_since(responders, cluster, rise) if shake.req_cycle <= released + 4]
+        if early:
+            errors.append(f"requests {early} raised while an acknowledge was high")
+        applied = (await read_bytes(tb, "DVFS_RATIO"))[cluster]
+        if applied != 24:
+            errors.append(f"cluster {cluster} at ratio {applied} after the release, target 24")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Bounds changed while a wait runs
+# ============================================================================
+@test()
+class BoundsChangedMidWait(ChbTest):
+    """VOLT_TIMEOUT with slew and DRAIN_TIME lowered mid-wait, and a PLL timeout of 0.
+
+    A wait already past its new bound expires at the next tick visit, and a
+    bound of 0 expires at the first tick visit after the request.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        slew = 2
+        await program_dvfs(tb, ratios, volt_timeout=400, pll_timeout=40, drain=2000, slew=slew)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+        step = (need(settings, 24) - need(settings, 16)) << slew
+
+        # Voltage raise of cluster 1 on a silent regulator, VOLT_TIMEOUT 400 then 8
+        tb.regulators.set_mode(1, NEVER)
+        since = tb.cycle
+        ratios[1] = 24
+        await set_manual_ratios(tb, ratios)
+        shake = await wait_request(tb, tb.regulators, 1, since=since)
+        await tb.cycles(3 * TICK_CYCLES)
+        active = await commit_field(tb, "DVFS_TIMEOUT", "VOLT", 8)
+        expiry = expiry_visit(tb, shake.req_cycle, stepped([(0, 400 + step), (active, 8 + step)]))
+        fall = await wait_fall(tb, shake)
+        if fall != expiry + 1:
+            errors.append(f"voltage request from cycle {shake.req_cycle} fell in cycle {fall}, bound "
+                          f"{400 + step} then {8 + step} visits from cycle {active}, expected "
+                          f"{expiry + 1}")
+        tb.regulators.set_mode(1, NORMAL)
+        await wait_quiet(tb, errors)
+
+        # Stuck lock of cluster 2, DRAIN_TIME 2000 then 10
+        tb.plls.set_mode(2, STUCK)
+        since = tb.cycle
+        ratios[2] = 12
+        await set_manual_ratios(tb, ratios)
+        shake = await wait_request(tb, tb.plls, 2, since=since)
+        drain_start = await wait_fall(tb, shake)
+        await tb.cycles(3 * TICK_CYCLES)
+        active = await commit_field(tb, "DVFS_DRAIN", "DRAIN_TIME", 10)
+        expiry = expiry_visit(tb, drain_start, stepped([(0, 2000), (active, 10)]))
+        before, _ = await tb.apb.read_accepted_in(expiry, DVFS_STATE_ADDR)
+        after, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
+        if before & (1 << 18) or not after & (1 << 18) or not after & STATE_FAULT_RISE:
+            errors.append(f"DVFS_STATE 0x{before:08x} in cycle {expiry - 1} and 0x{after:08x} in "
+                          f"cycle {expiry + 1}, the drain from cycle {drain_start} expires at "
+                          f"{expiry}")
+        tb.plls.release_stuck(2)
+        await tb.cycles(4 * VISIT_CYCLES)
+        await tb.write("DVFS_FAULT", 1 << 2)
+        await wait_quiet(tb, errors)
+
+        # PLL_TIMEOUT 0 on a silent PLL: every request ends at the next tick visit
+        await commit_field(tb, "DVFS_TIMEOUT", "PLL", 0)
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+        tb.plls.set_mode(3, NEVER)
+        since = tb.cycle
+        ratios[3] = 12
+        await set_manual_ratios(tb, ratios)
+        await tb.cycles(6 * TICK_CYCLES)
+        shakes = requests_since(tb.plls, 3, since)
+        for shake in shakes:
+            if shake.req_fall_cycle is None:
+                continue
+            expiry = expiry_visit(tb, shake.req_cycle, fixed(0))
+            if shake.req_fall_cycle != expiry + 1:
+                errors.append(f"PLL request from cycle {shake.req_cycle} fell in cycle "
+                              f"{shake.req_fall_cycle}, expected {expiry + 1} with a bound of 0")
+        timeouts = await tb.read("DVFS_TIMEOUT_COUNT") - count
+        state = await tb.read("DVFS_STATE")
+        if len(shakes) < 4 or timeouts < 4 or not state & (1 << 11):
+            errors.append(f"{len(shakes)} PLL requests, {timeouts} timeouts and DVFS_STATE "
+                          f"0x{state:08x}, a faulted cluster keeps retrying its frequency")
+        if {shake.payload for shake in shakes} != {(12,)}:
+            errors.append(f"PLL payloads {[shake.payload for shake in shakes]}, expected 12")
+        await commit_field(tb, "DVFS_TIMEOUT", "PLL", 40)
+        tb.plls.set_mode(3, NORMAL)
+        await tb.write("DVFS_FAULT", 1 << 3)
+        await wait_quiet(tb, errors)
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        if applied[1:4] != [24, 12, 12]:
+            errors.append(f"clusters 1 to 3 at ratios {applied[1:4]}, expected 24, 12 and 12")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Targets above the top of the table, all clusters at once
+# ============================================================================
+TOP_TABLE = TABLE[:15] + [(68, 130)]
+
+
+@test()
+class TargetsAboveTableTop(ChbTest):
+    """OP_RATIO[15] caps every target, and ratios above entry 14 need OP_VCODE[15].
+
+    All eight clusters move in the same epochs. A table commit that lowers
+    OP_RATIO[15] brings every cluster above it down at its next visit.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        await program_dvfs(tb, [16] * NUM_CLUSTERS, table=TOP_TABLE)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TOP_TABLE)
+        since = tb.cycle
+        ratios = [200, 255, 69, 68, 100, 65, 90, 250]
+        await set_manual_ratios(tb, ratios, commit=False)
+        await tb.commit_and_wait()
+        await wait_quiet(tb, errors)
+        expected = [min(ratio, 68) for ratio in ratios]
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if applied != expected or vcodes != [130] * NUM_CLUSTERS:
+            errors.append(f"ratios {applied} on codes {vcodes}, expected {expected} on "
+                          f"{need(settings, 65)}")
+        for cluster in range(NUM_CLUSTERS):
+            steps = rail_steps(tb, cluster, since)
+            if steps != [("volt", 130), ("freq", expected[cluster])]:
+                errors.append(f"cluster {cluster} requests {steps}")
+
+        # Entry 15 lowered to 66
+        since = tb.cycle
+        lowered = TOP_TABLE[:15] + [(66, 130)]
+        await write_table(tb, lowered)
+        await tb.commit_and_wait()
+        active = tb.cycle
+        await wait_quiet(tb, errors)
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        expected = [min(ratio, 66) for ratio in ratios]
+        if applied != expected:
+            errors.append(f"ratios {applied} after OP_RATIO[15] fell to 66, expected {expected}")
+        for cluster in range(NUM_CLUSTERS):
+            shakes = requests_since(tb.plls, cluster, since)
+            if cluster == 5 and shakes:
+                errors.append(f"cluster 5 at 65 moved: {[h.payload for h in shakes]}")
+            if cluster != 5 and ([h.payload for h in shakes] != [(66,)]
+                                 or shakes[0].req_cycle != next_visit(tb, cluster, active) + 1):
+                errors.append(f"cluster {cluster} PLL requests {[(h.req_cycle, h.payload) for h in shakes]}, "
+                              f"expected 66 from its first visit after cycle {active}")
+            if requests_since(tb.regulators, cluster, since):
+                errors.append(f"cluster {cluster} changed its rail at ratio 66, which needs 130 too")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Table hold ended by a stuck drain
+# ============================================================================
+# Ratios 16 to 24 at code 100, and the raised table asks 110 from ratio 22 on
+RAISE_TABLE  = [(16 + 2 * index, 100 + 4 * max(index - 4, 0)) for index in range(16)]
+RAISED_TABLE = [(ratio, max(vcode, 110)) if ratio >= 22 else (ratio, vcode) for ratio, vcode in RAISE_TABLE]
+STUCK_CLUSTER = 2
+
+
+@test()
+class TableHoldEndedByStuckDrain(ChbTest):
+    """A frequency raise times out, its lock comes late and sticks, and the drain expiry ends L.
+
+    The held table commit is made at the first boundary after the stuck
+    fault, the cluster is throttled at level 7, and after release and clear
+    the rail rises to the new need before the frequency.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        hooks = CycleHooks(tb)
+        await tb.write("DROOP_TIMING", (1 << 16) | 1)
+        await tb.write("DROOP_SLOT", 1)
+        ratios = [16] * NUM_CLUSTERS
+        ratios[STUCK_CLUSTER] = 20
+        pll_timeout, drain = 40, 20
+        await program_dvfs(tb, ratios, table=RAISE_TABLE, pll_timeout=pll_timeout, drain=drain, safe=16)
+        await wait_quiet(tb, errors)
+        new = table_settings(RAISED_TABLE)
+
+        # Raise 20 to 24 on a silent PLL, with the raised table committed while it waits
+        tb.plls.set_mode(STUCK_CLUSTER, NEVER)
+        since = tb.cycle
+        ratios[STUCK_CLUSTER] = 24
+        await set_manual_ratios(tb, ratios)
+        shake = await wait_request(tb, tb.plls, STUCK_CLUSTER, 24, since=since)
+        timeout = expiry_visit(tb, shake.req_cycle, fixed(pll_timeout))
+        hooks.at(timeout - 1, acknowledge(tb.plls, STUCK_CLUSTER, stuck=True))
+        await write_table(tb, RAISED_TABLE)
+        await tb.commit()
+        committed = tb.apb.last.cycle
+        stuck = expiry_visit(tb, timeout + 1, fixed(drain))
+        boundary = boundary_at_or_after(tb, stuck + 1)
+        if boundary_at_or_after(tb, committed + 1) >= boundary:
+            errors.append(f"no boundary between the commit in cycle {committed} and the stuck "
+                          f"fault in cycle {stuck}, the hold is not exercised")
+        word, _ = await tb.apb.read_accepted_in(boundary + 1, CTRL_ADDR)
+        after, _ = await tb.apb.read_accepted_in(boundary + 3, CTRL_ADDR)
+        if not word & 2 or after & 2:
+            errors.append(f"CTRL 0x{word:x} in cycle {boundary} and 0x{after:x} in cycle "
+                          f"{boundary + 2}, the table commit is due at the boundary after the stuck "
+                          f"fault in cycle {stuck}")
+        state = await tb.read("DVFS_STATE")
+        if state >> 16 & 0xFF != 1 << STUCK_CLUSTER:
+            errors.append(f"DVFS_STATE 0x{state:08x}, cluster {STUCK_CLUSTER} not stuck")
+        await tb.cycles(64)
+        if tb.ports.cluster_throttle(STUCK_CLUSTER) != [7] * 4:
+            errors.append(f"stuck cluster throttle {tb.ports.cluster_throttle(STUCK_CLUSTER)}")
+        shakes = requests_since(tb.plls, STUCK_CLUSTER, since)
+        if [h.payload for h in shakes] != [(24,)]:
+            errors.append(f"PLL requests {[(h.req_cycle, h.payload) for h in shakes]}, the retry "
+                          f"waits for the acknowledge and is cleared by the stuck fault")
+
+        # Released, the faulted cluster falls to the safe ratio
+        since = tb.cycle
+        tb.plls.release_stuck(STUCK_CLUSTER)
+        await wait_quiet(tb, errors)
+        steps = rail_steps(tb, STUCK_CLUSTER, since)
+        if steps != [("freq", 16)]:
+            errors.append(f"after the release: {steps}, expected the safe ratio 16")
+
+        # Cleared, the rail rises to the new need before the frequency
+        since = tb.cycle
+        await tb.write("DVFS_FAULT", 1 << STUCK_CLUSTER)
+        await wait_quiet(tb, errors)
+        steps = rail_steps(tb, STUCK_CLUSTER, since)
+        expected = [("volt", need(new, 24)), ("freq", 24)]
+        if steps != expected:
+            errors.append(f"after the clear: {steps}, expected {expected}")
+        applied = (await read_bytes(tb, "DVFS_RATIO"))[STUCK_CLUSTER]
+        if applied != 24:
+            errors.append(f"cluster {STUCK_CLUSTER} at ratio {applied}, expected 24")
+        self.logger.info(f"raise from cycle {shake.req_cycle}, timeout at {timeout}, commit written "
+                         f"in cycle {committed}, stuck at {stuck}, table made at the boundary ending "
+                         f"cycle {boundary}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Telemetry
+# ============================================================================
+EMERG_THRESHOLD = 10
+IDLE_CODE       = 63
+EVENT_CYCLES    = 3
+HAND_OVER_GAP   = 24
+READ_CYCLE      = 40
+ENERGY_EPOCHS   = 6
+
+# Leakage of -2^6.5 W on every cluster, with B_COEF and C_COEF at 0
+NEGATIVE_LEAK = SIGN_BIT | 6656
+
+
+def start_telemetry(tb):
+    tb.fast_path.start()
+    tb.release.start()
+    tb.telemetry.start()
+    tb.irq.start()
+
+
+def finish_telemetry(test, tb, errors):
+    for line in errors[:30]:
+        test.logger.error(line)
+    tb.telemetry.check()
+    tb.fast_path.check()
+    tb.irq.check()
+    assert not errors, f"{len(errors)} errors"
+
+
+async def program_margins(tb):
+    for cluster in range(NUM_CLUSTERS):
+        await tb.write(f"MARGIN_THRESHOLD{cluster}", EMERG_THRESHOLD << 8)
+
+
+def droop_round(tb, end, round_index):
+    """An emergency on one core of every cluster, all ending in cycle `end`. Returns the entries."""
+    entries = []
+    for cluster in range(NUM_CLUSTERS):
+        core = 4 * cluster + cluster % 4
+        code = 1 + (cluster + round_index) % EMERG_THRESHOLD
+        start = end - EVENT_CYCLES - cluster % 3
+        tb.cores.schedule_margin(start - 1, core, code)
+        tb.cores.schedule_margin(end - 1, core, IDLE_CODE)
+        stamp = ((start - tb.clock.release_cycle) >> 3) & TIMESTAMP_MASK
+        entries.append(pack_record(cluster, stamp, code))
+    return entries
+
+
+async def fill_log(tb, rounds):
+    entries = []
+    for index in range(rounds):
+        end = tb.cycle + 12
+        entries += droop_round(tb, end, index)
+        await tb.until(end + HAND_OVER_GAP)
+    return entries
+
+
+async def expect(tb, errors, name, expected, what=""):
+    value = await tb.read(name)
+    if value != expected:
+        errors.append(f"{name}{what}: read 0x{value:x}, expected 0x{expected:x}")
+    return value
+
+
+@test()
+class EnergyOfNegativePower(ChbTest):
+    """A negative published power adds its magnitude to the energy counter."""
+
+    async def body(self, tb):
+        errors = []
+        start_telemetry(tb)
+        await tb.write("POWER_LEAK_A", NEGATIVE_LEAK)
+        await tb.write("POWER_LEAK", 0)
+        await tb.commit_and_wait()
+        await tb.epochs(2)
+
+        previous = None
+        checked = 0
+        for _ in range(ENERGY_EPOCHS):
+            await tb.until(tb.clock.cycle_of(tb.epoch() + 1, READ_CYCLE))
+            epoch = tb.epoch()
+            words = [await tb.read(f"CLUSTER_POWER{cluster}") for cluster in range(NUM_CLUSTERS)]
+            values = []
+            for cluster in range(NUM_CLUSTERS):
+                low = await tb.read(f"ENERGY_LO{cluster}")
+                values.append((await tb.read(f"ENERGY_HI{cluster}") << 32) | low)
+            assert tb.epoch() == epoch, "energy readout crossed a boundary"
+            for cluster, word in enumerate(words):
+                if word & ZERO_BIT or not word & SIGN_BIT:
+                    errors.append(f"epoch {epoch}: CLUSTER_POWER{cluster} 0x{word:05x} is not negative")
+            if previous is not None:
+                for cluster in range(NUM_CLUSTERS):
+                    step = (values[cluster] - previous[cluster]) % (1 << 64)
+                    allowed = antilog_results(words[cluster] & ~SIGN_BIT)
+                    checked += 1
+                    if step not in allowed:
+                        errors.append(f"epoch {epoch} cluster {cluster}: power 0x{words[cluster]:05x} "
+                                      f"added {step}, its magnitude gives {allowed}")
+            previous = values
+        self.logger.info(f"{checked} increments of negative powers checked")
+        assert checked == NUM_CLUSTERS * (ENERGY_EPOCHS - 1)
+        finish_telemetry(self, tb, errors)
+
+
+@test()
+class LogLevelAtDepth(ChbTest):
+    """LOG_LEVEL at levels 32, 33 and 63 on a full log, and the level field width."""
+
+    async def body(self, tb):
+        errors = []
+        start_telemetry(tb)
+        await program_margins(tb)
+        level_bit = 1 << IRQ_LOG_LEVEL
+        await tb.write("DROOP_LOG_LEVEL", 0)
+        await fill_log(tb, LOG_DEPTH // NUM_CLUSTERS)
+        await expect(tb, errors, "DROOP_LOG_COUNT", LOG_DEPTH, " when full")
+        if await tb.read("IRQ_STATUS") & level_bit:
+            errors.append("LOG_LEVEL set with DROOP_LOG_LEVEL at 0")
+
+        # Level 32 on a full log raises the source
+        await tb.write("DROOP_LOG_LEVEL", LOG_DEPTH)
+        await tb.cycles(2)
+        await tb.write("IRQ_STATUS", level_bit)
+        if not await tb.read("IRQ_STATUS") & level_bit:
+            errors.append("LOG_LEVEL not set with 32 entries at level 32")
+
+        # Levels above 32 never raise it
+        for word, level in ((LOG_DEPTH + 1, 33), (0xFFFF_FFE1, 33), (0x3F, 63)):
+            await tb.write("DROOP_LOG_LEVEL", word)
+            await expect(tb, errors, "DROOP_LOG_LEVEL", level, f" after a write of 0x{word:x}")
+            await tb.write("IRQ_STATUS", level_bit)
+            await tb.cycles(4)
+            if await tb.read("IRQ_STATUS") & level_bit:
+                errors.append(f"LOG_LEVEL set at level {level} with a full log")
+
+        # One pop below level 32 and the source falls
+        await tb.write("DROOP_LOG_LEVEL", LOG_DEPTH)
+        await tb.read("DROOP_LOG_POP")
+        await tb.write("IRQ_STATUS", level_bit)
+        await tb.cycles(4)
+        if await tb.read("IRQ_STATUS") & level_bit:
+            errors.append("LOG_LEVEL set with 31 entries at level 32")
+        finish_telemetry(self, tb, errors)

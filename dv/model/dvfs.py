@@ -124,11 +124,14 @@ class DvfsModel:
     # ========================================================================
     def _visit(self, time, cluster, settings, volt_ack, freq_ack, critical, hot, ext_active):
         state = self.clusters[cluster]
+
+        # A clear undone by an event of the same visit leaves the flag high over the edge, so it
+        # does not rise
+        fault_before = state.fault
         if state.clear_pending:
             state.fault = False
             state.stuck = False
             state.clear_pending = False
-        fault_before = state.fault
         target = self.effective_target(settings, cluster, critical, hot, ext_active)
 
         if state.volt_req:

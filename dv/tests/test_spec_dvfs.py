@@ -1045,3 +1045,203 @@ class LogLevelAtDepth(ChbTest):
         if await tb.read("IRQ_STATUS") & level_bit:
             errors.append("LOG_LEVEL set with 31 entries at level 32")
         finish_telemetry(self, tb, errors)
+
+
+# ============================================================================
+# Fault clear meeting a stuck expiry
+# ============================================================================
+CLEAR_CLUSTER = 5
+
+
+@test()
+class FaultClearMeetsStuckExpiry(ChbTest):
+    """A clear before the visit of a drain expiry, and one in that visit.
+
+    The clear acts first and the expiry sets fault and stuck again. Cleared
+    one visit earlier, the flag rises on the expiry edge and FAULT_RISE
+    follows. Cleared in the expiry visit itself, the flag stays high and does
+    not rise.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        drain = 20
+        await program_dvfs(tb, ratios, drain=drain)
+        await wait_quiet(tb, errors)
+        cluster = CLEAR_CLUSTER
+        fault_bit, stuck_bit = 1 << (8 + cluster), 1 << (16 + cluster)
+
+        # The lock sticks after a frequency lower, and the drain expires as stuck
+        tb.plls.set_mode(cluster, STUCK)
+        since = tb.cycle
+        ratios[cluster] = 12
+        await set_manual_ratios(tb, ratios)
+        shake = await wait_request(tb, tb.plls, cluster, since=since)
+        expiry = expiry_visit(tb, await wait_fall(tb, shake), fixed(drain))
+
+        # Clear in the visit before the next expiry
+        expiry = expiry_visit(tb, expiry + VISIT_CYCLES + 1, fixed(drain))
+        pulse = expiry - VISIT_CYCLES
+        await tb.apb.write_accepted_in(pulse - 1, DVFS_FAULT_ADDR, 1 << cluster)
+        cleared, _ = await tb.apb.read_accepted_in(pulse + 3, DVFS_STATE_ADDR)
+        again, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
+        if cleared & (fault_bit | stuck_bit):
+            errors.append(f"DVFS_STATE 0x{cleared:08x} in cycle {pulse + 2}, cleared in cycle {pulse}")
+        if again & (fault_bit | stuck_bit | STATE_FAULT_RISE) != fault_bit | stuck_bit | STATE_FAULT_RISE:
+            errors.append(f"DVFS_STATE 0x{again:08x} in cycle {expiry + 1}, after the stuck expiry "
+                          f"in cycle {expiry} that follows a clear")
+
+        # Clear in the expiry visit
+        expiry = expiry_visit(tb, expiry + VISIT_CYCLES + 1, fixed(drain))
+        await tb.apb.write_accepted_in(expiry - 1, DVFS_FAULT_ADDR, 1 << cluster)
+        during, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
+        if during & (fault_bit | stuck_bit) != fault_bit | stuck_bit:
+            errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}, a clear in the expiry "
+                          f"visit {expiry} is undone by the expiry")
+        if during & STATE_FAULT_RISE:
+            errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}: FAULT_RISE with a fault "
+                          f"flag that stayed high over the edge ending cycle {expiry}")
+        model = tb.dvfs.status_at(expiry + 1)["DVFS_STATE"]
+        if model != during:
+            errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}, model 0x{model:08x}")
+
+        status = await tb.read("IRQ_STATUS")
+        if status >> IRQ_DVFS_FAULT & 1 != 1:
+            errors.append(f"IRQ_STATUS 0x{status:04x}, the earlier stuck faults set DVFS_FAULT")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+
+        tb.plls.release_stuck(cluster)
+        await tb.cycles(4 * VISIT_CYCLES)
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        await wait_quiet(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Acknowledges high through reset
+# ============================================================================
+@test()
+class AcknowledgeThroughReset(ChbTest):
+    """Acknowledges held high through reset start drain waits at the first visits.
+
+    Cluster 2 is visited first in cycle 2 and cluster 7 in cycle 7. With the
+    tick phase at 0 after reset, both drains expire as stuck at known visits.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        hooks = CycleHooks(tb)
+        hooks.at(tb.cycle + 2, spurious(tb.regulators, 2))
+        hooks.at(tb.cycle + 2, spurious(tb.plls, 7))
+        await tb.cycles(37)
+        release = await tb.reset()
+
+        # Busy from the first visit, no request
+        early, _ = await tb.apb.read_accepted_in(release + 4, DVFS_STATE_ADDR)
+        later, _ = await tb.apb.read_accepted_in(release + 10, DVFS_STATE_ADDR)
+        if early & 0xFFFFFF != 1 << 2 or later & 0xFFFFFF != (1 << 2) | (1 << 7):
+            errors.append(f"DVFS_STATE 0x{early:08x} in cycle 3 and 0x{later:08x} in cycle 9 after "
+                          f"reset, expected busy from the first visits of clusters 2 and 7")
+        await tb.write("DVFS_DRAIN", 20)
+        await tb.commit_and_wait()
+        active = tb.cycle
+        bound = stepped([(0, 1024), (active, 20)])
+        for cluster, stuck_bit in ((2, 1 << 18), (7, 1 << 23)):
+            expiry = expiry_visit(tb, release + cluster + 1, bound)
+            before, _ = await tb.apb.read_accepted_in(expiry, DVFS_STATE_ADDR)
+            after, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
+            if before & stuck_bit or not after & stuck_bit or not after & STATE_FAULT_RISE:
+                errors.append(f"cluster {cluster}: DVFS_STATE 0x{before:08x} in cycle "
+                              f"{local(tb, expiry) - 1} and 0x{after:08x} in cycle "
+                              f"{local(tb, expiry) + 1} after reset, drain expiry due at {local(tb, expiry)}")
+        quiet = [shake.req_cycle for responders in (tb.regulators, tb.plls) for cluster in (2, 7)
+                 for shake in requests_since(responders, cluster, release)]
+        if quiet:
+            errors.append(f"requests of clusters 2 and 7 in cycles {quiet} under a high acknowledge")
+
+        tb.regulators.release_stuck(2)
+        tb.plls.release_stuck(7)
+        await tb.cycles(4 * VISIT_CYCLES)
+        await tb.write("DVFS_FAULT", 0xFF)
+        await wait_quiet(tb, errors)
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Activity windows at the top level
+# ============================================================================
+ACT_EXPONENT  = -4
+ACT_INCREMENT = 7
+WINDOW_EPOCHS = 8
+
+
+@test()
+class ActivityWindowEdges(ChbTest):
+    """Increments at the last and first cycle of a window land in the right window.
+
+    Core c presents 7 events in epoch cycle 288 + c of even epochs, the first
+    cycle of the next window, and in 287 + c of odd epochs, the last cycle of
+    the current one. Windows of odd epochs hold 14 events per core and those
+    of even epochs none, which the published cluster powers show.
+    """
+
+    async def body(self, tb):
+        from model import power as power_model
+        from model.lns import Lns
+        from model.power import NUM_CORES, NUM_EVENTS, PowerSettings
+
+        errors = []
+        tb.fast_path.start()
+        tb.release.start()
+        tb.irq.start()
+        words = []
+        for core in range(NUM_CORES):
+            increments = [[0] * NUM_EVENTS for _ in range(NUM_CORES)]
+            increments[core][0] = ACT_INCREMENT
+            words.append(tb.cores.pack_events(increments))
+
+        def source(cycle):
+            clock = tb.clock
+            if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
+                return 0
+            epoch, epoch_cycle = clock.epoch(cycle), clock.epoch_cycle(cycle)
+            core = epoch_cycle - (288 if epoch % 2 == 0 else 287)
+            return words[core] if 0 <= core < NUM_CORES else 0
+
+        tb.cores.set_event_source(source)
+        settings = PowerSettings(mantissa=[1] + [0] * (NUM_EVENTS - 1), shift=[0] * NUM_EVENTS,
+                                 act_exponent=ACT_EXPONENT, volt_exponent=-6, volt_offset=0,
+                                 log_c=Lns.from_log2(0.0), leak_a=Lns.unpack(ZERO_BIT))
+        for name, value in settings.registers().items():
+            await tb.write(name, value)
+        await tb.commit_and_wait()
+        first_window = tb.epoch()
+
+        checked = 0
+        vcode = [64] * NUM_CLUSTERS
+        for _ in range(WINDOW_EPOCHS):
+            await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 8))
+            epoch = tb.epoch()
+            window = epoch - 2
+            cluster_words = [await tb.read(f"CLUSTER_POWER{cluster}") for cluster in range(NUM_CLUSTERS)]
+            if window < first_window:
+                continue
+            events = 2 * ACT_INCREMENT if window % 2 else 0
+            sums = power_model.activity([[events] + [0] * (NUM_EVENTS - 1)] * NUM_CORES, settings)
+            model = power_model.power(sums, vcode, [0] * NUM_CLUSTERS, settings)
+            for cluster, word in enumerate(cluster_words):
+                error = power_model.ulp_error(word, model.cluster[cluster])
+                checked += 1
+                if error > model.cluster_bound[cluster]:
+                    errors.append(f"window {window} CLUSTER_POWER{cluster} 0x{word:05x}, model "
+                                  f"{model.cluster[cluster]:.4f} W from {events} events per core")
+        self.logger.info(f"{checked} cluster powers of windows from {first_window} checked")
+        assert checked >= NUM_CLUSTERS * (WINDOW_EPOCHS - 3)
+        for line in errors[:30]:
+            self.logger.error(line)
+        tb.fast_path.check()
+        assert not errors, f"{len(errors)} errors"

@@ -2,8 +2,10 @@
 # test_spec_dvfs.py : DVFS, telemetry and activity rules at their edges
 # ============================================================================
 
+from model import power as power_model
 from model.dvfs import TICK_SHIFT, TIMER_MAX, need
-from model.lns import SIGN_BIT, ZERO_BIT
+from model.lns import SIGN_BIT, ZERO_BIT, Lns
+from model.power import NUM_CORES, NUM_EVENTS, PowerSettings
 from model.regs import IRQ_DVFS_FAULT, IRQ_DVFS_TIMEOUT, IRQ_LOG_LEVEL
 from model.telemetry import LOG_DEPTH, TIMESTAMP_MASK, antilog_results, pack_record
 from tb import NEVER, NORMAL, NUM_CLUSTERS, STUCK, ChbTest, Handshake, test
@@ -405,6 +407,13 @@ class FaultClearAtVisit(ChbTest):
             model = tb.dvfs.status_at(setup)["DVFS_STATE"] >> 8 & 0xFF
             if model != value:
                 errors.append(f"model fault flags 0x{model:02x} in cycle {setup}, spec 0x{value:02x}")
+        # The cleared visit already decides without the safe cap, the held clear one round later
+        for cluster, visit in ((3, pulse), (2, pulse + VISIT_CYCLES - 1)):
+            shakes = requests_since(tb.regulators, cluster, pulse)
+            if not shakes or shakes[0].req_cycle != visit + 1 or shakes[0].payload[0] != 60:
+                errors.append(f"cluster {cluster} regulator requests "
+                              f"{[(h.req_cycle, h.payload) for h in shakes]}, expected 60 raised at "
+                              f"the clearing visit in cycle {visit}")
         await wait_quiet(tb, errors)
         applied = await read_bytes(tb, "DVFS_RATIO")
         if applied[2:4] != [24, 24]:
@@ -1177,6 +1186,58 @@ class AcknowledgeThroughReset(ChbTest):
 ACT_EXPONENT  = -4
 ACT_INCREMENT = 7
 WINDOW_EPOCHS = 8
+BOOT_VCODE    = 64
+
+
+def event_words(tb):
+    """Packed increments of ACT_INCREMENT on event 0 of one core, for every core."""
+    words = []
+    for core in range(NUM_CORES):
+        increments = [[0] * NUM_EVENTS for _ in range(NUM_CORES)]
+        increments[core][0] = ACT_INCREMENT
+        words.append(tb.cores.pack_events(increments))
+    return words
+
+
+def activity_settings(mantissa):
+    """Event 0 weighted by `mantissa`, one volt and unit capacitance, no leakage."""
+    return PowerSettings(mantissa=[mantissa] + [0] * (NUM_EVENTS - 1), shift=[0] * NUM_EVENTS,
+                         act_exponent=ACT_EXPONENT, volt_exponent=-6, volt_offset=0,
+                         log_c=Lns.from_log2(0.0), leak_a=Lns.unpack(ZERO_BIT))
+
+
+async def check_windows(tb, errors, first_window, events_of, settings_of, epochs=WINDOW_EPOCHS):
+    """Compare the cluster powers of each window from `first_window` with the power model.
+
+    `events_of(window)` gives the event 0 count of every core in the window and
+    `settings_of(window)` the settings active in its epoch.
+    """
+    checked = 0
+    for _ in range(epochs):
+        await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 8))
+        window = tb.epoch() - 2
+        words = [await tb.read(f"CLUSTER_POWER{cluster}") for cluster in range(NUM_CLUSTERS)]
+        if window < first_window:
+            continue
+        settings = settings_of(window)
+        counts = [[events] + [0] * (NUM_EVENTS - 1) for events in events_of(window)]
+        model = power_model.power(power_model.activity(counts, settings), [BOOT_VCODE] * NUM_CLUSTERS,
+                                  [0] * NUM_CLUSTERS, settings)
+        for cluster, word in enumerate(words):
+            checked += 1
+            if power_model.ulp_error(word, model.cluster[cluster]) > model.cluster_bound[cluster]:
+                errors.append(f"window {window} CLUSTER_POWER{cluster} 0x{word:05x}, model "
+                              f"{model.cluster[cluster]:.4f} W")
+    return checked
+
+
+def finish_activity(test, tb, errors, checked, least):
+    for line in errors[:30]:
+        test.logger.error(line)
+    test.logger.info(f"{checked} cluster powers checked")
+    assert checked >= least, f"only {checked} cluster powers checked"
+    tb.fast_path.check()
+    assert not errors, f"{len(errors)} errors"
 
 
 @test()
@@ -1190,19 +1251,10 @@ class ActivityWindowEdges(ChbTest):
     """
 
     async def body(self, tb):
-        from model import power as power_model
-        from model.lns import Lns
-        from model.power import NUM_CORES, NUM_EVENTS, PowerSettings
-
         errors = []
         tb.fast_path.start()
         tb.release.start()
-        tb.irq.start()
-        words = []
-        for core in range(NUM_CORES):
-            increments = [[0] * NUM_EVENTS for _ in range(NUM_CORES)]
-            increments[core][0] = ACT_INCREMENT
-            words.append(tb.cores.pack_events(increments))
+        words = event_words(tb)
 
         def source(cycle):
             clock = tb.clock
@@ -1213,35 +1265,103 @@ class ActivityWindowEdges(ChbTest):
             return words[core] if 0 <= core < NUM_CORES else 0
 
         tb.cores.set_event_source(source)
-        settings = PowerSettings(mantissa=[1] + [0] * (NUM_EVENTS - 1), shift=[0] * NUM_EVENTS,
-                                 act_exponent=ACT_EXPONENT, volt_exponent=-6, volt_offset=0,
-                                 log_c=Lns.from_log2(0.0), leak_a=Lns.unpack(ZERO_BIT))
+        settings = activity_settings(1)
         for name, value in settings.registers().items():
             await tb.write(name, value)
         await tb.commit_and_wait()
-        first_window = tb.epoch()
+        checked = await check_windows(tb, errors, tb.epoch(),
+                                      lambda window: [2 * ACT_INCREMENT * (window % 2)] * NUM_CORES,
+                                      lambda window: settings)
+        finish_activity(self, tb, errors, checked, NUM_CLUSTERS * (WINDOW_EPOCHS - 3))
 
-        checked = 0
-        vcode = [64] * NUM_CLUSTERS
-        for _ in range(WINDOW_EPOCHS):
-            await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 8))
-            epoch = tb.epoch()
-            window = epoch - 2
-            cluster_words = [await tb.read(f"CLUSTER_POWER{cluster}") for cluster in range(NUM_CLUSTERS)]
-            if window < first_window:
-                continue
-            events = 2 * ACT_INCREMENT if window % 2 else 0
-            sums = power_model.activity([[events] + [0] * (NUM_EVENTS - 1)] * NUM_CORES, settings)
-            model = power_model.power(sums, vcode, [0] * NUM_CLUSTERS, settings)
-            for cluster, word in enumerate(cluster_words):
-                error = power_model.ulp_error(word, model.cluster[cluster])
-                checked += 1
-                if error > model.cluster_bound[cluster]:
-                    errors.append(f"window {window} CLUSTER_POWER{cluster} 0x{word:05x}, model "
-                                  f"{model.cluster[cluster]:.4f} W from {events} events per core")
-        self.logger.info(f"{checked} cluster powers of windows from {first_window} checked")
-        assert checked >= NUM_CLUSTERS * (WINDOW_EPOCHS - 3)
-        for line in errors[:30]:
-            self.logger.error(line)
-        tb.fast_path.check()
-        assert not errors, f"{len(errors)} errors"
+
+@test()
+class ActivityWeightsAtBoundary(ChbTest):
+    """The last visit of every window uses the weights of its own epoch.
+
+    Core c presents 7 events in epoch cycle 286 + c, which only its closing
+    visit at 288 + c reads. For cores 29 to 31 that visit ends within three
+    cycles of the boundary at which new weights are committed.
+    """
+
+    async def body(self, tb):
+        errors = []
+        tb.fast_path.start()
+        tb.release.start()
+        words = event_words(tb)
+
+        def source(cycle):
+            clock = tb.clock
+            if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
+                return 0
+            core = clock.epoch_cycle(cycle) - 286
+            return words[core] if 0 <= core < NUM_CORES else 0
+
+        tb.cores.set_event_source(source)
+        before, after = activity_settings(1), activity_settings(3)
+        for name, value in before.registers().items():
+            await tb.write(name, value)
+        await tb.commit_and_wait()
+        first = tb.epoch()
+        await tb.epochs(2)
+        await tb.write("ACT_MANTISSA", after.act_mantissa_word())
+        await tb.commit_and_wait()
+        changed = tb.epoch()
+        checked = await check_windows(tb, errors, first, lambda window: [ACT_INCREMENT] * NUM_CORES,
+                                      lambda window: after if window >= changed else before,
+                                      epochs=changed - first + 4)
+        finish_activity(self, tb, errors, checked, NUM_CLUSTERS * (changed - first + 1))
+
+
+# ============================================================================
+# Retry payload across a slew commit
+# ============================================================================
+SLEW_CLUSTER = 1
+
+
+@test()
+class RetryKeepsSlew(ChbTest):
+    """VOLT_SLEW committed while a raise waits: the retry keeps slew 0 and its bound.
+
+    The retry is bounded by VOLT_TIMEOUT + (255 << volt_slew) with the slew
+    of its own payload. The next new request carries the new slew.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        volt_timeout = 40
+        await program_dvfs(tb, ratios, volt_timeout=volt_timeout, slew=0)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+
+        tb.regulators.set_mode(SLEW_CLUSTER, NEVER)
+        since = tb.cycle
+        ratios[SLEW_CLUSTER] = 24
+        await set_manual_ratios(tb, ratios)
+        first = await wait_request(tb, tb.regulators, SLEW_CLUSTER, since=since)
+        await commit_field(tb, "DVFS_CTRL", "VOLT_SLEW", 3)
+        expiry = expiry_visit(tb, first.req_cycle, fixed(volt_timeout + need(settings, 24) - need(settings, 16)))
+        if tb.cycle >= expiry:
+            errors.append(f"slew active from cycle {tb.cycle}, after the first expiry {expiry}")
+        retry = await wait_request(tb, tb.regulators, SLEW_CLUSTER, since=first.req_cycle + 1)
+        fall = await wait_fall(tb, retry)
+        expected = expiry_visit(tb, retry.req_cycle, fixed(volt_timeout + 255)) + 1
+        if retry.payload != first.payload or first.payload != (need(settings, 24), 0):
+            errors.append(f"payloads {first.payload} and {retry.payload}, the retry keeps (60, 0)")
+        if fall != expected:
+            errors.append(f"retry from cycle {retry.req_cycle} fell in cycle {fall}, its slew of 0 "
+                          f"bounds it to cycle {expected}")
+
+        # Faulted, repaired and cleared, a new request takes slew 3
+        await wait_quiet(tb, errors)
+        tb.regulators.set_mode(SLEW_CLUSTER, NORMAL)
+        since = tb.cycle
+        await tb.write("DVFS_FAULT", 1 << SLEW_CLUSTER)
+        await wait_quiet(tb, errors)
+        payloads = [shake.payload for shake in requests_since(tb.regulators, SLEW_CLUSTER, since)]
+        if payloads != [(need(settings, 24), 3)]:
+            errors.append(f"regulator payloads {payloads} after the clear, expected (60, 3)")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)

@@ -463,6 +463,9 @@ class FaultDuringTableHold(ChbTest):
         committed = tb.apb.last.cycle
         first = expiry_visit(tb, lower.req_cycle, fixed(volt_timeout + need(old, 40) - need(old, 30)))
         retry = await wait_request(tb, tb.regulators, HOLD_CLUSTER, since=lower.req_cycle + 1)
+        if retry.req_cycle != first + VISIT_CYCLES + 1 or retry.payload != lower.payload:
+            errors.append(f"retry {retry.payload} in cycle {retry.req_cycle}, expected {lower.payload} "
+                          f"from the drain end at the visit in cycle {first + VISIT_CYCLES}")
         fault = expiry_visit(tb, retry.req_cycle, fixed(volt_timeout + 255))
         boundary = boundary_at_or_after(tb, fault + 1)
         held = boundary_at_or_after(tb, tb.cycle + 2)
@@ -1363,5 +1366,65 @@ class RetryKeepsSlew(ChbTest):
         payloads = [shake.payload for shake in requests_since(tb.regulators, SLEW_CLUSTER, since)]
         if payloads != [(need(settings, 24), 3)]:
             errors.append(f"regulator payloads {payloads} after the clear, expected (60, 3)")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Every cluster times out in one round
+# ============================================================================
+@test()
+class AllClustersTimeOut(ChbTest):
+    """Eight voltage raises time out at consecutive visits, twice, and fault every cluster.
+
+    DVFS_TIMEOUT_COUNT counts each of the back-to-back pulses.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        volt_timeout = 40
+        await program_dvfs(tb, [16] * NUM_CLUSTERS, volt_timeout=volt_timeout)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+        count = await tb.read("DVFS_TIMEOUT_COUNT")
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(cluster, NEVER)
+        since = tb.cycle
+        await set_manual_ratios(tb, [24] * NUM_CLUSTERS)
+
+        for attempt, bound in ((1, volt_timeout + need(settings, 24) - need(settings, 16)),
+                               (2, volt_timeout + 255)):
+            shakes = [await wait_request(tb, tb.regulators, cluster, since=since)
+                      for cluster in range(NUM_CLUSTERS)]
+            expiries = sorted(expiry_visit(tb, shake.req_cycle, fixed(bound)) for shake in shakes)
+            if expiries != list(range(expiries[0], expiries[0] + NUM_CLUSTERS)):
+                errors.append(f"attempt {attempt}: expiry visits {expiries} are not consecutive")
+            middle = expiries[0] + 4
+            state, _ = await tb.apb.read_accepted_in(middle + 1, DVFS_STATE_ADDR)
+            if not state & STATE_TIMEOUT:
+                errors.append(f"attempt {attempt}: DVFS_STATE 0x{state:08x} in cycle {middle}, inside "
+                              f"the run of timeout pulses")
+            await tb.until(expiries[-1] + 2)
+            seen = await tb.read("DVFS_TIMEOUT_COUNT") - count
+            if seen != attempt * NUM_CLUSTERS:
+                errors.append(f"attempt {attempt}: DVFS_TIMEOUT_COUNT rose by {seen}, expected "
+                              f"{attempt * NUM_CLUSTERS}")
+            since = max(shake.req_cycle for shake in shakes) + 1
+
+        faulted = await tb.read("DVFS_FAULT")
+        status = await tb.read("IRQ_STATUS")
+        mask = (1 << IRQ_DVFS_TIMEOUT) | (1 << IRQ_DVFS_FAULT)
+        if faulted != 0xFF or status & mask != mask:
+            errors.append(f"DVFS_FAULT 0x{faulted:02x} and IRQ_STATUS 0x{status:04x} after two "
+                          f"timeouts of every cluster")
+        await wait_quiet(tb, errors)
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(cluster, NORMAL)
+        await tb.write("DVFS_FAULT", 0xFF)
+        await wait_quiet(tb, errors)
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        if applied != [24] * NUM_CLUSTERS:
+            errors.append(f"ratios {applied} after repair and clear, expected 24 everywhere")
         errors.extend(await tb.compare_status(DVFS_STATUS))
         finish(self, tb, errors)

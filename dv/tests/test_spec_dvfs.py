@@ -879,6 +879,9 @@ class TableHoldEndedByStuckDrain(ChbTest):
         state = await tb.read("DVFS_STATE")
         if state >> 16 & 0xFF != 1 << STUCK_CLUSTER:
             errors.append(f"DVFS_STATE 0x{state:08x}, cluster {STUCK_CLUSTER} not stuck")
+        applied = (await read_bytes(tb, "DVFS_RATIO"))[STUCK_CLUSTER]
+        if applied != 24:
+            errors.append(f"ratio {applied} after the PLL timeout, expected the higher of 20 and 24")
         await tb.cycles(64)
         if tb.ports.cluster_throttle(STUCK_CLUSTER) != [7] * 4:
             errors.append(f"stuck cluster throttle {tb.ports.cluster_throttle(STUCK_CLUSTER)}")
@@ -1426,5 +1429,63 @@ class AllClustersTimeOut(ChbTest):
         applied = await read_bytes(tb, "DVFS_RATIO")
         if applied != [24] * NUM_CLUSTERS:
             errors.append(f"ratios {applied} after repair and clear, expected 24 everywhere")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Uncertain rail at the target ratio
+# ============================================================================
+UNCERTAIN_CLUSTER = 3
+
+
+@test()
+class UncertainRailSettles(ChbTest):
+    """A rail left uncertain by two timeouts is requested at its need once the fault clears.
+
+    The faulted cluster raises no voltage request although U is set. After
+    the clear, T equals R and VL equals V, so U alone calls for the request.
+    """
+
+    async def body(self, tb):
+        errors = []
+        start_checkers(tb)
+        ratios = [16] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios, volt_timeout=8, safe=16)
+        await wait_quiet(tb, errors)
+        settings = table_settings(TABLE)
+        cluster = UNCERTAIN_CLUSTER
+
+        tb.regulators.set_mode(cluster, NEVER)
+        ratios[cluster] = 24
+        await set_manual_ratios(tb, ratios)
+        for _ in range(40):
+            await tb.cycles(TICK_CYCLES // 2)
+            if (await tb.read("DVFS_FAULT")) >> cluster & 1:
+                break
+        await wait_quiet(tb, errors)
+        tb.regulators.set_mode(cluster, NORMAL)
+        ratios[cluster] = 16
+        await set_manual_ratios(tb, ratios, commit=False)
+        await tb.commit_and_wait()
+        since = tb.cycle
+        await tb.cycles(4 * TICK_CYCLES)
+        faulted = (await tb.read("DVFS_FAULT")) >> cluster & 1
+        vcode = (await read_bytes(tb, "DVFS_VCODE"))[cluster]
+        if not faulted or vcode != need(settings, 16) or requests_since(tb.regulators, cluster, since):
+            errors.append(f"fault {faulted}, code {vcode} and regulator requests "
+                          f"{[h.payload for h in requests_since(tb.regulators, cluster, since)]} "
+                          f"before the clear, expected a quiet faulted cluster on {need(settings, 16)}")
+
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        pulse = tb.apb.last.cycle + 1
+        await wait_quiet(tb, errors)
+        shakes = requests_since(tb.regulators, cluster, since)
+        if ([h.payload[0] for h in shakes] != [need(settings, 16)]
+                or shakes[0].req_cycle != next_visit(tb, cluster, pulse) + 1):
+            errors.append(f"regulator requests {[(h.req_cycle, h.payload) for h in shakes]} after the "
+                          f"clear in cycle {pulse}, expected {need(settings, 16)} from the next visit")
+        if requests_since(tb.plls, cluster, since):
+            errors.append("PLL request at the target ratio")
         errors.extend(await tb.compare_status(DVFS_STATUS))
         finish(self, tb, errors)

@@ -2,6 +2,7 @@
 # limit.py : limit controller reference model
 # ============================================================================
 
+from contextlib import contextmanager
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -44,8 +45,10 @@ class LimitSettings:
 
     def log_alpha(self, window: int) -> Lns:
         """log2(1 - 2^KEEP), so a constant power is a fixed point of the average."""
-        keep = self.log_keep(window).log2
-        return Lns.from_log2(float(np.log2(1.0 - 2.0 ** keep)))
+        keep = self.log_keep(window)
+        if keep.zero:
+            return lns.ONE
+        return Lns.from_log2(float(np.log2(1.0 - 2.0 ** keep.log2)))
 
     def limit_word(self, window: int) -> Lns:
         return Lns.from_value(self.limit[window])
@@ -114,6 +117,7 @@ class LimitResult:
     log_f: list
     ratio: list
     ratio_exact: list
+    inexact: set = field(default_factory=set)
 
 
 # ============================================================================
@@ -146,6 +150,24 @@ def _sum(words):
     return level[0]
 
 
+class _Stages:
+    """Stages of a run with a sum whose exact value falls between two words."""
+
+    def __init__(self):
+        self.inexact = set()
+
+    @contextmanager
+    def stage(self, name):
+        outer = lns.inexact_sums
+        lns.inexact_sums = []
+        try:
+            yield
+        finally:
+            if lns.inexact_sums:
+                self.inexact.add(name)
+            lns.inexact_sums = outer
+
+
 # ============================================================================
 # Controller
 # ============================================================================
@@ -165,11 +187,13 @@ class LimitModel:
         fault = fault or [False] * NUM_CLUSTERS
 
         # Averages
+        stages = _Stages()
         averages = []
         for window in (WIN_SHORT, WIN_LONG):
             kept, _, _ = lns.mul(state.average[window], settings.log_keep(window), extended=True)
             fresh, _, _ = lns.mul(settings.log_alpha(window), die_power)
-            average, _, _ = lns.add(kept, fresh, extended=True)
+            with stages.stage("average"):
+                average, _, _ = lns.add(kept, fresh, extended=True)
             if not state.loaded:
                 average = Lns(die_power.zero, die_power.sign, die_power.log, 0)
             averages.append(average)
@@ -181,7 +205,8 @@ class LimitModel:
         for window in (WIN_SHORT, WIN_LONG):
             limit = settings.limit_word(window)
             errors.append(lns.div(limit, rounded(averages[window]))[0])
-            room, _, _ = lns.sub(limit, rounded(averages[window]))
+            with stages.stage("headroom"):
+                room, _, _ = lns.sub(limit, rounded(averages[window]))
             headroom.append(room)
             exceeded.append(not room.zero and room.sign == 1)
         if errors[0].zero or errors[1].zero:
@@ -200,16 +225,22 @@ class LimitModel:
         clamped = [manual or current_limited[c] or (state.log_f[c] >= high[c] and not over)
                    or (state.log_f[c] <= low[c] and greater(cluster_power[c], share[c]))
                    for c in range(NUM_CLUSTERS)]
-        terms = [lns.sub(share[c], cluster_power[c])[0] if clamped[c] else lns.ZERO
-                 for c in range(NUM_CLUSTERS)]
-        free_weight = _sum([lns.ZERO if clamped[c] else settings.weight_word(c)
-                            for c in range(NUM_CLUSTERS)])
-        pool = _sum(terms)
+        with stages.stage("pool"):
+            terms = [lns.sub(share[c], cluster_power[c])[0] if clamped[c] else lns.ZERO
+                     for c in range(NUM_CLUSTERS)]
+            pool = _sum(terms)
+        with stages.stage("weight"):
+            free_weight = _sum([lns.ZERO if clamped[c] else settings.weight_word(c)
+                                for c in range(NUM_CLUSTERS)])
         per_weight, _, _ = lns.div(pool, free_weight)
+        with stages.stage("shifted"):
+            shifted, _, _ = lns.add(budget_die, per_weight)
+        # B' is unused with every cluster clamped and equals B with a zero pool
+        if all(clamped) or pool.zero:
+            stages.inexact -= {"pool", "weight", "shifted"}
         budget = []
         for c in range(NUM_CLUSTERS):
-            extra, _, _ = lns.mul(lns.ZERO if clamped[c] else per_weight, settings.weight_word(c))
-            value, _, _ = lns.add(share[c], extra)
+            value, _, _ = lns.mul(settings.weight_word(c), budget_die if clamped[c] else shifted)
             if greater(value, caps[c]):
                 value = caps[c]
                 clamped[c] = True
@@ -231,4 +262,5 @@ class LimitModel:
         exact = [2.0 ** (value / 1024.0) for value in state.log_f]
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
-                           current_limited, list(state.log_f), list(state.ratio), exact)
+                           current_limited, list(state.log_f), list(state.ratio), exact,
+                           stages.inexact)

@@ -135,6 +135,10 @@ def div(a: Lns, b: Lns):
     return _saturate((a.log - b.log) << EXT_BITS, a.sign ^ b.sign, False)
 
 
+# Sums whose exact value falls between two words, recorded while a list is set
+inexact_sums = None
+
+
 def add(a: Lns, b: Lns, extended: bool = False, subtract: bool = False):
     """Sum or difference, rounded to nearest (ties up) from the float64 value."""
     sign_b = b.sign ^ int(subtract)
@@ -163,8 +167,12 @@ def add(a: Lns, b: Lns, extended: bool = False, subtract: bool = False):
     result = fine_big * EXT_ULP + function
     if extended:
         fine = int(np.floor(result / EXT_ULP + 0.5))
+        exact = abs(result / EXT_ULP - fine) < 1e-6
     else:
         fine = int(np.floor(result / ULP + 0.5)) << EXT_BITS
+        exact = abs(result / ULP - (fine >> EXT_BITS)) < 1e-6
+    if inexact_sums is not None and not exact:
+        inexact_sums.append((a, b, subtract))
     return _saturate(fine, sign, extended)
 
 

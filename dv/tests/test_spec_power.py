@@ -1,0 +1,563 @@
+# ============================================================================
+# test_spec_power.py : exact power model and limit rules at the top level
+# ============================================================================
+
+import json
+from pathlib import Path
+
+import numpy as np
+
+from model import lns
+from model.limit import LimitModel, LimitSettings, LimitState
+from model.lns import Lns
+from model.power import LATE_CORE, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from power_bench import LIMIT_POST_CYCLE, EventDriver, commit, program, read_limit
+from tb import ChbTest, test
+
+CASES = json.loads((Path(__file__).parent / "cases" / "spec_power.json").read_text())
+
+# Every power below is built from powers of two and exact products, so the
+# block must give exactly the model word. Sums of unequal words are avoided
+# wherever a result feeds a compare, and the model records any that remain.
+
+BOOT_LOG_F        = 4096
+THERMAL_SHIFT_0   = 0x00040000
+LNS_OVERFLOW      = 1
+LNS_UNDERFLOW     = 2
+IRQ_EXCEEDED      = 1 << 7
+IRQ_LNS_OVERFLOW  = 1 << 10
+IRQ_LNS_UNDERFLOW = 1 << 11
+
+# Epoch cycles of the reads of one limit run
+POWER_READ_CYCLE  = 8
+RATIO_READ_CYCLE  = 150
+STATUS_READ_CYCLE = 272
+
+# The antilog result is within one unit of a 13-bit significand, so a ratio
+# that lies this close to a half may round either way
+RATIO_HALF_BAND   = 2.0 ** -12
+
+
+# ============================================================================
+# Stimulus
+# ============================================================================
+def cluster_counts(counts) -> np.ndarray:
+    """Counts of event 0 per core, the same for the four cores of a cluster."""
+    table = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+    table[:, 0] = np.repeat(np.asarray(counts, dtype=np.int64), NUM_CORES // NUM_CLUSTERS)
+    return table
+
+
+def word_of(log, sign=0) -> Lns:
+    return Lns(False, sign, int(log))
+
+
+def limit_power_settings() -> PowerSettings:
+    case = CASES["limit_power"]
+    return PowerSettings(
+        mantissa=[case["mantissa"]] + [0] * (NUM_EVENTS - 1), act_exponent=case["act_exponent"],
+        volt_exponent=case["volt_exponent"], volt_offset=case["volt_offset"],
+        log_c=word_of(case["log_c"]), leak_a=lns.ZERO)
+
+
+def ratio_of(code) -> float:
+    """Ratio whose Q5.10 log is exactly `code`."""
+    return float(2.0 ** (code / 1024.0))
+
+
+def limit_settings(case, **changes) -> LimitSettings:
+    base = dict(limit=(64.0, 64.0), alpha=(1.0, 1.0), current_max=case.get("current_max", 1000.0),
+                weight=(1.0 / NUM_CLUSTERS,) * NUM_CLUSTERS, gain_coef=case["gain_coef"],
+                gain_shift=case["gain_shift"], ratio_min=ratio_of(case["log_f_min"]),
+                ratio_max=ratio_of(case["log_f_max"]), ratio_hot=ratio_of(case["log_f_max"]),
+                ratio_ext=ratio_of(case["log_f_max"]), ratio_safe=ratio_of(case["log_f_max"]))
+    base.update(changes)
+    return LimitSettings(**base)
+
+
+# ============================================================================
+# Power readout
+# ============================================================================
+async def read_powers(tb):
+    epoch = tb.epoch()
+    cluster = [Lns.unpack(await tb.read(f"CLUSTER_POWER{c}")) for c in range(NUM_CLUSTERS)]
+    die = Lns.unpack(await tb.read("DIE_POWER"))
+    assert tb.epoch() == epoch, "power readout crossed a boundary"
+    return die, cluster
+
+
+async def settled_powers(tb, epochs=6):
+    """Published powers once two epochs in a row show the same words.
+
+    The first window weighted with new settings closes in the epoch of the
+    commit and is published at the end of the next one.
+    """
+    await tb.epochs(1)
+    previous = None
+    for _ in range(epochs):
+        await tb.until_epoch_cycle(POWER_READ_CYCLE)
+        powers = await read_powers(tb)
+        if powers == previous:
+            return powers
+        previous = powers
+    raise AssertionError(f"published powers did not settle in {epochs} epochs")
+
+
+async def read_ratios(tb):
+    applied = await tb.read("DVFS_RATIO_LO") | (await tb.read("DVFS_RATIO_HI") << 32)
+    return [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+
+
+def describe(word: Lns) -> str:
+    return f"0x{word.pack():05x} ({word.value():.6g})"
+
+
+# ============================================================================
+# Exact limit runs
+# ============================================================================
+class ExactLimit:
+    """Predicts each limit run from the powers it reads, starting from the boot state.
+
+    The averages run with alpha 1, so each equals the die power word. With no
+    sum between two words on the way, every status field is exact.
+    """
+
+    def __init__(self, tb, log):
+        self.tb = tb
+        self.log = log
+        self.state = LimitState()
+        self.errors = []
+        self.runs = 0
+        self.posted = None
+
+    def check(self, label, got, want):
+        if got != want:
+            self.errors.append(f"{label}: read {got}, model {want}")
+
+    async def run(self, epoch, settings: LimitSettings, before_status=None, **flags):
+        tb = self.tb
+        await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
+        die, cluster = await read_powers(tb)
+        volts = [voltage_word(tb.regulators.vcode[c]) for c in range(NUM_CLUSTERS)]
+
+        # Ratios of the previous run are in place by now
+        if self.posted is not None:
+            await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
+            self.compare_ratios(epoch - 1, await read_ratios(tb), flags)
+        if before_status is not None:
+            await before_status()
+
+        result = LimitModel(settings, self.state).step(die, cluster, volts, **flags)
+        inexact = result.inexact - {"headroom"}
+        assert not inexact, (f"run of epoch {epoch}: the scenario leaves a sum between two words "
+                             f"in {sorted(inexact)}, so no exact prediction exists")
+
+        await tb.until(tb.clock.cycle_of(epoch, STATUS_READ_CYCLE))
+        readout = await read_limit(tb)
+        label = f"run of epoch {epoch}"
+        for window in range(2):
+            self.check(f"{label} average[{window}]", readout.average[window].pack_ext(),
+                       result.average[window].pack_ext())
+            self.compare_headroom(f"{label} headroom[{window}]", readout.headroom[window],
+                                  result.headroom[window], "headroom" in result.inexact)
+        self.check(f"{label} exceeded", readout.exceeded,
+                   sum(int(bit) << w for w, bit in enumerate(result.exceeded)))
+        self.check(f"{label} clamped", f"0x{readout.clamped:02x}",
+                   f"0x{sum(int(bit) << c for c, bit in enumerate(result.clamped)):02x}")
+        self.check(f"{label} current_limited", f"0x{readout.current_limited:02x}",
+                   f"0x{sum(int(bit) << c for c, bit in enumerate(result.current_limited)):02x}")
+        self.check(f"{label} log_f", readout.log_f, result.log_f)
+        self.check(f"{label} finish cycle", readout.finish_cycle, LIMIT_POST_CYCLE)
+        self.log.info(f"{label}: die {die.value():.4g} W, budget {result.binding.value():.4g} x, "
+                      f"log f {readout.log_f}, clamped 0x{readout.clamped:02x}")
+        self.posted = (result.ratio, result.ratio_exact)
+        self.runs += 1
+        return result, readout
+
+    def compare_headroom(self, label, got: Lns, want: Lns, rounded):
+        """A difference that falls between two words is within one ulp of it."""
+        if not rounded or want.zero:
+            self.check(label, describe(got), describe(want))
+        elif got.zero or got.sign != want.sign or abs(got.log - want.log) > 1:
+            self.errors.append(f"{label}: read {describe(got)}, model {describe(want)} "
+                               f"within one ulp")
+
+    def compare_ratios(self, epoch, applied, flags):
+        ratios, exact = self.posted
+        for c in range(NUM_CLUSTERS):
+            if flags.get("hot") and flags["hot"][c]:
+                continue
+            near_half = abs(exact[c] - np.floor(exact[c]) - 0.5) <= RATIO_HALF_BAND * exact[c]
+            allowed = {ratios[c]}
+            if near_half and exact[c] < 255:
+                allowed |= {int(np.floor(exact[c])), int(np.floor(exact[c])) + 1}
+            if applied[c] not in allowed:
+                self.errors.append(f"ratio of cluster {c} posted by the run of epoch {epoch}: "
+                                   f"applied {applied[c]}, model {ratios[c]} "
+                                   f"(2^(log f / 1024) = {exact[c]:.4f})")
+
+    def report(self, runs):
+        for line in self.errors[:24]:
+            self.log.error(line)
+        assert self.runs >= runs, f"only {self.runs} limit runs were checked, planned {runs}"
+        assert not self.errors, f"{len(self.errors)} limit fields differ from the model"
+
+
+def voltage_word(vcode) -> Lns:
+    case = CASES["limit_power"]
+    volts = (vcode + case["volt_offset"]) * 2.0 ** case["volt_exponent"]
+    return Lns.from_log2(float(np.log2(volts)))
+
+
+async def start_limit(tb, counts):
+    """Program the power model, wait for its powers, then return them."""
+    EventDriver(tb, lambda epoch: cluster_counts(counts))
+    await program(tb, limit_power_settings().registers())
+    await commit(tb)
+    return await settled_powers(tb)
+
+
+async def enable(tb, settings: LimitSettings) -> int:
+    """Commit the limit settings early in an epoch. Returns the epoch of the first run."""
+    await tb.until_epoch_cycle(POWER_READ_CYCLE + 40)
+    await program(tb, settings.registers())
+    await tb.commit()
+    return tb.epoch() + 1
+
+
+async def change(tb, settings: LimitSettings, names):
+    """Stage new limit settings in this epoch, active from the next one."""
+    words = settings.registers()
+    await program(tb, {name: words[name] for name in names})
+    await tb.commit()
+
+
+# ============================================================================
+# Power model
+# ============================================================================
+def leakage_word(phase, temperature, vcode) -> (Lns, bool, bool):
+    """LEAK_A x 2^(bT) x 2^(cV) with the flags of its products."""
+    leak_a = word_of(phase["leak_a"])
+    t_term, t_over, t_under = lns.scale(word_of(temperature), phase["b_coef"], phase["b_shift"])
+    v_term, v_over, v_under = lns.scale(word_of(vcode), phase["c_coef"], phase["c_shift"])
+    u_word, u_over, u_under = lns.mul(leak_a, t_term)
+    g_word, g_over, g_under = lns.mul(u_word, v_term)
+    over = t_over or v_over or u_over or g_over
+    under = t_under or v_under or u_under or g_under
+    return g_word, over, under
+
+
+def die_word(cluster):
+    level = list(cluster)
+    flags = [False, False]
+    while len(level) > 1:
+        sums = [lns.add(level[2 * j], level[2 * j + 1]) for j in range(len(level) // 2)]
+        flags = [flags[0] or any(s[1] for s in sums), flags[1] or any(s[2] for s in sums)]
+        level = [s[0] for s in sums]
+    return level[0], flags
+
+
+@test()
+class PowerLeakageExactTest(ChbTest):
+    """Leakage terms with zero activity: SCALE rounding, raw codes, saturation and LNS flags."""
+
+    WATCHDOG_CYCLES = 60 * 320
+
+    async def body(self, tb):
+        case = CASES["leakage"]
+        temperatures = case["temperatures"]
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        for c in range(NUM_CLUSTERS):
+            tb.sensors.set_code(c, temperatures[c])
+        EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
+
+        errors = []
+        for phase in case["phases"]:
+            settings = PowerSettings(
+                mantissa=[0] * NUM_EVENTS, act_exponent=0, log_c=word_of(case["log_c"]),
+                leak_a=word_of(phase["leak_a"]), leak_b_coef=phase["b_coef"],
+                leak_b_shift=phase["b_shift"], leak_c_coef=phase["c_coef"],
+                leak_c_shift=phase["c_shift"])
+            await program(tb, settings.registers())
+            start = await commit(tb)
+            await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+            await tb.write("IRQ_STATUS", IRQ_LNS_OVERFLOW | IRQ_LNS_UNDERFLOW)
+            assert tb.epoch_cycle() < 24, "flags cleared after the run began"
+            filtered = [(await tb.read(f"THERMAL_TEMP{c}")) & 0x3FF for c in range(NUM_CLUSTERS)]
+            assert filtered == temperatures, f"filtered temperatures {filtered}"
+            vcodes = list(tb.regulators.vcode)
+            assert vcodes == [case["vcode"]] * NUM_CLUSTERS, f"applied voltage codes {vcodes}"
+
+            # The first run on the new settings publishes at the end of its epoch
+            await tb.until(tb.clock.cycle_of(start + 1, POWER_READ_CYCLE))
+            die, cluster = await read_powers(tb)
+            status = await tb.read("LNS_STATUS")
+            irq = await tb.read("IRQ_STATUS")
+
+            expected, over, under = [], False, False
+            for c in range(NUM_CLUSTERS):
+                word, word_over, word_under = leakage_word(phase, temperatures[c], vcodes[c])
+                expected.append(word)
+                over, under = over or word_over, under or word_under
+            expected_die, (die_over, die_under) = die_word(expected)
+            over, under = over or die_over, under or die_under
+            flags = LNS_OVERFLOW * over | LNS_UNDERFLOW * under
+
+            name = phase["name"]
+            for c in range(NUM_CLUSTERS):
+                if cluster[c] != expected[c]:
+                    errors.append(f"{name}: CLUSTER_POWER{c} {describe(cluster[c])}, model "
+                                  f"{describe(expected[c])} at temperature {temperatures[c]}")
+            exact_die = (all(word == expected[0] for word in expected) or expected_die.zero
+                         or expected_die.log == lns.LOG_MAX)
+            tolerance = 0 if exact_die else 2
+            if die.zero != expected_die.zero or abs(die.log - expected_die.log) > tolerance:
+                errors.append(f"{name}: DIE_POWER {describe(die)}, model {describe(expected_die)}")
+            if status != flags:
+                errors.append(f"{name}: LNS_STATUS 0x{status:x}, model 0x{flags:x}")
+            if bool(irq & IRQ_LNS_OVERFLOW) != over or bool(irq & IRQ_LNS_UNDERFLOW) != under:
+                errors.append(f"{name}: IRQ_STATUS 0x{irq:04x} with LNS_STATUS model 0x{flags:x}")
+            self.logger.info(f"{name}: clusters " + " ".join(describe(w) for w in cluster)
+                             + f", die {describe(die)}, LNS_STATUS 0x{status:x}")
+        for line in errors:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} leakage results differ from the model"
+
+
+def converted(value: float, exponent: int) -> Lns:
+    """Log converter result for a power of two, saturated as the converter saturates."""
+    log = int(np.log2(value) + exponent) * 1024
+    if log > lns.LOG_MAX:
+        return Lns(False, 0, lns.LOG_MAX)
+    return lns.ZERO if log < lns.LOG_MIN else Lns(False, 0, log)
+
+
+def dynamic_cluster(activity: list, volts: Lns, log_c: Lns) -> Lns:
+    """Cluster power from the log activities of its four cores, in the order of the run."""
+    square, _, _ = lns.mul(volts, volts)
+    factor, _, _ = lns.mul(log_c, square)
+    core = [lns.mul(word, factor)[0] for word in activity]
+    first, _, _ = lns.add(core[0], core[1])
+    second, _, _ = lns.add(core[2], core[3])
+    dynamic, _, _ = lns.add(first, second)
+    return lns.add(dynamic, lns.ZERO)[0]
+
+
+@test()
+class PowerVoltageRangeTest(ChbTest):
+    """VOLT_OFFSET plus the code as a 9-bit sum, conversions out of range and late exponents."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["voltage"]
+        counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        counts[:, 0] = case["count"]
+        EventDriver(tb, lambda epoch: counts)
+        log_c = word_of(case["log_c"])
+
+        errors = []
+        previous = None
+        for phase in case["phases"]:
+            settings = PowerSettings(
+                mantissa=[8] + [0] * (NUM_EVENTS - 1), act_exponent=phase["act_exponent"],
+                volt_exponent=phase["volt_exponent"], volt_offset=phase["volt_offset"],
+                log_c=log_c, leak_a=lns.ZERO)
+            await program(tb, settings.registers())
+            start = await commit(tb)
+            vcode = tb.regulators.vcode[0]
+            assert list(tb.regulators.vcode) == [vcode] * NUM_CLUSTERS
+            code = vcode + phase["volt_offset"]
+
+            # A voltage that is no power of two converts to within one ulp and enters squared
+            if float(np.log2(code)).is_integer():
+                volts, bound = converted(code, phase["volt_exponent"]), 0
+            else:
+                volts = Lns.from_log2(float(np.log2(code) + phase["volt_exponent"]))
+                bound = 2
+
+            # Sums of cores 0 to 28 of the window before the commit were converted with
+            # the old exponent, and those of cores 29 to 31 with the new one
+            windows = [(start + 2, [phase["act_exponent"]] * NUM_CORES)]
+            if previous is not None:
+                windows.insert(0, (start + 1, [previous["act_exponent"]] * LATE_CORE
+                                   + [phase["act_exponent"]] * (NUM_CORES - LATE_CORE)))
+            for epoch, exponents in windows:
+                await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
+                die, cluster = await read_powers(tb)
+                activity = [converted(8 * case["count"], exponent) for exponent in exponents]
+                expected = [dynamic_cluster(activity[4 * c:4 * c + 4], volts, log_c)
+                            for c in range(NUM_CLUSTERS)]
+                expected_die, _ = die_word(expected)
+                exact_die = len(set(expected)) == 1 or expected_die.log == lns.LOG_MAX
+                name = f"{phase['name']}, window {epoch - 2}"
+                self.logger.info(f"{name}: code {code}, clusters "
+                                 + " ".join(describe(word) for word in cluster)
+                                 + f", die {describe(die)}")
+                pairs = list(zip(cluster, expected, [bound] * NUM_CLUSTERS))
+                pairs.append((die, expected_die, bound if exact_die else bound + 2))
+                for index, (word, want, allowed) in enumerate(pairs):
+                    if word.zero != want.zero or abs(word.log - want.log) > allowed:
+                        label = "DIE_POWER" if index == NUM_CLUSTERS else f"CLUSTER_POWER{index}"
+                        errors.append(f"{name}: {label} {describe(word)}, model {describe(want)} "
+                                      f"(code plus offset {code})")
+            previous = phase
+        for line in errors:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} powers differ from the model"
+
+
+# ============================================================================
+# Limit controller
+# ============================================================================
+def split_settings(case, phase, die: Lns) -> LimitSettings:
+    limits = []
+    for window, log in enumerate(phase["limit_logs"]):
+        if log is None:
+            limits.append(0.0)
+            continue
+        sign = -1.0 if window == 0 and phase.get("short_sign") else 1.0
+        limits.append(sign * ratio_of(die.log + log))
+    weights = tuple(ratio_of(log) for log in case["weight_logs"])
+    return limit_settings(case, limit=tuple(limits), weight=weights)
+
+
+@test()
+class LimitSplitExactTest(ChbTest):
+    """Binding window, headroom and exceeded, weighted shares and the SCALE step, run by run."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["split"]
+        die, _ = await start_limit(tb, case["counts"])
+        phases = case["phases"]
+        settings = split_settings(case, phases[0], die)
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        await tb.write("IRQ_STATUS", IRQ_EXCEEDED)
+
+        epoch = first
+        rises = []
+        for index, phase in enumerate(phases):
+            settings = split_settings(case, phase, die)
+            for run in range(phase["runs"]):
+                staged = None
+                last = run == phase["runs"] - 1 and index + 1 < len(phases)
+                if last:
+                    staged = split_settings(case, phases[index + 1], die)
+
+                async def stage(staged=staged):
+                    if staged is not None:
+                        await change(tb, staged, ["LIMIT_SHORT", "LIMIT_LONG"])
+
+                before = (await tb.read("LIMIT_STATE")) & 0x3
+                result, readout = await checker.run(epoch, settings, before_status=stage)
+
+                # The interrupt source is the rise of an exceeded bit, not its level
+                irq = bool(await tb.read("IRQ_STATUS") & IRQ_EXCEEDED)
+                rose = bool(readout.exceeded & ~before)
+                rises.append((epoch, before, readout.exceeded, irq))
+                if irq != rose:
+                    checker.errors.append(f"run of epoch {epoch}: exceeded 0b{before:02b} to "
+                                          f"0b{readout.exceeded:02b}, LIMIT_EXCEEDED status {irq}")
+                await tb.write("IRQ_STATUS", IRQ_EXCEEDED)
+                epoch += 1
+        self.logger.info("exceeded before, after and interrupt by run: " + str(rises))
+        checker.report(sum(phase["runs"] for phase in phases))
+        assert any(item[3] for item in rises), "no exceeded rise was seen"
+
+
+@test()
+class LimitReturnedShareTest(ChbTest):
+    """Equal weights: hot clusters at their cap with no power return their shares to the rest."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["returned"]
+        hot = [c in case["hot_clusters"] for c in range(NUM_CLUSTERS)]
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        await tb.write("THERMAL_HOT", case["hot_set"] | (case["hot_clear"] << 16))
+        for c in range(NUM_CLUSTERS):
+            if hot[c]:
+                tb.sensors.set_code(c, case["hot_code"])
+        die, cluster = await start_limit(tb, case["counts"])
+        assert [word.zero for word in cluster] == hot, "only the hot clusters may draw no power"
+        state = await tb.read("THERMAL_STATE")
+        assert state & 0xFF == sum(1 << c for c in case["hot_clusters"]), (
+            f"THERMAL_STATE 0x{state:08x}")
+
+        limit = ratio_of(die.log + case["limit_log"])
+        settings = limit_settings(case, limit=(limit, limit), ratio_hot=ratio_of(case["log_f_hot"]))
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        returned = 0
+        for run in range(case["runs"]):
+            result, readout = await checker.run(first + run, settings, hot=hot)
+            share = result.budget[NUM_CLUSTERS - 1].value() / result.share[NUM_CLUSTERS - 1].value()
+            returned += share > 1.5
+        checker.report(case["runs"])
+        ratios = await read_ratios(tb)
+        assert ratios[NUM_CLUSTERS - 1] == 255, f"ratio of a cluster at log f 8.0: {ratios}"
+        assert returned >= 2, "the model never returned a share, so the case checks nothing"
+
+
+@test()
+class LimitSingleWeightTest(ChbTest):
+    """One weighted cluster takes the die budget less what the unweighted clusters draw."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["single"]
+        await start_limit(tb, case["counts"])
+        weights = tuple(1.0 if c == case["weighted"] else 0.0 for c in range(NUM_CLUSTERS))
+        settings = limit_settings(case, limit=(case["limit"], case["limit"]), weight=weights)
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        for run in range(case["runs"]):
+            result, readout = await checker.run(first + run, settings)
+            budgets = [word.value() for word in result.budget]
+            self.logger.info(f"model budgets {budgets}")
+        checker.report(case["runs"])
+        weighted = case["weighted"]
+        assert readout.log_f[weighted] > BOOT_LOG_F, "the weighted cluster never rose"
+
+
+@test()
+class LimitClampExtremesTest(ChbTest):
+    """Crossed and negative clamps, a saturated law, ratio 255 and the current cap at a tie."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["clamps"]
+        die, _ = await start_limit(tb, case["counts"])
+        limit = ratio_of(die.log + case["limit_log"])
+        phases = [limit_settings(phase, limit=(limit, limit)) for phase in case["phases"]]
+        first = await enable(tb, phases[0])
+        checker = ExactLimit(tb, self.logger)
+
+        epoch = first
+        seen = {}
+        names = ["LIMIT_GAIN", "LOG_F_MIN", "LOG_F_MAX", "LOG_F_HOT", "LOG_F_EXT", "LOG_F_SAFE",
+                 "CURRENT_MAX"]
+        for index, phase in enumerate(case["phases"]):
+            for run in range(phase["runs"]):
+                staged = None
+                if run == phase["runs"] - 1 and index + 1 < len(phases):
+                    staged = phases[index + 1]
+
+                async def stage(staged=staged):
+                    if staged is not None:
+                        await change(tb, staged, names)
+
+                _, readout = await checker.run(epoch, phases[index], before_status=stage)
+                seen[phase["name"]] = readout
+                epoch += 1
+        await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
+        checker.compare_ratios(epoch - 1, await read_ratios(tb), {})
+        checker.report(sum(phase["runs"] for phase in case["phases"]))
+        assert seen["saturated law"].log_f == [lns.LOG_MAX] * NUM_CLUSTERS
+        assert seen["current over the cap"].current_limited == 0xFF

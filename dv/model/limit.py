@@ -196,6 +196,7 @@ class LimitModel:
                 average, _, _ = lns.add(kept, fresh, extended=True)
             if not state.loaded:
                 average = Lns(die_power.zero, die_power.sign, die_power.log, 0)
+                stages.inexact.discard("average")
             averages.append(average)
         state.average = averages
         state.loaded = True

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import json
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -11,8 +12,9 @@ from model import lns
 from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
 from model.power import LATE_CORE, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from power_bench import LIMIT_POST_CYCLE, EventDriver, commit, program, read_limit
-from tb import ChbTest, test
+from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
+                         read_limit)
+from tb import NEVER, ChbTest, test
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_power.json").read_text())
 
@@ -122,13 +124,15 @@ class ExactLimit:
     sum between two words on the way, every status field is exact.
     """
 
-    def __init__(self, tb, log):
+    def __init__(self, tb, log, average_band=0):
         self.tb = tb
         self.log = log
+        self.average_band = average_band
         self.state = LimitState()
         self.errors = []
         self.runs = 0
         self.posted = None
+        self.check_ratios = True
 
     def check(self, label, got, want):
         if got != want:
@@ -141,12 +145,13 @@ class ExactLimit:
         volts = [voltage_word(tb.regulators.vcode[c]) for c in range(NUM_CLUSTERS)]
 
         # Ratios of the previous run are in place by now
-        if self.posted is not None:
+        if self.posted is not None and self.check_ratios:
             await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
             self.compare_ratios(epoch - 1, await read_ratios(tb), flags)
         if before_status is not None:
             await before_status()
 
+        loading = not self.state.loaded
         result = LimitModel(settings, self.state).step(die, cluster, volts, **flags)
         inexact = result.inexact - {"headroom"}
         assert not inexact, (f"run of epoch {epoch}: the scenario leaves a sum between two words "
@@ -156,8 +161,9 @@ class ExactLimit:
         readout = await read_limit(tb)
         label = f"run of epoch {epoch}"
         for window in range(2):
-            self.check(f"{label} average[{window}]", readout.average[window].pack_ext(),
-                       result.average[window].pack_ext())
+            band = 0 if loading or settings.log_keep(window).zero else self.average_band
+            self.compare_average(f"{label} average[{window}]", readout.average[window],
+                                 result.average[window], band)
             self.compare_headroom(f"{label} headroom[{window}]", readout.headroom[window],
                                   result.headroom[window], "headroom" in result.inexact)
         self.check(f"{label} exceeded", readout.exceeded,
@@ -173,6 +179,22 @@ class ExactLimit:
         self.posted = (result.ratio, result.ratio_exact)
         self.runs += 1
         return result, readout
+
+    def resync(self, readout):
+        """Continue from the state the block read out, after a run that was not predicted."""
+        self.state = LimitState(average=list(readout.average), log_f=list(readout.log_f),
+                                loaded=True)
+        self.posted = None
+
+    def compare_average(self, label, got: Lns, want: Lns, band):
+        """An extended sum is within 16 units of 2^-16 of its inputs, and the error of the
+        kept average adds at most 16 / alpha units."""
+        fine = lambda word: (word.log << lns.EXT_BITS) + word.ext
+        if band == 0 or got.zero or want.zero or got.sign != want.sign:
+            self.check(label, f"0x{got.pack_ext():06x}", f"0x{want.pack_ext():06x}")
+        elif abs(fine(got) - fine(want)) > band:
+            self.errors.append(f"{label}: read 0x{got.pack_ext():06x}, model "
+                               f"0x{want.pack_ext():06x} within {band} units of 2^-16")
 
     def compare_headroom(self, label, got: Lns, want: Lns, rounded):
         """A difference that falls between two words is within one ulp of it."""
@@ -407,6 +429,70 @@ class PowerVoltageRangeTest(ChbTest):
         assert not errors, f"{len(errors)} powers differ from the model"
 
 
+@test()
+class PowerSampledCodesTest(ChbTest):
+    """Temperature and voltage codes that change after a boundary wait for the next run."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["sampled"]
+        old_temperatures, new_temperatures = case["temperatures"], case["new_temperatures"]
+
+        # The rail answers in a few cycles, so the new code is applied early in the epoch
+        tb.regulators.step_cycles = 0
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        for c in range(NUM_CLUSTERS):
+            tb.sensors.set_code(c, old_temperatures[c])
+        EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
+        settings = PowerSettings(
+            mantissa=[0] * NUM_EVENTS, log_c=lns.ONE, leak_a=word_of(case["leak_a"]),
+            leak_b_coef=case["b_coef"], leak_b_shift=case["b_shift"],
+            leak_c_coef=case["c_coef"], leak_c_shift=case["c_shift"])
+        await program(tb, settings.registers())
+        await program(tb, {f"OP_POINT{index}": ratio | (vcode << 8)
+                           for index, (ratio, vcode) in enumerate(case["table"])})
+        await program(tb, manual_words(case["ratio"]))
+        await commit(tb)
+        await tb.epochs(2)
+        old_vcodes = list(tb.regulators.vcode)
+
+        # A voltage raise commits at the boundary and the sensors change two cycles later
+        await tb.until_epoch_cycle(100)
+        change = tb.epoch() + 1
+        await program(tb, manual_words(case["new_ratio"]))
+        await tb.commit()
+
+        def heat():
+            for c in range(NUM_CLUSTERS):
+                tb.sensors.set_code(c, new_temperatures[c])
+
+        tb.sensors.at(tb.clock.cycle_of(change, case["temperature_cycle"]), heat)
+        await tb.until(tb.clock.cycle_of(change, case["vcode_read_cycle"]))
+        filtered = [(await tb.read(f"THERMAL_TEMP{c}")) & 0x3FF for c in range(NUM_CLUSTERS)]
+        applied = await tb.read("DVFS_VCODE_LO") | (await tb.read("DVFS_VCODE_HI") << 32)
+        applied = [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+        self.logger.info(f"epoch {change}: temperatures {filtered} and voltage codes {applied} "
+                         f"by cycle {tb.epoch_cycle()}")
+        assert filtered == new_temperatures and applied == [case["new_vcode"]] * NUM_CLUSTERS, (
+            "the codes did not change early in the epoch, so the case checks nothing")
+
+        errors = []
+        for epoch, temperatures, vcodes in ((change + 1, old_temperatures, old_vcodes),
+                                             (change + 2, new_temperatures, applied)):
+            await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
+            _, cluster = await read_powers(tb)
+            for c in range(NUM_CLUSTERS):
+                expected, _, _ = leakage_word(case, temperatures[c], vcodes[c])
+                if cluster[c] != expected:
+                    errors.append(f"run of epoch {epoch - 1}: CLUSTER_POWER{c} "
+                                  f"{describe(cluster[c])}, model {describe(expected)} from "
+                                  f"temperature {temperatures[c]} and voltage code {vcodes[c]}")
+        for line in errors:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} cluster powers used codes other than those sampled"
+
+
 # ============================================================================
 # Limit controller
 # ============================================================================
@@ -527,22 +613,25 @@ class LimitSingleWeightTest(ChbTest):
 
 @test()
 class LimitClampExtremesTest(ChbTest):
-    """Crossed and negative clamps, a saturated law, ratio 255 and the current cap at a tie."""
+    """Crossed and negative clamps, a saturated law, ratio 255 and the current cap."""
 
     WATCHDOG_CYCLES = 40 * 320
 
     async def body(self, tb):
         case = CASES["clamps"]
         die, _ = await start_limit(tb, case["counts"])
-        limit = ratio_of(die.log + case["limit_log"])
-        phases = [limit_settings(phase, limit=(limit, limit)) for phase in case["phases"]]
+        phases = []
+        for phase in case["phases"]:
+            log = phase.get("limit_log", case["limit_log"])
+            limit = 0.0 if log is None else ratio_of(die.log + log)
+            phases.append(limit_settings(phase, limit=(limit, limit)))
         first = await enable(tb, phases[0])
         checker = ExactLimit(tb, self.logger)
 
         epoch = first
         seen = {}
-        names = ["LIMIT_GAIN", "LOG_F_MIN", "LOG_F_MAX", "LOG_F_HOT", "LOG_F_EXT", "LOG_F_SAFE",
-                 "CURRENT_MAX"]
+        names = ["LIMIT_SHORT", "LIMIT_LONG", "LIMIT_GAIN", "LOG_F_MIN", "LOG_F_MAX", "LOG_F_HOT",
+                 "LOG_F_EXT", "LOG_F_SAFE", "CURRENT_MAX"]
         for index, phase in enumerate(case["phases"]):
             for run in range(phase["runs"]):
                 staged = None
@@ -561,3 +650,137 @@ class LimitClampExtremesTest(ChbTest):
         checker.report(sum(phase["runs"] for phase in case["phases"]))
         assert seen["saturated law"].log_f == [lns.LOG_MAX] * NUM_CLUSTERS
         assert seen["current over the cap"].current_limited == 0xFF
+        capped = seen["budget over the cap"]
+        assert capped.current_limited == 0 and capped.clamped == 0xFF
+        assert seen["zero budget under crossed clamps"].log_f == [5120] * NUM_CLUSTERS
+
+
+async def fault_bits(tb):
+    return (await tb.read("DVFS_STATE")) >> 8 & 0xFF
+
+
+@test()
+class LimitSampledFlagsTest(ChbTest):
+    """Hot and fault flags are sampled in cycle 0 and cap log f by LOG_F_HOT and LOG_F_SAFE."""
+
+    WATCHDOG_CYCLES = 60 * 320
+
+    async def body(self, tb):
+        case = CASES["flags"]
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        await tb.write("THERMAL_HOT", case["hot_set"] | (case["hot_clear"] << 16))
+        await program(tb, {"DVFS_CAP_RATIO": case["dvfs_caps"],
+                           "DVFS_TIMEOUT": case["dvfs_timeout"], "DVFS_DRAIN": case["dvfs_drain"]})
+        die, _ = await start_limit(tb, case["counts"])
+        limit = ratio_of(die.log + case["limit_log"])
+        settings = limit_settings(case, limit=(limit, limit), ratio_hot=ratio_of(case["log_f_hot"]),
+                                  ratio_safe=ratio_of(case["log_f_safe"]))
+        epoch = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        cool = [False] * NUM_CLUSTERS
+        hot = [True] * NUM_CLUSTERS
+
+        # Every sensor turns hot in the middle of a run, which must not see it
+        for _ in range(case["runs_cool"] - 1):
+            await checker.run(epoch, settings, hot=cool)
+            epoch += 1
+
+        async def heat():
+            await tb.until(tb.clock.cycle_of(epoch, case["flag_cycle"]))
+            tb.sensors.set_all(case["hot_code"])
+
+        _, cooled = await checker.run(epoch, settings, before_status=heat, hot=cool)
+        epoch += 1
+        state = await tb.read("THERMAL_STATE")
+        assert state & 0xFF == 0xFF, f"THERMAL_STATE 0x{state:08x}, not every sensor hot"
+
+        # Every PLL stops locking in the middle of a run, so the next raise faults its cluster
+        async def stop_plls():
+            await tb.until(tb.clock.cycle_of(epoch, case["flag_cycle"]))
+            for c in range(NUM_CLUSTERS):
+                tb.plls.set_mode(c, NEVER)
+
+        _, capped = await checker.run(epoch, settings, before_status=stop_plls, hot=hot)
+        epoch += 1
+        checker.check_ratios = False
+
+        # Runs whose cycle 0 may have seen part of the faults are not predicted
+        faulted_runs = 0
+        readout = capped
+        before = await fault_bits(tb)
+        for _ in range(case["fault_epochs"]):
+            await tb.until(tb.clock.cycle_of(epoch, 1))
+            after = await fault_bits(tb)
+            if before != after:
+                await tb.until(tb.clock.cycle_of(epoch, STATUS_READ_CYCLE))
+                checker.resync(await read_limit(tb))
+            else:
+                fault = [bool(after >> c & 1) for c in range(NUM_CLUSTERS)]
+                _, readout = await checker.run(epoch, settings, hot=hot, fault=fault)
+                faulted_runs += all(fault)
+            before = await fault_bits(tb)
+            epoch += 1
+            if faulted_runs >= case["faulted_runs"]:
+                break
+        checker.report(case["runs_cool"] + 1)
+        self.logger.info(f"log f before the hot cap {cooled.log_f}, under it {capped.log_f}, "
+                         f"with every cluster faulted {readout.log_f}")
+        assert cooled.log_f[0] > case["log_f_hot"], "the run that saw hot rise was already capped"
+        assert capped.log_f == [case["log_f_hot"]] * NUM_CLUSTERS
+        assert faulted_runs >= case["faulted_runs"], (
+            f"only {faulted_runs} runs with every cluster faulted")
+        assert readout.log_f == [case["log_f_safe"]] * NUM_CLUSTERS
+
+
+@test()
+class LimitEnableReloadTest(ChbTest):
+    """ENABLE low holds every limit output, and the next run loads the averages from P_die."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["reload"]
+        counts = list(case["counts"])
+        die, _ = await start_limit(tb, counts)
+        limit = ratio_of(die.log + case["limit_log"])
+        settings = limit_settings(case, limit=(limit, limit), alpha=(case["alpha"],) * 2)
+        disabled = replace(settings, enable=False)
+        epoch = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger, average_band=case["average_band"])
+        for _ in range(case["runs_before"] - 1):
+            await checker.run(epoch, settings)
+            epoch += 1
+
+        # The controller stops and the die power halves while it is off
+        async def stop():
+            await change(tb, disabled, ["LIMIT_CTRL"])
+            counts[:] = case["new_counts"]
+
+        _, held = await checker.run(epoch, settings, before_status=stop)
+        epoch += 1
+        checker.state.loaded = False
+        hold_errors = []
+        for index in range(case["hold_epochs"]):
+            await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
+            checker.compare_ratios(epoch - 1, await read_ratios(tb), {})
+            if index == case["hold_epochs"] - 1:
+                await change(tb, settings, ["LIMIT_CTRL"])
+            await tb.until(tb.clock.cycle_of(epoch, STATUS_READ_CYCLE))
+            readout = await read_limit(tb)
+            if replace(readout, epoch=held.epoch) != held:
+                hold_errors.append(f"epoch {epoch} with ENABLE low: {readout}, held {held}")
+            epoch += 1
+
+        # The first run after ENABLE rises takes the new die power as both averages
+        runs = []
+        for _ in range(case["runs_after"]):
+            result, readout = await checker.run(epoch, settings)
+            runs.append(readout)
+            epoch += 1
+        for line in hold_errors:
+            self.logger.error(line)
+        checker.report(case["runs_before"] + case["runs_after"])
+        assert not hold_errors, f"{len(hold_errors)} epochs moved the limit state with ENABLE low"
+        reloaded = runs[0].average
+        self.logger.info(f"averages before the stop {held.average}, after it {reloaded}")
+        assert reloaded[0] != held.average[0], "the die power did not change while disabled"

@@ -171,7 +171,8 @@ def add(a: Lns, b: Lns, extended: bool = False, subtract: bool = False):
     else:
         fine = int(np.floor(result / ULP + 0.5)) << EXT_BITS
         exact = abs(result / ULP - (fine >> EXT_BITS)) < 1e-6
-    if inexact_sums is not None and not exact:
+    in_range = LOG_MIN <= fine >> EXT_BITS <= LOG_MAX
+    if inexact_sums is not None and in_range and not exact:
         inexact_sums.append((a, b, subtract))
     return _saturate(fine, sign, extended)
 

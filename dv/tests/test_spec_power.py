@@ -3,7 +3,7 @@
 # ============================================================================
 
 import json
-from dataclasses import replace
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 import numpy as np
@@ -784,3 +784,59 @@ class LimitEnableReloadTest(ChbTest):
         reloaded = runs[0].average
         self.logger.info(f"averages before the stop {held.average}, after it {reloaded}")
         assert reloaded[0] != held.average[0], "the die power did not change while disabled"
+
+
+@dataclass
+class WordAlphaSettings(LimitSettings):
+    """Limit settings with KEEP and ALPHA given as their own logs."""
+    keep_log: int  = 0
+    alpha_log: int = 0
+
+    def log_keep(self, window: int) -> Lns:
+        return word_of(self.keep_log)
+
+    def log_alpha(self, window: int) -> Lns:
+        return word_of(self.alpha_log)
+
+
+@test()
+class LimitDieExtremesTest(ChbTest):
+    """A die with no power, then a saturated die whose average rounds at LNS_LOG_MAX."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["extremes"]
+        counts = list(case["idle_counts"])
+        EventDriver(tb, lambda epoch: cluster_counts(counts))
+        power = replace(limit_power_settings(), log_c=word_of(case["log_c"]))
+        await program(tb, power.registers())
+        await commit(tb)
+        die, _ = await settled_powers(tb)
+        assert die.zero, f"idle die publishes {describe(die)}"
+
+        base = limit_settings(case, limit=(case["limit"], case["limit"]))
+        settings = WordAlphaSettings(**base.__dict__, keep_log=case["keep_log"],
+                                     alpha_log=case["alpha_log"])
+        epoch = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+
+        async def load():
+            counts[:] = case["counts"]
+
+        idle = None
+        for run in range(case["idle_runs"]):
+            staged = load if run == case["idle_runs"] - 1 else None
+            _, idle = await checker.run(epoch, settings, before_status=staged)
+            epoch += 1
+        saturated = []
+        for _ in range(case["saturated_runs"]):
+            _, readout = await checker.run(epoch, settings)
+            saturated.append(readout)
+            epoch += 1
+        checker.report(case["idle_runs"] + case["saturated_runs"])
+        top = Lns(False, 0, lns.LOG_MAX, (1 << lns.EXT_BITS) - 1)
+        self.logger.info(f"idle log f {idle.log_f}, averages of the saturated runs "
+                         + " ".join(f"0x{r.average[0].pack_ext():06x}" for r in saturated))
+        assert idle.log_f == [case["log_f_min"]] * NUM_CLUSTERS
+        assert saturated[-1].average[0] == top, "the average never saturated with its extension"

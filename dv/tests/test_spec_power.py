@@ -9,7 +9,7 @@ from pathlib import Path
 import numpy as np
 
 from model import lns
-from model.limit import LimitModel, LimitSettings, LimitState
+from model.limit import LimitModel, LimitSettings, LimitState, positive
 from model.lns import Lns
 from model.power import LATE_CORE, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
@@ -613,7 +613,7 @@ class LimitSingleWeightTest(ChbTest):
 
 @test()
 class LimitClampExtremesTest(ChbTest):
-    """Crossed and negative clamps, a saturated law, ratio 255 and the current cap."""
+    """Crossed and negative clamps, a saturated law, ratio 255, the current cap and the gain sign."""
 
     WATCHDOG_CYCLES = 40 * 320
 
@@ -653,6 +653,8 @@ class LimitClampExtremesTest(ChbTest):
         capped = seen["budget over the cap"]
         assert capped.current_limited == 0 and capped.clamped == 0xFF
         assert seen["zero budget under crossed clamps"].log_f == [5120] * NUM_CLUSTERS
+        assert seen["negative gain"].log_f < seen["zero budget under crossed clamps"].log_f
+        assert seen["step underflow"].log_f == seen["negative gain"].log_f
 
 
 async def fault_bits(tb):
@@ -840,3 +842,42 @@ class LimitDieExtremesTest(ChbTest):
                          + " ".join(f"0x{r.average[0].pack_ext():06x}" for r in saturated))
         assert idle.log_f == [case["log_f_min"]] * NUM_CLUSTERS
         assert saturated[-1].average[0] == top, "the average never saturated with its extension"
+
+
+@test()
+class LimitOverLimitPoolTest(ChbTest):
+    """Over the limit, clusters at the upper clamp stay unclamped and take the negative pool."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["over"]
+        await start_limit(tb, case["counts"])
+        phases = [limit_settings({**case, **phase}, limit=(case["limit"], case["limit"]))
+                  for phase in case["phases"]]
+        epoch = await enable(tb, phases[0])
+        checker = ExactLimit(tb, self.logger)
+        seen = {}
+        for index, phase in enumerate(case["phases"]):
+            for run in range(phase["runs"]):
+                staged = None
+                if run == phase["runs"] - 1 and index + 1 < len(phases):
+                    staged = phases[index + 1]
+
+                async def stage(staged=staged):
+                    if staged is not None:
+                        await change(tb, staged, ["LOG_F_MIN", "LOG_F_MAX"])
+
+                result, readout = await checker.run(epoch, phases[index], before_status=stage)
+                seen.setdefault(phase["name"], []).append((result, readout))
+                epoch += 1
+        checker.report(sum(phase["runs"] for phase in case["phases"]))
+
+        # The first phase must be over the limit with every cluster at its upper clamp
+        result, readout = seen["over the limit at the upper clamp"][0]
+        assert result.binding.log < 0 and readout.clamped == 0, "the case is not over the limit"
+        result, readout = seen["negative pool taken at the upper clamp"][0]
+        light = range(NUM_CLUSTERS // 2, NUM_CLUSTERS)
+        assert not any(positive(result.budget[c]) for c in light), (
+            "the light clusters kept a positive budget")
+        assert [readout.log_f[c] for c in light] == [case["phases"][1]["log_f_min"]] * len(light)

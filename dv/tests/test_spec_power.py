@@ -110,6 +110,10 @@ async def read_ratios(tb):
     return [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
 
 
+def fine_log(word: Lns) -> int:
+    return (word.log << lns.EXT_BITS) + word.ext
+
+
 def describe(word: Lns) -> str:
     return f"0x{word.pack():05x} ({word.value():.6g})"
 
@@ -120,8 +124,8 @@ def describe(word: Lns) -> str:
 class ExactLimit:
     """Predicts each limit run from the powers it reads, starting from the boot state.
 
-    The averages run with alpha 1, so each equals the die power word. With no
-    sum between two words on the way, every status field is exact.
+    With alpha 1 each average is the die power word. With no sum between two
+    words on the way, every other status field is exact as well.
     """
 
     def __init__(self, tb, log, average_band=0):
@@ -174,7 +178,7 @@ class ExactLimit:
                    f"0x{sum(int(bit) << c for c, bit in enumerate(result.current_limited)):02x}")
         self.check(f"{label} log_f", readout.log_f, result.log_f)
         self.check(f"{label} finish cycle", readout.finish_cycle, LIMIT_POST_CYCLE)
-        self.log.info(f"{label}: die {die.value():.4g} W, budget {result.binding.value():.4g} x, "
+        self.log.info(f"{label}: die {die.value():.4g} W, error {result.binding.value():.4g}, "
                       f"log f {readout.log_f}, clamped 0x{readout.clamped:02x}")
         self.posted = (result.ratio, result.ratio_exact)
         self.runs += 1
@@ -189,10 +193,9 @@ class ExactLimit:
     def compare_average(self, label, got: Lns, want: Lns, band):
         """An extended sum is within 16 units of 2^-16 of its inputs, and the error of the
         kept average adds at most 16 / alpha units."""
-        fine = lambda word: (word.log << lns.EXT_BITS) + word.ext
         if band == 0 or got.zero or want.zero or got.sign != want.sign:
             self.check(label, f"0x{got.pack_ext():06x}", f"0x{want.pack_ext():06x}")
-        elif abs(fine(got) - fine(want)) > band:
+        elif abs(fine_log(got) - fine_log(want)) > band:
             self.errors.append(f"{label}: read 0x{got.pack_ext():06x}, model "
                                f"0x{want.pack_ext():06x} within {band} units of 2^-16")
 
@@ -613,7 +616,7 @@ class LimitSingleWeightTest(ChbTest):
 
 @test()
 class LimitClampExtremesTest(ChbTest):
-    """Crossed and negative clamps, a saturated law, ratio 255, the current cap and the gain sign."""
+    """Crossed and negative clamps, saturated law, ratio 255, current cap and gain sign."""
 
     WATCHDOG_CYCLES = 40 * 320
 

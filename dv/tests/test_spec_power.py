@@ -825,14 +825,19 @@ class LimitDieExtremesTest(ChbTest):
                                      alpha_log=case["alpha_log"])
         epoch = await enable(tb, settings)
         checker = ExactLimit(tb, self.logger)
+        await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+        quiet = await tb.read("LNS_STATUS")
 
         async def load():
             counts[:] = case["counts"]
 
+        # LIMIT over a zero average divides by zero, which only overflows
         idle = None
+        flags = []
         for run in range(case["idle_runs"]):
             staged = load if run == case["idle_runs"] - 1 else None
             _, idle = await checker.run(epoch, settings, before_status=staged)
+            flags.append(await tb.read("LNS_STATUS"))
             epoch += 1
         saturated = []
         for _ in range(case["saturated_runs"]):
@@ -844,6 +849,9 @@ class LimitDieExtremesTest(ChbTest):
         self.logger.info(f"idle log f {idle.log_f}, averages of the saturated runs "
                          + " ".join(f"0x{r.average[0].pack_ext():06x}" for r in saturated))
         assert idle.log_f == [case["log_f_min"]] * NUM_CLUSTERS
+        assert quiet == 0 and flags == [LNS_OVERFLOW] * case["idle_runs"], (
+            f"LNS_STATUS 0x{quiet:x} before the idle runs and {flags} after them, "
+            f"expected 0 and overflow alone")
         assert saturated[-1].average[0] == top, "the average never saturated with its extension"
 
 

@@ -137,6 +137,11 @@ class ExactLimit:
         self.runs = 0
         self.posted = None
         self.check_ratios = True
+        self.vcodes = {}
+        tb.on_epoch(self._sample_vcodes)
+
+    def _sample_vcodes(self, epoch, cycle):
+        self.vcodes[epoch] = list(self.tb.regulators.vcode)
 
     def check(self, label, got, want):
         if got != want:
@@ -146,7 +151,10 @@ class ExactLimit:
         tb = self.tb
         await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
         die, cluster = await read_powers(tb)
-        volts = [voltage_word(tb.regulators.vcode[c]) for c in range(NUM_CLUSTERS)]
+
+        # The voltage logs are those of the power run that began an epoch earlier
+        vcodes = self.vcodes.get(epoch - 1, tb.regulators.vcode)
+        volts = [voltage_word(vcodes[c]) for c in range(NUM_CLUSTERS)]
 
         # Ratios of the previous run are in place by now
         if self.posted is not None and self.check_ratios:
@@ -892,3 +900,43 @@ class LimitOverLimitPoolTest(ChbTest):
         assert not any(positive(result.budget[c]) for c in light), (
             "the light clusters kept a positive budget")
         assert [readout.log_f[c] for c in light] == [case["phases"][1]["log_f_min"]] * len(light)
+
+
+@test()
+class LimitVoltageLogTest(ChbTest):
+    """The current cap pairs each cluster power with the voltage log of the same power run."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["voltage_log"]
+        await program(tb, {f"OP_POINT{index}": ratio | (vcode << 8)
+                           for index, (ratio, vcode) in enumerate(case["table"])})
+        await program(tb, manual_words(case["high_ratio"]))
+        die, cluster = await start_limit(tb, case["counts"])
+        assert tb.regulators.vcode == [case["high_vcode"]] * NUM_CLUSTERS, (
+            f"rails at {tb.regulators.vcode}")
+        settings = limit_settings(case, limit=(case["limit"], case["limit"]))
+        epoch = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        checker.check_ratios = False
+        manual = {"manual": True}
+
+        async def lower():
+            await program(tb, manual_words(case["low_ratio"]))
+            await tb.commit()
+
+        limited = []
+        for run in range(case["runs"]):
+            staged = lower if run == case["lower_after"] else None
+            _, readout = await checker.run(epoch, settings, before_status=staged, **manual)
+            limited.append((epoch, checker.vcodes.get(epoch - 1), readout.current_limited))
+            epoch += 1
+        self.logger.info("run, rails of its powers and current_limited: " + str(limited))
+        checker.report(case["runs"])
+
+        # One run must read powers of the high rails while its own epoch began on the low ones
+        high, low = [case["high_vcode"]] * NUM_CLUSTERS, [case["low_vcode"]] * NUM_CLUSTERS
+        crossing = [epoch for epoch, _, _ in limited
+                    if checker.vcodes.get(epoch - 1) == high and checker.vcodes.get(epoch) == low]
+        assert crossing, "no run read the powers of the high rails after they lowered"

@@ -30,7 +30,7 @@ IRQ_EXCEEDED      = 1 << 7
 IRQ_LNS_OVERFLOW  = 1 << 10
 IRQ_LNS_UNDERFLOW = 1 << 11
 
-# Epoch cycles of the reads of one limit run
+# Read cycles of a limit run
 POWER_READ_CYCLE  = 8
 RATIO_READ_CYCLE  = 150
 STATUS_READ_CYCLE = 272
@@ -50,8 +50,8 @@ def cluster_counts(counts) -> np.ndarray:
     return table
 
 
-def word_of(log, sign=0) -> Lns:
-    return Lns(False, sign, int(log))
+def word_of(log) -> Lns:
+    return Lns(False, 0, int(log))
 
 
 def limit_power_settings() -> PowerSettings:
@@ -152,11 +152,11 @@ class ExactLimit:
         await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
         die, cluster = await read_powers(tb)
 
-        # The voltage logs are those of the power run that began an epoch earlier
+        # Voltage logs of the previous power run
         vcodes = self.vcodes.get(epoch - 1, tb.regulators.vcode)
         volts = [voltage_word(vcodes[c]) for c in range(NUM_CLUSTERS)]
 
-        # Ratios of the previous run are in place by now
+        # Ratios of the previous run
         if self.posted is not None and self.check_ratios:
             await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
             self.compare_ratios(epoch - 1, await read_ratios(tb), flags)
@@ -468,7 +468,7 @@ class PowerSampledCodesTest(ChbTest):
         await tb.epochs(2)
         old_vcodes = list(tb.regulators.vcode)
 
-        # A voltage raise commits at the boundary and the sensors change two cycles later
+        # Voltage raise and hotter sensors
         await tb.until_epoch_cycle(100)
         change = tb.epoch() + 1
         await program(tb, manual_words(case["new_ratio"]))
@@ -693,7 +693,7 @@ class LimitSampledFlagsTest(ChbTest):
         cool = [False] * NUM_CLUSTERS
         hot = [True] * NUM_CLUSTERS
 
-        # Every sensor turns hot in the middle of a run, which must not see it
+        # Sensors hot in mid-run
         for _ in range(case["runs_cool"] - 1):
             await checker.run(epoch, settings, hot=cool)
             epoch += 1
@@ -707,7 +707,7 @@ class LimitSampledFlagsTest(ChbTest):
         state = await tb.read("THERMAL_STATE")
         assert state & 0xFF == 0xFF, f"THERMAL_STATE 0x{state:08x}, not every sensor hot"
 
-        # Every PLL stops locking in the middle of a run, so the next raise faults its cluster
+        # PLLs stop locking in mid-run
         async def stop_plls():
             await tb.until(tb.clock.cycle_of(epoch, case["flag_cycle"]))
             for c in range(NUM_CLUSTERS):
@@ -764,7 +764,7 @@ class LimitEnableReloadTest(ChbTest):
             await checker.run(epoch, settings)
             epoch += 1
 
-        # The controller stops and the die power halves while it is off
+        # Controller off, die power halved
         async def stop():
             await change(tb, disabled, ["LIMIT_CTRL"])
             counts[:] = case["new_counts"]
@@ -784,7 +784,7 @@ class LimitEnableReloadTest(ChbTest):
                 hold_errors.append(f"epoch {epoch} with ENABLE low: {readout}, held {held}")
             epoch += 1
 
-        # The first run after ENABLE rises takes the new die power as both averages
+        # Runs after ENABLE rises
         runs = []
         for _ in range(case["runs_after"]):
             result, readout = await checker.run(epoch, settings)
@@ -839,7 +839,7 @@ class LimitDieExtremesTest(ChbTest):
         async def load():
             counts[:] = case["counts"]
 
-        # LIMIT over a zero average divides by zero, which only overflows
+        # Idle die
         idle = None
         flags = []
         for run in range(case["idle_runs"]):
@@ -892,7 +892,7 @@ class LimitOverLimitPoolTest(ChbTest):
                 epoch += 1
         checker.report(sum(phase["runs"] for phase in case["phases"]))
 
-        # The first phase must be over the limit with every cluster at its upper clamp
+        # Scenario preconditions
         result, readout = seen["over the limit at the upper clamp"][0]
         assert result.binding.log < 0 and readout.clamped == 0, "the case is not over the limit"
         result, readout = seen["negative pool taken at the upper clamp"][0]
@@ -935,7 +935,7 @@ class LimitVoltageLogTest(ChbTest):
         self.logger.info("run, rails of its powers and current_limited: " + str(limited))
         checker.report(case["runs"])
 
-        # One run must read powers of the high rails while its own epoch began on the low ones
+        # Run across the rail lowering
         high, low = [case["high_vcode"]] * NUM_CLUSTERS, [case["low_vcode"]] * NUM_CLUSTERS
         crossing = [epoch for epoch, _, _ in limited
                     if checker.vcodes.get(epoch - 1) == high and checker.vcodes.get(epoch) == low]

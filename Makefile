@@ -21,17 +21,14 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
-TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec-fast top-spec-dvfs \
-                 top-spec-power
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
-TOP_SPEC_FAST := dv/tests/test_spec_fast.py
-TOP_SPEC_DVFS := dv/tests/test_spec_dvfs.py
-TOP_SPEC_POWER := dv/tests/test_spec_power.py
+TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -96,14 +93,8 @@ top-telemetry:
 top-commit:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_COMMIT) --build $(TEST_DIR)/top_commit
 
-top-spec-fast:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC_FAST) --build $(TEST_DIR)/top_spec_fast
-
-top-spec-dvfs:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC_DVFS) --build $(TEST_DIR)/top_spec_dvfs
-
-top-spec-power:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC_POWER) --build $(TEST_DIR)/top_spec_power
+top-spec:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC) --build $(TEST_DIR)/top_spec
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

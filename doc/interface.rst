@@ -250,8 +250,37 @@ The epoch path is a software pipeline with three stages. The activity window of 
 during epoch ``n``, the power model of that window runs in epoch ``n + 1`` and publishes its results
 at the boundary that ends epoch ``n + 1``, and the limit controller runs on those results in epoch
 ``n + 2``. Frequency targets reach the DVFS sequencer when the limit stage ends, so the activity of
-window ``n`` reaches the frequency targets in epoch ``n + 2``. Every stage reads the active settings
-of the epoch it runs in, and settings change only at a boundary.
+window ``n`` reaches the frequency targets in epoch ``n + 2``.
+
+Settings change only at a boundary, and every stage reads the active settings of one epoch for all
+of its work on a window. The settings of each stage and the epoch whose values it uses for window
+``n`` are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Stage
+     - Epoch
+     - Settings
+   * - Activity window
+     - ``n``
+     - ``ACT_MANTISSA``, ``ACT_SHIFT``, ``ACT_EXPONENT``
+   * - Power model
+     - ``n + 1``
+     - ``VOLT_EXPONENT``, ``VOLT_OFFSET``, ``POWER_LEAK``, ``POWER_LOG_C``, ``POWER_LEAK_A``
+   * - Limit controller
+     - ``n + 2``
+     - ``LIMIT_CTRL``, ``LIMIT_SHORT``, ``LIMIT_LONG``, ``ALPHA_SHORT``, ``ALPHA_LONG``,
+       ``KEEP_SHORT``, ``KEEP_LONG``, ``CURRENT_MAX``, ``LIMIT_GAIN``, ``LOG_F_MIN``,
+       ``LOG_F_MAX``, ``LOG_F_HOT``, ``LOG_F_EXT``, ``LOG_F_SAFE``, ``WEIGHTn`` and
+       ``MANUAL_ENABLE`` (sampled in cycle 0)
+
+``ACT_EXPONENT`` is applied by the power sequencer but read with the event weights, in the epoch in
+which the window closes. The sums of cores 29 to 31 arrive at the power sequencer in cycles 0 to 2
+of epoch ``n + 1`` and are converted with a copy of ``ACT_EXPONENT`` taken on the boundary, so a
+commit on that boundary cannot split one window between two exponents (see conversions in the
+power sequencer).
 
 A stage still running at the boundary that should end it has overrun, and the run of that stage due
 to start at the boundary is skipped. The overrun rules of each stage are given in its section.

@@ -16,7 +16,7 @@ Per cluster c the model is
 
 ``P_c = sum over the four cores k of (A_k x C x V'_c^2) + a x 2^(b x T_c) x 2^(c x v_c)``
 
-where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT``, ``V'_c`` is the voltage
+where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT`` of its window, ``V'_c`` is the voltage
 code plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``T_c`` and ``v_c`` are the raw temperature
 and voltage codes, and ``C`` and ``a`` are the LNS settings ``LOG_C`` and ``LEAK_A``, which are
 shared by all clusters. The coefficients b and c (not the cluster index) are
@@ -97,9 +97,36 @@ The ports of the unit are listed in the following table.
 Conversions
 ~~~~~~~~~~~
 
-A sum with ``act_valid_i`` high in cycle t gives a log request in cycle t + 1 with
-``value = act_sum_i``, ``exponent = ACT_EXPONENT`` (the setting active in cycle t) and
-``tag = act_core_i``. Its result becomes the log activity ``A_k`` of core ``k = act_core_i``.
+A sum with ``act_valid_i`` high in epoch cycle t gives a log request in cycle t + 1 with
+``value = act_sum_i``, ``tag = act_core_i`` and the activity exponent of its window. Its result
+becomes the log activity ``A_k`` of core ``k = act_core_i``.
+
+``ACT_EXPONENT`` is a setting of the activity window, like the event weights. All 32 sums of
+window n are converted with the value active in epoch n, in which the window was weighted, even
+though the sums of cores 29 to 31 arrive in cycles 0 to 2 of epoch n + 1, after a commit on the
+boundary may have changed the setting. The sequencer holds a 6-bit window exponent for them, which
+loads ``ACT_EXPONENT`` on every boundary edge and so holds the value of cycle 319 for the whole
+next epoch. The request register selects the exponent by the cycle in which the sum arrives, as
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - ``act_valid_i`` high in
+     - Cores
+     - Exponent of the request
+   * - Epoch cycle 0, 1 or 2
+     - 29 to 31
+     - Window exponent
+   * - Any other epoch cycle t
+     - 0 to 28
+     - ``ACT_EXPONENT`` as active in cycle t
+
+A commit of ``ACT_EXPONENT`` on the boundary that ends epoch n therefore first applies to the
+sums of window n + 1, as a commit of the event weights does, and its first powers are published
+on the boundary that ends epoch n + 2. The run of epoch n + 1 converts every sum of window n with
+the old value.
 
 At the boundary that starts a run, ``vcode_i[c]`` and ``temperature_i[c]`` are sampled for every
 cluster. The voltage conversion of cluster c is presented in epoch cycle 17 + c of the run epoch
@@ -272,6 +299,9 @@ The reset values of the outputs and the run state are listed in the following ta
      - Zero word (bit 16 set)
    * - ``cluster_log_v_o``
      - Not reset, written by the first run before any publication
+   * - Window exponent
+     - Not reset. It is first read in cycle 0 of epoch 1, after the boundary edge that ends epoch 0
+       has loaded it.
    * - ``result_valid_o``, ``status_o.overrun``, ``status_o.finish_cycle``
      - 0
    * - Run state
@@ -309,6 +339,10 @@ state is listed in the following table, with the flops that ``make synth-units``
    * - Voltage logs
      - 128
      - ``L_V`` per cluster, an operand of the run and read by the limit controller
+   * - Window exponent
+     - 6
+     - ``ACT_EXPONENT`` of the epoch that just ended, for the sums of cores 29 to 31 that arrive in
+       cycles 0 to 2
    * - Boundary samples
      - 144
      - Voltage code and temperature per cluster, as sampled at the boundary
@@ -330,5 +364,30 @@ state is listed in the following table, with the flops that ``make synth-units``
      - Round (one flop per round after synthesis), cluster, slot and gap counters, finish cycle,
        run state and the voltage conversion flag
    * - Total
-     - 1,628
+     - 1,634
      -
+
+Test cases
+~~~~~~~~~~
+
+The testbench must cover the commits of the activity exponent listed in the following table. In
+both, every core runs at the same steady activity, no activity sum saturates, and ``COMMIT`` is
+written in epoch n before cycle 319.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Expected
+   * - Recalibration. ``ACT_EXPONENT`` is -10 and every ``SHIFT_e`` is below 7. The commit adds 1
+       to every ``SHIFT_e`` and sets ``ACT_EXPONENT`` to -11.
+     - Every published cluster and die power is unchanged in every epoch, as equal LNS words,
+       because doubling a sum changes only the integer part of its log
+   * - ``ACT_EXPONENT`` alone raised by 1
+     - The log requests of window n all carry the old exponent, including those of cores 29 to 31
+       in cycles 0 to 2 of epoch n + 1, and those of window n + 1 all carry the new one. With
+       ``LEAK_A`` zero, every published power doubles on the boundary that ends epoch n + 2 and
+       changes on no other boundary.
+   * - Commits of ``ACT_EXPONENT`` on two consecutive boundaries
+     - Each window is converted with the value active in the epoch in which it closes

@@ -246,7 +246,7 @@ order. The items are listed in order in the following table.
    * - 50
      - 9
      - DIV
-     - ``R``
+     - ``R``, or the zero word when ``W_u`` is the zero word
      - ``W_u``
      - pool per weight ``r``
    * - 51
@@ -309,6 +309,10 @@ table are stored or acted on as given, in the cycle their response arrives.
        word or its log is negative.
    * - term ``t_c``
      - Stored as the zero word when cluster c is not clamped.
+   * - pool per weight ``r``
+     - The zero word, with no flag, when ``W_u`` is the zero word. Operand A of item 50 is then the
+       zero word, chosen from the zero flag of the stored ``W_u`` when the item is formed, and
+       0 / 0 is zero. Item 51 then returns ``B`` with no flag.
    * - budget ``g_c``
      - When ``g_c > I_c``, ``g_c`` takes ``I_c`` and ``clamped[c]`` is set.
    * - step ``k_c``
@@ -372,8 +376,14 @@ so the pool ``R`` may be negative. The pool is spread in one pass over the uncla
 proportion to their weights. With ``r = R / W_u`` and ``B' = B + r``, an unclamped cluster
 receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]`` to within one
 rounding, and a clamped cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from
-the weights, so no share is held between the split and the budgets. When every cluster is
-clamped, ``W_u`` is zero and ``B'`` is not used.
+the weights, so no share is held between the split and the budgets.
+
+When every cluster is clamped, ``W_u`` is the zero word and ``B'`` is not used. Item 50 then
+presents the zero word as its dividend, so ``r`` is zero and ``B'`` equals ``B``, and neither item
+sets an overflow flag. This case is normal operation (manual mode, a light load with every cluster
+at ``LOG_F_MAX``, or a heavy load with every cluster at ``LOG_F_MIN`` and over its share), and
+``LNS_STATUS.OVERFLOW`` must stay clear in it. The same rule applies when every unclamped cluster
+has a zero weight, whose budget is then zero in any case.
 
 A cluster at its upper clamp is not clamped while the die is over its limit, because it can
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum
@@ -523,3 +533,22 @@ hold multiplexer per bit. The flops are listed in the following table.
 The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
 bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
 ``make synth-units`` reports 736 flops for the unit.
+
+Test cases
+~~~~~~~~~~
+
+The testbench must cover the runs with every cluster clamped listed in the following table, with
+``IRQ_ENABLE`` bit 10 set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Expected
+   * - Light load. ``ENABLE`` set, both limits 100 W, every ``WEIGHTn`` 1/8, ``LOG_F_MAX`` 8.0,
+       every ``log_f_c`` at 8.0, and the die drawing 40 W, 5 W in each cluster
+     - Every cluster clamped, ``r`` the zero word, ``B'`` equal to ``B``, ``LNS_STATUS`` 0 and
+       ``irq`` low in every run
+   * - Manual mode. ``MANUAL_ENABLE`` and ``ENABLE`` both set
+     - As above

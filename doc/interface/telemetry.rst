@@ -258,7 +258,7 @@ Reset
 ~~~~~
 
 Reset clears every energy counter, the counter ring position, the antilog request and adder
-stages with their count of outstanding requests, the holding register, the log pointers and count
+stages, the holding register, the log pointers and count
 and the drop counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
 are never visible, because an empty log returns 0. A transfer whose access phase falls in the
 first cycle out of reset spans reset and has no effect, and no record is taken before the first
@@ -272,18 +272,29 @@ rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and
 an AND-OR of the rows on the decoded head pointer.
 
 The energy counters form a ring of eight 64-bit slots. Every update writes the new value into
-slot 7 and moves every other slot down by one, so the adder always reads slot 0 and needs no
-counter select. A response that arrives in the cycle of a write adds to slot 1, which is slot 0
-after that write. After the eight updates of an epoch every counter is back in the slot of its
-cluster. The bus reads the ring through one AND-OR select on the slot of the addressed cluster,
-which is the cluster minus the ring position, modulo 8. The whole ring loads through one clock
-gate, as do the holding register and the drop counter, which makes 35 clock gates in all.
+slot 7 and moves every other slot down by one, and after the eight updates of an epoch every
+counter is back in the slot of its cluster. The ring position is the cluster held in slot 0. The
+responses return in request order, so the responding cluster is the ring position, plus one when
+a write ends the response cycle, and no count of outstanding requests is held. The whole ring loads through one clock gate, as do the holding
+register and the drop counter, which makes 35 clock gates in all.
+
+The adder reads the counter of the responding cluster from slot 0 or slot 1, and needs no other
+select. The low-word add in the response cycle reads slot 1 when the adder stage is valid, which
+is when a write of the previous response ends the response cycle, because that write moves the
+responding counter from slot 1 to slot 0. It reads slot 0 in every other response cycle. The
+high-word add in the cycle after the response always reads slot 0. The bus reads the ring through
+one AND-OR select on the slot of the addressed cluster, which is the cluster minus the ring
+position, modulo 8.
 
 The library flops with a reset have an inverted output only. The holding register, the drop
 counter and the even slots of the ring therefore hold the complement of their value, and the odd
 slots hold the true value, so every slot loads from the output pin of the slot above it without an
-inverter. The unit holds 1,644 flops (``make synth-units``), which are listed in the following
-table.
+inverter. The output pin of an even slot, of the holding register and of the drop counter gives the
+true value, and the output pin of an odd slot gives the complement. The low-word adder inverts
+slot 1 and takes slot 0 as it is, and the high-word add takes slot 0 as it is. The bus read inverts
+the selected slot when it is odd, that is when the cluster minus the ring position is odd, and
+takes an even slot as it is. The unit holds 1,644 flops (``make synth-units``), which are listed in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -325,3 +336,26 @@ table.
    * - Total
      - 1,644
      -
+
+Test cases
+~~~~~~~~~~
+
+The testbench must cover the cases of the ring select listed in the following table, with every
+counter compared against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Expected
+   * - Clusters with different powers (for example energies 1,000 and 10 and powers of 1 counter
+       unit on clusters 0 and 1), back-to-back responses with the converter free of limit requests
+     - Every counter equals the model in every epoch (11 for cluster 1 in the example, not 1,001)
+   * - As above, with ``alog_req_ready_i`` low in some of cycles 0 to 10, as when the limit stage
+       holds the converter, so that the telemetry requests are split
+     - Every counter equals the model in every epoch
+   * - Reads of every ``ENERGY_LOn`` and ``ENERGY_HIn`` in cycles 3 to 10, while the ring position
+       is not 0
+     - Each read returns the counter of cluster n before or after its update, as given under
+       collisions, for odd and even slots alike

@@ -225,24 +225,24 @@ order. The items are listed in order in the following table.
      - ``s_c``
      - ``P_c``
      - term ``t_c``
-   * - 36 to 43
+   * - 36 + 2j, 37 + 2j (j = 0 to 3)
      - 3, then 0
      - ADD
-     - ``t_2j``, then ``w'_2j`` (j = 0 to 3)
-     - ``t_2j+1``, then ``w'_2j+1``
-     - ``u_j``, then ``W1_j``
-   * - 44 to 47
+     - ``t_2j``, ``w'_2j``
+     - ``t_2j+1``, ``w'_2j+1``
+     - ``u_j``, ``W1_j``
+   * - 44 + 2j, 45 + 2j (j = 0, 1)
      - 6, then 0
      - ADD
-     - ``u_2j``, then ``W1_2j`` (j = 0, 1)
-     - ``u_2j+1``, then ``W1_2j+1``
-     - ``v_j``, then ``W2_j``
+     - ``u_2j``, ``W1_2j``
+     - ``u_2j+1``, ``W1_2j+1``
+     - ``v_j``, ``W2_j``
    * - 48, 49
      - 8, 0
      - ADD
-     - ``v_0``, then ``W2_0``
-     - ``v_1``, then ``W2_1``
-     - pool ``R``, then unclamped weight ``W_u``
+     - ``v_0``, ``W2_0``
+     - ``v_1``, ``W2_1``
+     - pool ``R``, unclamped weight ``W_u``
    * - 50
      - 9
      - DIV
@@ -274,8 +274,10 @@ order. The items are listed in order in the following table.
      - zero
      - step ``k_c``
 
-Every item that uses a result is at least 10 cycles after the request that produced it even
-without a wait, so the list holds for any LNS latency up to 8 cycles. The gap in front of item 52
+The term sums and the weight sums alternate at each level of the two trees, so ``u_0`` to ``u_3``
+are items 36, 38, 40 and 42 and ``W1_0`` to ``W1_3`` are items 37, 39, 41 and 43. Every item that
+uses a result is at least 10 cycles after the request that produced it even without a wait, so the
+list holds for any LNS latency up to 8 cycles. The gap in front of item 52
 is one cycle longer than that rule needs, which keeps the posting cycle given under posting.
 
 Result rules

@@ -51,6 +51,7 @@ module chb_power_seq
 
   localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
   localparam logic [EPOCH_CYCLE_W-1:0] VOLT_START = EPOCH_CYCLE_W'(16);
+  localparam logic [EPOCH_CYCLE_W-1:0] WINDOW_LATE_END = EPOCH_CYCLE_W'(3);
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
 
@@ -196,12 +197,31 @@ module chb_power_seq
     end
   end
 
+  // Cores 29 to 31 send their sums in cycles 0 to 2, after a commit on the boundary can have
+  // changed ACT_EXPONENT. Those sums take the value held from cycle 319.
+  logic                        window_clk;
+  logic                        window_late;
+  logic signed [LOG_EXP_W-1:0] window_exponent;
+
+  chb_clock_gate u_gate_window (
+    .clk      (clk),
+    .en_i     (epoch_last_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (window_clk)
+  );
+
+  always_ff @(posedge window_clk) begin
+    window_exponent <= cfg_i.act_exponent;
+  end
+
+  assign window_late = (epoch_cycle_i < WINDOW_LATE_END);
+
   // The payload loads every cycle and is ignored while the valid is low
   always_ff @(posedge clk) begin
     if (act_valid_i) begin
       log_req_o.tag      <= CONV_TAG_W'(act_core_i);
       log_req_o.value    <= act_sum_i;
-      log_req_o.exponent <= cfg_i.act_exponent;
+      log_req_o.exponent <= window_late ? window_exponent : cfg_i.act_exponent;
     end else begin
       log_req_o.tag      <= TAG_VOLT + CONV_TAG_W'(volt_cluster);
       log_req_o.value    <= LOG_IN_W'(volt_value);
@@ -722,6 +742,15 @@ module chb_power_seq
 
   a_volt_done_before_run :
   assert property (@(posedge clk) disable iff (!rst_n) round == RND_LEAD |-> !volt_pending);
+
+  a_late_sum_window_exponent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_req_valid_o && (epoch_cycle_i inside {[1 : 3]}) |-> log_req_o.exponent == window_exponent);
+
+  a_window_exponent_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_last_i |=> window_exponent == $past(
+      cfg_i.act_exponent
+  ));
 `endif
 
 endmodule

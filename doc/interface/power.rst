@@ -16,10 +16,10 @@ Per cluster c the model is
 
 ``P_c = sum over the four cores k of (A_k x C x V'_c^2) + a x 2^(b x T_c) x 2^(c x v_c)``
 
-where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT`` of its window, ``V'_c`` is the voltage
-code plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``T_c`` and ``v_c`` are the raw temperature
-and voltage codes, and ``C`` and ``a`` are the LNS settings ``LOG_C`` and ``LEAK_A``, which are
-shared by all clusters. The coefficients b and c (not the cluster index) are
+where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT`` of its window, ``V'_c``
+is the voltage code plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``T_c`` and ``v_c`` are the
+raw temperature and voltage codes, and ``C`` and ``a`` are the LNS settings ``LOG_C`` and
+``LEAK_A``, which are shared by all clusters. The coefficients b and c (not the cluster index) are
 ``LEAK_B_COEF / 2^(LEAK_B_SHIFT + 10)`` and ``LEAK_C_COEF / 2^(LEAK_C_SHIFT + 10)``, as the SCALE
 operations below apply them. The frequency ratio does not appear, because the epoch activity count
 already scales with frequency.
@@ -371,8 +371,8 @@ Test cases
 ~~~~~~~~~~
 
 The testbench must cover the commits of the activity exponent listed in the following table. In
-both, every core runs at the same steady activity, no activity sum saturates, and ``COMMIT`` is
-written in epoch n before cycle 319.
+every case, every core runs at the same steady activity, no activity sum saturates, and
+``COMMIT`` is written in epoch n before cycle 319.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +386,8 @@ written in epoch n before cycle 319.
        because doubling a sum changes only the integer part of its log
    * - ``ACT_EXPONENT`` alone raised by 1
      - The log requests of window n all carry the old exponent, including those of cores 29 to 31
-       in cycles 0 to 2 of epoch n + 1, and those of window n + 1 all carry the new one. With
+       in cycles 1 to 3 of epoch n + 1 (their sums arrive in cycles 0 to 2), and those of window
+       n + 1 all carry the new one. With
        ``LEAK_A`` zero, every published power doubles on the boundary that ends epoch n + 2 and
        changes on no other boundary.
    * - Commits of ``ACT_EXPONENT`` on two consecutive boundaries

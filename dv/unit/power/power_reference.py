@@ -9,9 +9,19 @@ DIE_REQUEST = 150
 CLUSTERS    = 8
 CORES       = 32
 
+# Sum of core k of a window arrives in cycle SUM_FIRST + k counted from the start of the window
+# epoch, so cores 29 to 31 arrive in cycles 0 to 2 of the next epoch
+SUM_FIRST   = 291
+
 
 def raw(code):
     return word(False, 0, code)
+
+
+def activity_requests(sums, act_exponent):
+    """Log requests (cycle, tag, value, exponent) of one window, cycles counted from the start
+    of the window epoch. Every sum of the window takes the exponent of that epoch."""
+    return [(SUM_FIRST + core + 1, core, value, act_exponent) for core, value in enumerate(sums)]
 
 
 def model_run(cfg, act_logs, volt_logs, vcodes, temperatures):

@@ -10,8 +10,9 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from unit.power.lns_float import (LOG_REQ_FIELDS, LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
                                   LnsResponder, from_float, log_convert, pack, pack_array, signed,
-                                  unpack, unpack_array)
-from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
+                                  split, unpack, unpack_array)
+from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, RUN_START, SUM_FIRST,
+                                        activity_requests, model_run)
 
 EPOCH           = 320
 LNS_LATENCY_MAX = 8
@@ -26,6 +27,7 @@ SEED_RANDOM_RUNS = 0x5EED_0701
 SEED_OVERRUN     = 0x5EED_0702
 SEED_ZERO        = 0x5EED_0703
 SEED_LATENCY     = 0x5EED_0704
+SEED_EXPONENT    = 0x5EED_0705
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
                     ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
@@ -46,12 +48,14 @@ class PowerBench:
         self.vcodes = {}
         self.temperatures = {}
         self.cfg = self.random_cfg()
+        self.commits = {}
         self.lns = LnsResponder(dut, src=0, latency=latency)
         self.log = ConverterResponder(dut.log_req_valid_o, dut.log_req_o, dut.log_rsp_valid_i,
                                       dut.log_rsp_i, self.log_function)
         self.result_valid_cycles = []
         self.overrun_cycles = []
         self.published = {}
+        self.log_requests = []
 
     def random_cfg(self):
         rng = self.rng
@@ -67,8 +71,20 @@ class PowerBench:
             "leak_c_shift": rng.randrange(2, 7),
         }
 
-    def drive_cfg(self):
+    def commit(self, epoch, **settings):
+        """Settings committed on the boundary that starts the given epoch."""
+        self.commits.setdefault(epoch, {}).update(settings)
+
+    def cfg_at(self, epoch):
+        """Settings active during the given epoch."""
         cfg = dict(self.cfg)
+        for first in sorted(self.commits):
+            if first <= epoch:
+                cfg.update(self.commits[first])
+        return cfg
+
+    def drive_cfg(self, epoch=0):
+        cfg = self.cfg_at(epoch)
         cfg["act_exponent"] &= 0x3F
         cfg["volt_exponent"] &= 0x3F
         cfg["leak_b_coef"] &= 0xFF
@@ -119,6 +135,7 @@ class PowerBench:
         self.lns.pending.clear()
         self.lns.accepted.clear()
         self.log.pending.clear()
+        self.log_requests.clear()
         self.cycle = 0
         self.published.clear()
         self.result_valid_cycles.clear()
@@ -130,10 +147,10 @@ class PowerBench:
     def activity_input(self):
         epoch, offset = divmod(self.cycle, EPOCH)
         core = None
-        if 291 <= offset <= 319:
-            core, window = offset - 291, epoch
-        elif offset <= 2 and epoch > 0:
-            core, window = 29 + offset, epoch - 1
+        if SUM_FIRST <= offset <= EPOCH - 1:
+            core, window = offset - SUM_FIRST, epoch
+        elif offset <= SUM_FIRST + CORES - 1 - EPOCH and epoch > 0:
+            core, window = offset + EPOCH - SUM_FIRST, epoch - 1
         if core is None or window not in self.sums:
             return None
         return core, self.sums[window][core]
@@ -144,6 +161,7 @@ class PowerBench:
             epoch, offset = divmod(self.cycle, EPOCH)
             dut.epoch_cycle_i.value = offset
             dut.epoch_last_i.value = int(offset == EPOCH - 1)
+            self.drive_cfg(epoch)
             activity = self.activity_input()
             dut.act_valid_i.value = int(activity is not None)
             if activity is not None:
@@ -153,6 +171,10 @@ class PowerBench:
             temperatures = self.temperatures.get(epoch, [0] * CLUSTERS)
             dut.vcode_i.value = pack_array(vcodes, 8)
             dut.temperature_i.value = pack_array(temperatures, 10)
+            if int(dut.log_req_valid_o.value):
+                request = unpack(LOG_REQ_FIELDS, int(dut.log_req_o.value))
+                self.log_requests.append((self.cycle, request["tag"], request["value"],
+                                          signed(request["exponent"], 6)))
             self.log.step(self.cycle)
             self.lns.step(self.cycle)
 
@@ -181,9 +203,14 @@ class PowerBench:
         }
 
     def expected_run(self, window):
-        """Run of the given window, which executes in epoch window + 1."""
-        cfg = self.cfg
-        act_logs = [log_convert(value, cfg["act_exponent"]) for value in self.sums[window]]
+        """Run of the given window, which executes in epoch window + 1.
+
+        The activity exponent is that of the window epoch, every other setting that of the run
+        epoch.
+        """
+        cfg = self.cfg_at(window + 1)
+        act_exponent = self.cfg_at(window)["act_exponent"]
+        act_logs = [log_convert(value, act_exponent) for value in self.sums[window]]
         vcodes = self.vcodes.get(window, [0] * CLUSTERS)
         temperatures = self.temperatures.get(window, [0] * CLUSTERS)
         volt_logs = [log_convert(code + cfg["volt_offset"], cfg["volt_exponent"])
@@ -192,6 +219,18 @@ class PowerBench:
         base = (window + 1) * EPOCH
         requests = [(base + request[0],) + request[1:] for request in requests]
         return requests, results
+
+    def expected_activity_requests(self, window):
+        base = window * EPOCH
+        requests = activity_requests(self.sums[window], self.cfg_at(window)["act_exponent"])
+        return [(base + request[0],) + request[1:] for request in requests]
+
+    def activity_requests_of(self, window):
+        """Activity log requests seen for the sums of a window, which carry tags below 32."""
+        first = window * EPOCH + SUM_FIRST
+        last = first + CORES
+        return [request for request in self.log_requests
+                if first < request[0] <= last and request[1] < CORES]
 
     def accepted_between(self, first, last):
         return [(r["cycle"], r["op"], r["a"], r["b"], signed(r["coef"], 8), r["shift"])
@@ -248,6 +287,75 @@ async def test_operation_order_and_results(dut):
 
     assert bench.result_valid_cycles == [EPOCH * 2 - 1, EPOCH * 3 - 1, EPOCH * 4 - 1]
     assert not bench.overrun_cycles
+
+
+def check_activity_requests(bench, window):
+    expected = bench.expected_activity_requests(window)
+    seen = bench.activity_requests_of(window)
+    assert len(seen) == CORES, f"window {window}: {len(seen)} activity log requests"
+    for want, got in zip(expected, seen):
+        assert want == got, f"window {window}: expected {want}, seen {got}"
+
+
+@cocotb.test()
+async def test_act_exponent_commit_on_boundary(dut):
+    """ACT_EXPONENT raised by 1 on the boundary that ends epoch 1 first applies to window 2.
+
+    The late sums of window 1 arrive after the commit and keep the old exponent. With LEAK_A
+    zero and a steady load, every published power doubles on the boundary that ends epoch 3 and
+    on no other boundary.
+    """
+    rng = random.Random(SEED_EXPONENT)
+    bench = PowerBench(dut, rng)
+    bench.cfg["act_exponent"] = -20
+    bench.cfg["leak_a"] = ZERO_WORD
+    bench.commit(2, act_exponent=-19)
+    sums = [rng.randrange(1 << 20, 1 << 22)] * CORES
+    codes = random_codes(rng)
+    for epoch in range(5):
+        bench.window(epoch, sums)
+        bench.codes(epoch, *codes)
+    await bench.reset()
+    await bench.run(5 * EPOCH + 4)
+
+    for window in range(4):
+        check_activity_requests(bench, window)
+    for window in range(3):
+        _, results = bench.expected_run(window)
+        check_publication(bench, window, results)
+
+    # Doubling the activity adds exactly 1.0 to the log of every product and every sum
+    steady, doubled = bench.published[3], bench.published[4]
+    assert bench.published[2]["cluster"] == steady["cluster"]
+    assert bench.published[2]["die"] == steady["die"]
+    for old, new in zip(steady["cluster"] + [steady["die"]], doubled["cluster"] + [doubled["die"]]):
+        old_zero, old_sign, old_log = split(old)
+        assert not old_zero and split(new) == (old_zero, old_sign, old_log + 1024), \
+            f"power {old:#x} became {new:#x}"
+
+
+@cocotb.test()
+async def test_act_exponent_consecutive_commits(dut):
+    """Commits of ACT_EXPONENT on three consecutive boundaries convert each window with the
+    value of the epoch in which it closes."""
+    rng = random.Random(SEED_EXPONENT + 1)
+    bench = PowerBench(dut, rng)
+    bench.cfg["act_exponent"] = -21
+    for epoch, exponent in ((2, -20), (3, -22), (4, -19)):
+        bench.commit(epoch, act_exponent=exponent)
+    for epoch in range(6):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(6 * EPOCH + 4)
+
+    for window in range(5):
+        check_activity_requests(bench, window)
+    for window in range(4):
+        requests, results = bench.expected_run(window)
+        base = (window + 1) * EPOCH
+        assert bench.accepted_between(base, base + EPOCH - 1) == requests, f"window {window}"
+        check_publication(bench, window, results)
 
 
 @cocotb.test()

@@ -41,7 +41,7 @@ module chb_limit_seq
   localparam int unsigned NCL = CFG.num_clusters;
 
   // The grant phase waits one cycle more than its operand needs, which keeps the posting
-  // cycle at 265 + L + A while the power stage runs
+  // cycle at 260 + L + A while the power stage runs
   localparam logic [3:0] GRANT_GAP = 4'd10;
 
   typedef enum logic [4:0] {
@@ -315,6 +315,7 @@ module chb_limit_seq
   chb_lns_t b_weight;
   chb_lns_t a_operand;
   chb_lns_t b_operand;
+  logic     dividend_zero;
 
   // Only the pairing of the weight sums sees a clamped cluster's weight as zero
   always_comb begin
@@ -344,6 +345,9 @@ module chb_limit_seq
       A_BUDGET:  a_operand = budget_i;
       default:   a_operand = word_at(temp_i, a_temp_index);
     endcase
+    if (dividend_zero) begin
+      a_operand = LNS_ZERO;
+    end
   end
 
   always_comb begin
@@ -359,6 +363,11 @@ module chb_limit_seq
       default:   b_operand = LNS_ZERO;
     endcase
   end
+
+  // Items 50 and 60 to 67 divide zero by a zero divisor, which sets no overflow flag, because
+  // an empty unclamped weight sum and an idle cluster occur in normal runs. Items 15 and 16 keep
+  // the flag, since a zero average shows an unprogrammed power model.
+  assign dividend_zero = (phase inside {PH_RATIO, PH_STEP}) && b_operand.zero;
 
   // ==========================================================================
   // Request register
@@ -466,6 +475,10 @@ module chb_limit_seq
 
   a_no_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) phase inside {PH_IDLE, PH_POST} |-> !form);
+
+  a_pool_and_step_divide_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form && (phase inside {PH_RATIO, PH_STEP}) |-> request.a.zero || !request.b.zero);
 `endif
 
 endmodule

@@ -264,7 +264,7 @@ order. The items are listed in order in the following table.
    * - 60 to 67
      - 2, then 0
      - DIV
-     - ``g_c``
+     - ``g_c``, or the zero word when ``P_c`` is the zero word
      - ``P_c``
      - ratio ``d_c``
    * - 68 to 75
@@ -298,6 +298,11 @@ table are stored or acted on as given, in the cycle their response arrives.
    * - ``avg_w``
      - When ``loaded`` is clear, ``avg_w`` takes ``P_die`` with extension 0 instead. ``loaded`` is
        set by the long-window result.
+   * - error ``e_w``
+     - A zero ``round(avg_w)`` under a non-zero ``LIMIT_w`` gives log ``LNS_LOG_MAX`` and sets
+       ``LNS_STATUS.OVERFLOW``, which is intended. The average is zero only when the die power is
+       zero, which needs ``LEAK_A`` zero together with every core idle or ``LOG_C`` at its reset
+       value, so the flag reports a power model that is not programmed or not physical.
    * - ``headroom[w]``
      - Stored in the status. ``exceeded[w]`` is set when the headroom is negative and non-zero and
        cleared otherwise.
@@ -317,6 +322,10 @@ table are stored or acted on as given, in the cycle their response arrives.
        0 / 0 is zero. Item 51 then returns ``B`` with no flag.
    * - budget ``g_c``
      - When ``g_c > I_c``, ``g_c`` takes ``I_c`` and ``clamped[c]`` is set.
+   * - ratio ``d_c``
+     - The zero word, with no flag, when ``P_c`` is the zero word. Operand A of item 60 + c is then
+       the zero word, chosen from the zero flag of ``P_c`` when the item is formed, and ``k_c`` is
+       the zero word as well.
    * - step ``k_c``
      - Updates ``log_f_c`` by the frequency law below.
    * - antilog of cluster c
@@ -380,12 +389,20 @@ receives ``g_c = WEIGHT[c] x B'``, which is its share plus ``r x WEIGHT[c]`` to 
 rounding, and a clamped cluster keeps its share ``g_c = WEIGHT[c] x B``. Both are recomputed from
 the weights, so no share is held between the split and the budgets.
 
-When every cluster is clamped, ``W_u`` is the zero word and ``B'`` is not used. Item 50 then
-presents the zero word as its dividend, so ``r`` is zero and ``B'`` equals ``B``, and neither item
-sets an overflow flag. This case is normal operation (manual mode, a light load with every cluster
-at ``LOG_F_MAX``, or a heavy load with every cluster at ``LOG_F_MIN`` and over its share), and
-``LNS_STATUS.OVERFLOW`` must stay clear in it. The same rule applies when every unclamped cluster
-has a zero weight, whose budget is then zero in any case.
+A division by the zero word that can occur in normal operation presents the zero word as its
+dividend, so it returns the zero word and ``LNS_STATUS.OVERFLOW`` stays clear. The rule covers
+the following cases:
+
+* Item 50 when ``W_u`` is the zero word. This happens when every cluster is clamped (manual mode,
+  a light load with every cluster at ``LOG_F_MAX``, or a heavy load with every cluster at
+  ``LOG_F_MIN`` and over its share) and when every unclamped cluster has a zero weight, whose
+  budget is then zero in any case. ``r`` is zero, ``B'`` equals ``B`` and item 51 sets no flag.
+* Items 60 to 67 when ``P_c`` is the zero word, as an idle cluster publishes with ``LEAK_A`` zero.
+  The frequency law clamps ``log_f_c`` of that cluster without a step, so ``d_c`` and ``k_c``
+  are not used.
+
+Items 15 and 16 are not covered, and a zero average sets the overflow flag as given under result
+rules.
 
 A cluster at its upper clamp is not clamped while the die is over its limit, because it can
 still go lower. It then takes its part of a negative pool left by a cluster that is at its minimum
@@ -539,7 +556,7 @@ bits, the upper antilog tag bits and the antilog zero and sign), and the hierarc
 Test cases
 ~~~~~~~~~~
 
-The testbench must cover the runs with every cluster clamped listed in the following table, with
+The testbench must cover the runs with a zero divisor listed in the following table, with
 ``IRQ_ENABLE`` bit 10 set.
 
 .. list-table::
@@ -548,9 +565,17 @@ The testbench must cover the runs with every cluster clamped listed in the follo
 
    * - Case
      - Expected
-   * - Light load. ``ENABLE`` set, both limits 100 W, every ``WEIGHTn`` 1/8, ``LOG_F_MAX`` 8.0,
-       every ``log_f_c`` at 8.0, and the die drawing 40 W, 5 W in each cluster
-     - Every cluster clamped, ``r`` the zero word, ``B'`` equal to ``B``, ``LNS_STATUS`` 0 and
-       ``irq`` low in every run
-   * - Manual mode. ``MANUAL_ENABLE`` and ``ENABLE`` both set
-     - As above
+   * - Light load. ``ENABLE`` set, both limits 100 W, ``CURRENT_MAX`` 100 A so that no cluster is
+       current-limited, every ``WEIGHTn`` 1/8, ``LOG_F_MAX`` 8.0, and the die drawing 40 W, 5 W
+       in each cluster. Every ``log_f_c`` is first raised to 8.0 by several runs at this load
+       with a positive ``LIMIT_GAIN``, because each budget of 12.5 W is above the cluster power.
+     - ``LNS_STATUS`` 0 and ``irq`` low in every run. Once every ``log_f_c`` is at 8.0, every
+       cluster is clamped, ``r`` is the zero word and ``B'`` equals ``B`` in every run.
+   * - Manual mode. ``MANUAL_ENABLE`` and ``ENABLE`` both set, at the light load above
+     - Every cluster clamped, ``r`` the zero word, ``B'`` equal to ``B``, every ``log_f_c``
+       clamped without a step, ``LNS_STATUS`` 0 and ``irq`` low in every run
+   * - Manual mode with an idle cluster. ``MANUAL_ENABLE`` and ``ENABLE`` both set, ``LEAK_A``
+       zero and every core of one cluster idle, so that its ``P_c`` is the zero word
+     - Every cluster clamped, ``r`` the zero word, item 60 + c of the idle cluster presenting
+       the zero word as both operands, every ``log_f_c`` clamped without a step, ``LNS_STATUS``
+       0 and ``irq`` low in every run

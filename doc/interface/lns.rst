@@ -235,7 +235,7 @@ Every operation forms an exact or rounded result log, and one saturation rule th
 ``LNS_LOG_MAX`` (16383/1024) gives log = ``LNS_LOG_MAX`` with overflow set, and ``res_ext`` = 63
 when the extended fraction applies. A log below ``LNS_LOG_MIN`` (-16) gives a zero result with
 underflow set. The flags are never set together. A zero operand sets no flag, except a zero
-divisor.
+divisor with a non-zero dividend.
 
 Pipeline
 ~~~~~~~~

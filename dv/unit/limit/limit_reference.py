@@ -182,8 +182,10 @@ class LimitModel:
         pool, unclamped = pool_level[0], weight_level[0]
         trace["pool"] = pool
         trace["unclamped_weight"] = unclamped
-        ratio = self.issue(OP_DIV, pool, unclamped)[0]
+        # An empty unclamped weight divides the zero word, so r is zero and sets no flag
+        ratio = self.issue(OP_DIV, ZERO_WORD if split(unclamped)[0] else pool, unclamped)[0]
         shifted = self.issue(OP_ADD, budget, ratio)[0]
+        trace["pool_per_weight"] = ratio
         trace["shifted_budget"] = shifted
 
         # Budgets recomputed from the weights, with the current cap last
@@ -196,7 +198,11 @@ class LimitModel:
                     self.clamped[c] = 1
             grant.append(res)
         trace["grant"] = list(grant)
-        step = [self.issue(OP_DIV, grant[c], power[c])[0] for c in range(CLUSTERS)]
+
+        # A zero cluster power divides the zero word, and the law then takes no step
+        step = [self.issue(OP_DIV, ZERO_WORD if split(power[c])[0] else grant[c], power[c])[0]
+                for c in range(CLUSTERS)]
+        trace["ratio"] = list(step)
 
         # Frequency law
         for c in range(CLUSTERS):

@@ -11,9 +11,9 @@ from cocotb.triggers import FallingEdge
 
 from limit_reference import CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles
 from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, LNS_REQ_FIELDS,
-                                  LNS_RSP_FIELDS, ZERO_WORD, ConverterResponder, LnsResponder,
-                                  antilog, from_float, lns_op, pack, pack_array, signed, split,
-                                  to_float, unpack, unpack_array)
+                                  LNS_RSP_FIELDS, OP_DIV, ZERO_WORD, ConverterResponder,
+                                  LnsResponder, antilog, from_float, lns_op, pack, pack_array,
+                                  signed, split, to_float, unpack, unpack_array)
 from unit.power.power_reference import model_run
 
 EPOCH     = 320
@@ -24,9 +24,12 @@ SEED_AVERAGE     = 0x5EED_0803
 SEED_STALLS      = 0x5EED_0804
 SEED_LOST        = 0x5EED_0805
 SEED_LATE        = 0x5EED_0806
+SEED_IDLE        = 0x5EED_0807
 
-# Item number of the first step result
-STEP_ITEM = 68
+# Item numbers of the pool per weight, the first ratio and the first step result
+POOL_ITEM  = 50
+RATIO_ITEM = 60
+STEP_ITEM  = 68
 
 # Epoch cycles in which the power stage presents a request
 POWER_BUSY = {request[0] for request in model_run(
@@ -266,6 +269,13 @@ def check_state(bench, model, label):
     assert status["current_limited"] == bits(model.current_limited), label
     ratios = unpack_array(int(bench.dut.target_ratio_o.value), CLUSTERS, 8)
     assert ratios == model.ratio, f"{label}: ratios {ratios} != {model.ratio}"
+
+
+def divisions_by_zero(bench, epoch):
+    """Items of a run that divide a non-zero word by the zero word, which sets the LNS
+    overflow flag."""
+    return [number for number, request in enumerate(bench.accepted_in(epoch), start=1)
+            if request["op"] == OP_DIV and not split(request["a"])[0] and split(request["b"])[0]]
 
 
 def base_config(rng):
@@ -570,6 +580,87 @@ async def test_caps_zero_power_and_manual(dut):
     assert status["log_f"][2] <= cfg.log_f_safe
     assert all(value <= cfg.log_f_ext for value in status["log_f"])
     assert status["log_f"][4] == cfg.log_f_min, "zero weight drops to the minimum"
+
+
+@cocotb.test()
+async def test_every_cluster_clamped(dut):
+    """Light load at LOG_F_MAX and then manual mode clamp every cluster. Item 50 divides the
+    zero word by the empty unclamped weight, so r is zero and B' equals B."""
+    cfg = split_config(100.0, [from_float(1 / CLUSTERS)] * CLUSTERS)
+    cfg.log_f_max = 6 * 1024
+    inputs = LimitInputs(
+        die_power=from_float(40.0),
+        cluster_power=[from_float(5.0)] * CLUSTERS,
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    manual = LimitInputs(inputs.die_power, inputs.cluster_power, inputs.cluster_log_v, manual=1)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(11)}
+    bench.inputs[8] = bench.inputs[9] = manual
+    await bench.reset()
+    await bench.run(EPOCH)
+
+    # A 100 W limit over a 40 W load raises every log_f_c to LOG_F_MAX within five runs, and
+    # CURRENT_MAX of 1,000 A limits no cluster
+    await run_epochs(bench, model, 5, label="light load")
+    assert bench.status()["log_f"] == [cfg.log_f_max] * CLUSTERS
+    assert bench.status()["current_limited"] == 0
+
+    for epoch in range(6, 10):
+        label = "manual" if bench.inputs[epoch].manual else "light load"
+        await run_epochs(bench, model, 1, first_run_epoch=epoch, label=label)
+        trace = model.trace
+        assert model.clamped == [1] * CLUSTERS, f"{label} epoch {epoch}"
+        assert trace["unclamped_weight"] == ZERO_WORD
+        assert trace["pool_per_weight"] == ZERO_WORD
+        assert trace["shifted_budget"] == trace["budget"]
+        pool = bench.accepted_in(epoch)[POOL_ITEM - 1]
+        assert (pool["op"], pool["a"], pool["b"]) == (OP_DIV, ZERO_WORD, ZERO_WORD), \
+            f"{label} epoch {epoch}: item 50 {pool}"
+        assert bench.status()["clamped"] == 0xFF
+
+    for epoch in range(1, 10):
+        items = divisions_by_zero(bench, epoch)
+        assert not items, f"epoch {epoch}: items {items} divide by zero"
+    assert bench.status()["log_f"] == [cfg.log_f_max] * CLUSTERS
+
+
+@cocotb.test()
+async def test_zero_cluster_power(dut):
+    """Idle clusters with LEAK_A zero publish the zero word. Their ratio items divide the zero
+    word, and the law holds log_f_c without a step, in automatic and in manual mode."""
+    rng = random.Random(SEED_IDLE)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    idle = (2, 5)
+    for epoch in range(9):
+        inputs = random_inputs(rng)
+        for c in idle:
+            inputs.cluster_power[c] = ZERO_WORD
+        inputs.die_power = from_float(sum(to_float(value) for value in inputs.cluster_power))
+        inputs.manual = int(epoch >= 6)
+        bench.inputs[epoch] = inputs
+    await bench.reset()
+    await bench.run(EPOCH)
+
+    for epoch in range(1, 8):
+        await run_epochs(bench, model, 1, first_run_epoch=epoch, label="idle")
+        requests = bench.accepted_in(epoch)
+        for c in idle:
+            # The grant is not zero, so dividing it would overflow
+            assert not split(model.trace["grant"][c])[0], f"epoch {epoch}: cluster {c} grant"
+            ratio = requests[RATIO_ITEM - 1 + c]
+            assert (ratio["op"], ratio["a"], ratio["b"]) == (OP_DIV, ZERO_WORD, ZERO_WORD), \
+                f"epoch {epoch}: item {RATIO_ITEM + c} {ratio}"
+            assert model.trace["ratio"][c] == ZERO_WORD
+        items = divisions_by_zero(bench, epoch)
+        assert not items, f"epoch {epoch}: items {items} divide by zero"
+        log_f = bench.status()["log_f"]
+        assert [log_f[c] for c in idle] == [4 * 1024] * len(idle), f"epoch {epoch}: {log_f}"
+    assert model.clamped == [1] * CLUSTERS
+    assert any(value != 4 * 1024 for value in bench.status()["log_f"])
 
 
 @cocotb.test()

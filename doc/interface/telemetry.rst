@@ -26,9 +26,10 @@ that ends cycle ``a + 3``. All 64 bits change on that edge. The adder takes the 
 response cycle and the carry into the high 32 bits in the cycle after it, because a 64-bit add does
 not fit one cycle at the slow corner. When the limit stage leaves the converter free, counter ``n``
 is updated on the edge that ends cycle ``n + 3``, so every counter has its new value from cycle 11.
-Every counter of an epoch has been updated by cycle 32 of the epoch unless the limit stage used the
-converter in cycles 0 to 31, and in every case by the end of the epoch, because the limit stage
-uses the converter in at most eight cycles of an epoch. Until the power model first publishes, the
+This is always the case at the top level, because the limit stage presents its antilog requests
+only from about cycle 153 to the end of the epoch and never in cycles 0 to 10. The unit does not
+rely on it. A refused request delays the updates that follow it, and the limit stage uses the
+converter in at most eight cycles of an epoch, so every counter is still updated within the epoch. Until the power model first publishes, the
 published powers are the zero word and add nothing.
 
 Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY``. The converter
@@ -352,8 +353,9 @@ counter compared against the reference model.
    * - Clusters with different powers (for example energies 1,000 and 10 and powers of 1 counter
        unit on clusters 0 and 1), back-to-back responses with the converter free of limit requests
      - Every counter equals the model in every epoch (11 for cluster 1 in the example, not 1,001)
-   * - As above, with ``alog_req_ready_i`` low in some of cycles 0 to 10, as when the limit stage
-       holds the converter, so that the telemetry requests are split
+   * - As above on the unit testbench, with ``alog_req_ready_i`` low in some of cycles 0 to 10 so
+       that the telemetry requests are split. The limit stage never holds the converter in these
+       cycles, so the case cannot be made at the top level.
      - Every counter equals the model in every epoch
    * - Reads of every ``ENERGY_LOn`` and ``ENERGY_HIn`` in cycles 3 to 10, while the ring position
        is not 0

@@ -15,7 +15,8 @@ CORES_PER_CLUSTER = 4
 NUM_EVENTS        = 8
 ACTIVITY_MAX      = (1 << 24) - 1
 
-# Sums of cores 29 to 31 arrive in the first cycles of the next epoch
+# Sums of cores 29 to 31 arrive in epoch cycles 0 to 2 of the run epoch and
+# are converted with the window exponent, which holds the value of cycle 319
 LATE_CORE         = 29
 
 
@@ -97,8 +98,8 @@ def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSetti
           window_settings: PowerSettings = None) -> PowerResult:
     """Ideal float64 powers with their error bounds in ulp of the log.
 
-    `settings` are those of the run epoch. Sums of cores 0 to 28 are converted
-    in the window's own epoch, with the activity exponent of `window_settings`.
+    `settings` are those of the run epoch. Every sum is converted with the
+    activity exponent of `window_settings`, those of the epoch the window closed in.
     """
     window_settings = window_settings or settings
     codes = np.array(vcode, dtype=np.float64) + settings.volt_offset
@@ -107,9 +108,8 @@ def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSetti
     log_c = np.full(NUM_CLUSTERS, -np.inf if settings.log_c.zero else settings.log_c.log2)
 
     # Dynamic power per core
-    exponent = [window_settings.act_exponent] * LATE_CORE + [settings.act_exponent] * (
-        NUM_CORES - LATE_CORE)
-    log_act = np.array([_log2(s * 2.0 ** e) for s, e in zip(sums, exponent)])
+    exponent = window_settings.act_exponent
+    log_act = np.array([_log2(s * 2.0 ** exponent) for s in sums])
     cluster_of = np.arange(NUM_CORES) // CORES_PER_CLUSTER
     log_core = log_act + log_c[cluster_of] + 2.0 * log_v[cluster_of]
     core = np.exp2(log_core)

@@ -114,6 +114,10 @@ class LimitResult:
     log_f: list
     ratio: list
     ratio_exact: list
+    per_weight: Lns = lns.ZERO
+    boosted: Lns    = lns.ZERO
+    overflow: bool  = False
+    underflow: bool = False
 
 
 # ============================================================================
@@ -138,11 +142,11 @@ def rounded(average: Lns) -> Lns:
     return Lns(False, average.sign, min(log, lns.LOG_MAX))
 
 
-def _sum(words):
+def _sum(words, add=lambda a, b: lns.add(a, b)[0]):
     """Pairwise tree of ADD, as the controller orders it."""
     level = list(words)
     while len(level) > 1:
-        level = [lns.add(level[2 * j], level[2 * j + 1])[0] for j in range(len(level) // 2)]
+        level = [add(level[2 * j], level[2 * j + 1]) for j in range(len(level) // 2)]
     return level[0]
 
 
@@ -163,13 +167,23 @@ class LimitModel:
         hot = hot or [False] * NUM_CLUSTERS
         critical = critical or [False] * NUM_CLUSTERS
         fault = fault or [False] * NUM_CLUSTERS
+        flags = [False, False]
+
+        def op(function, *args, **kwargs):
+            word, overflow, underflow = function(*args, **kwargs)
+            flags[0] |= overflow
+            flags[1] |= underflow
+            return word
+
+        def add(a, b):
+            return op(lns.add, a, b)
 
         # Averages
         averages = []
         for window in (WIN_SHORT, WIN_LONG):
-            kept, _, _ = lns.mul(state.average[window], settings.log_keep(window), extended=True)
-            fresh, _, _ = lns.mul(settings.log_alpha(window), die_power)
-            average, _, _ = lns.add(kept, fresh, extended=True)
+            kept = op(lns.mul, state.average[window], settings.log_keep(window), extended=True)
+            fresh = op(lns.mul, settings.log_alpha(window), die_power)
+            average = op(lns.add, kept, fresh, extended=True)
             if not state.loaded:
                 average = Lns(die_power.zero, die_power.sign, die_power.log, 0)
             averages.append(average)
@@ -180,36 +194,39 @@ class LimitModel:
         errors, headroom, exceeded = [], [], []
         for window in (WIN_SHORT, WIN_LONG):
             limit = settings.limit_word(window)
-            errors.append(lns.div(limit, rounded(averages[window]))[0])
-            room, _, _ = lns.sub(limit, rounded(averages[window]))
+            errors.append(op(lns.div, limit, rounded(averages[window])))
+            room = op(lns.sub, limit, rounded(averages[window]))
             headroom.append(room)
             exceeded.append(not room.zero and room.sign == 1)
         if errors[0].zero or errors[1].zero:
             binding = errors[0] if errors[0].zero else errors[1]
         else:
             binding = errors[0] if errors[0].log <= errors[1].log else errors[1]
-        budget_die, _, _ = lns.mul(die_power, binding)
+        budget_die = op(lns.mul, die_power, binding)
 
         # Shares, clamps and the pool
-        caps = [lns.mul(settings.current_word(), cluster_log_v[c])[0] for c in range(NUM_CLUSTERS)]
+        caps = [op(lns.mul, settings.current_word(), cluster_log_v[c]) for c in range(NUM_CLUSTERS)]
         current_limited = [greater(cluster_power[c], caps[c]) for c in range(NUM_CLUSTERS)]
         low = [settings.low()] * NUM_CLUSTERS
         high = [settings.high(hot[c], ext, critical[c] or fault[c]) for c in range(NUM_CLUSTERS)]
-        share = [lns.mul(settings.weight_word(c), budget_die)[0] for c in range(NUM_CLUSTERS)]
+        share = [op(lns.mul, settings.weight_word(c), budget_die) for c in range(NUM_CLUSTERS)]
         over = binding.zero or binding.log < 0
         clamped = [manual or current_limited[c] or (state.log_f[c] >= high[c] and not over)
                    or (state.log_f[c] <= low[c] and greater(cluster_power[c], share[c]))
                    for c in range(NUM_CLUSTERS)]
-        terms = [lns.sub(share[c], cluster_power[c])[0] if clamped[c] else lns.ZERO
+        terms = [op(lns.sub, share[c], cluster_power[c]) if clamped[c] else lns.ZERO
                  for c in range(NUM_CLUSTERS)]
         free_weight = _sum([lns.ZERO if clamped[c] else settings.weight_word(c)
-                            for c in range(NUM_CLUSTERS)])
-        pool = _sum(terms)
-        per_weight, _, _ = lns.div(pool, free_weight)
+                            for c in range(NUM_CLUSTERS)], add)
+        pool = _sum(terms, add)
+        # An empty unclamped weight divides the zero word, so r is zero with no flag
+        dividend = lns.ZERO if free_weight.zero else pool
+        per_weight = op(lns.div, dividend, free_weight)
+        boosted = op(lns.add, budget_die, per_weight)
         budget = []
         for c in range(NUM_CLUSTERS):
-            extra, _, _ = lns.mul(lns.ZERO if clamped[c] else per_weight, settings.weight_word(c))
-            value, _, _ = lns.add(share[c], extra)
+            extra = op(lns.mul, lns.ZERO if clamped[c] else per_weight, settings.weight_word(c))
+            value = op(lns.add, share[c], extra)
             if greater(value, caps[c]):
                 value = caps[c]
                 clamped[c] = True
@@ -223,12 +240,13 @@ class LimitModel:
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])
             else:
-                ratio, _, _ = lns.div(budget[c], cluster_power[c])
-                step, _, _ = lns.scale(ratio, settings.gain_coef, settings.gain_shift)
+                ratio = op(lns.div, budget[c], cluster_power[c])
+                step = op(lns.scale, ratio, settings.gain_coef, settings.gain_shift)
                 moved = state.log_f[c] + (0 if step.zero else step.log)
                 state.log_f[c] = clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
 
         exact = [2.0 ** (value / 1024.0) for value in state.log_f]
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
-                           current_limited, list(state.log_f), list(state.ratio), exact)
+                           current_limited, list(state.log_f), list(state.ratio), exact,
+                           per_weight, boosted, flags[0], flags[1])

@@ -5,8 +5,12 @@
 import random
 
 import cocotb
+import numpy as np
 
-from model.lns import ZERO_BIT
+from model import lns
+from model import power as power_model
+from model.lns import ZERO_BIT, Lns
+from model.power import NUM_CORES, PowerSettings
 from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 from model.telemetry import (LEVEL_RESET, LOG_DEPTH, TIMESTAMP_MASK, UPDATE_DELAY,
                              UPDATE_DONE_CYCLE, antilog_results, pack_record)
@@ -288,6 +292,153 @@ class EnergyCarryAndUpdateCycle(ChbTest):
                 errors.append(f"cluster {cluster}: reads by setup cycle {outcome}")
             else:
                 self.logger.info(f"cluster {cluster}: counter seen updated from setup cycle {min(new)}")
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Energy ring select
+# ============================================================================
+# With LOG_C at the zero word and B_COEF 64, B_SHIFT 0, a cluster at temperature
+# code 16 k draws LEAK_A x 2^k, so every power is a power of two and its antilog
+# is exact. Neighbouring clusters differ by several powers of two, and a slot
+# read without its inversion gives the complement, so either error shows.
+RING_B_COEF      = 64
+RING_CODE_STEP   = 16
+RING_SMALL_BASE  = 0
+RING_SMALL_STEPS = (12, 1, 9, 3, 14, 2, 7, 5)
+RING_LARGE_BASE  = 18
+RING_LARGE_STEPS = (13, 1, 11, 4, 12, 2, 9, 6)
+RING_EPOCHS      = 12
+RING_SWEEP_FIRST = 1
+RING_SWEEP_LAST  = 10
+COUNTER_UNIT_LOG = -16
+
+
+def ring_settings(base):
+    """Leakage that makes a counter advance by 2^(base + k) at code 16 k."""
+    return PowerSettings(leak_b_coef=RING_B_COEF, leak_b_shift=0, log_c=lns.ZERO,
+                         leak_a=Lns(False, 0, (COUNTER_UNIT_LOG + base) * 1024))
+
+
+class RingReference:
+    """Exact counters from the power model, with every published power a power of two."""
+
+    def __init__(self, tb, settings, codes):
+        model = power_model.power(np.zeros(NUM_CORES), list(tb.regulators.vcode), codes, settings)
+        self.words = [Lns.from_value(float(value)).pack() for value in model.cluster]
+        self.steps = []
+        for word in self.words:
+            results = antilog_results(word)
+            assert len(results) == 1, f"power 0x{word:05x} has no exact antilog"
+            self.steps.append(results[0])
+        self.first_epoch = None
+
+    def published(self, epoch, cluster):
+        if self.first_epoch is None or epoch < self.first_epoch:
+            return ZERO_BIT
+        return self.words[cluster]
+
+    def counter(self, cluster, through):
+        """Counter after the updates of epochs up to `through`."""
+        if self.first_epoch is None or through < self.first_epoch:
+            return 0
+        return (through - self.first_epoch + 1) * self.steps[cluster]
+
+    def seen(self, cluster, epoch, setup_cycle):
+        """Value a low-word read sees in its setup cycle, the converter free of the limit stage."""
+        through = epoch if setup_cycle >= cluster + UPDATE_DELAY else epoch - 1
+        return self.counter(cluster, through)
+
+
+async def ring_start(tb, base, steps):
+    """Settle the sensors, then commit the leakage. Returns the reference."""
+    codes = [RING_CODE_STEP * step for step in steps]
+    for sensor, code in enumerate(codes):
+        tb.sensors.set_code(sensor, code)
+    for _ in range(6):
+        filtered = [(await tb.read(f"THERMAL_TEMP{c}")) & 0x3FF for c in range(NUM_CLUSTERS)]
+        if filtered == codes:
+            break
+        await tb.epochs(1)
+    assert filtered == codes, f"filtered temperatures {filtered}, driven {codes}"
+
+    settings = ring_settings(base)
+    reference = RingReference(tb, settings, codes)
+    await tb.write("POWER_LEAK_A", settings.leak_a.pack())
+    await tb.write("POWER_LEAK", settings.leak_word())
+    await tb.commit_and_wait()
+
+    # The run of the commit epoch publishes at its end, and the next epoch adds
+    reference.first_epoch = tb.epoch() + 1
+    return reference
+
+
+def ring_errors(reference, epoch, words, values):
+    errors = []
+    for cluster in range(NUM_CLUSTERS):
+        word = reference.published(epoch, cluster)
+        if words[cluster] != word:
+            errors.append(f"epoch {epoch}: CLUSTER_POWER{cluster} 0x{words[cluster]:05x}, "
+                          f"model 0x{word:05x}")
+        expected = reference.counter(cluster, epoch)
+        if values[cluster] != expected:
+            errors.append(f"epoch {epoch}: ENERGY{cluster} {values[cluster]}, model {expected}")
+    return errors
+
+
+@test()
+class EnergyRingDifferentPowers(ChbTest):
+    """Back-to-back responses of clusters with different powers add to their own counters."""
+
+    async def body(self, tb):
+        errors = []
+        await start(tb)
+        reference = await ring_start(tb, RING_SMALL_BASE, RING_SMALL_STEPS)
+        self.logger.info(f"counter steps per epoch {reference.steps} from epoch "
+                         f"{reference.first_epoch}")
+        for _ in range(RING_EPOCHS):
+            epoch, words, values = await read_epoch(tb)
+            errors += ring_errors(reference, epoch, words, values)
+            await tb.epochs(1)
+        if not any(reference.counter(c, epoch) != reference.counter(c + 1, epoch)
+                   for c in range(NUM_CLUSTERS - 1)):
+            errors.append("the counters never differed between neighbours")
+        finish(self, tb, errors)
+
+
+@test()
+class EnergyRingReadSweep(ChbTest):
+    """Every counter read as a pair in cycles 1 to 12, while the ring moves through its slots."""
+
+    async def body(self, tb):
+        errors = []
+        await start(tb)
+        reference = await ring_start(tb, RING_LARGE_BASE, RING_LARGE_STEPS)
+        await tb.epochs(2)
+
+        seen = set()
+        for cluster in range(NUM_CLUSTERS):
+            for setup in range(RING_SWEEP_FIRST, RING_SWEEP_LAST + 1):
+                epoch = tb.epoch() + 1
+                low_setup = tb.clock.cycle_of(epoch, setup)
+                low, _ = await tb.apb.read_accepted_in(low_setup + 1, ENERGY_LO + 8 * cluster)
+                high, _ = await tb.apb.read_accepted_in(low_setup + 3, ENERGY_LO + 8 * cluster + 4)
+                expected = reference.seen(cluster, epoch, setup)
+                if (high << 32) | low != expected:
+                    errors.append(f"epoch {epoch} cluster {cluster}: pair with setup in cycles "
+                                  f"{setup} and {setup + 2} read 0x{high:08x}_{low:08x}, model "
+                                  f"0x{expected:016x}")
+                seen.add(("low", cluster, setup))
+                seen.add(("high", cluster, setup + 2))
+                _, words, values = await read_epoch(tb)
+                errors += ring_errors(reference, epoch, words, values)
+
+        # Both words of every counter, read in every cycle from 3 to 10
+        for word in ("low", "high"):
+            for cluster in range(NUM_CLUSTERS):
+                missing = [cycle for cycle in range(3, 11) if (word, cluster, cycle) not in seen]
+                if missing:
+                    errors.append(f"{word} word of counter {cluster} not read in cycles {missing}")
         finish(self, tb, errors)
 
 

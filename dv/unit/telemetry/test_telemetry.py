@@ -19,6 +19,7 @@ SEED_WRAP = 0x7E1E_0002
 SEED_FIFO = 0x7E1E_0003
 SEED_LOST = 0x7E1E_0004
 SEED_TRAFFIC = 0x7E1E_0005
+SEED_SPLIT = 0x7E1E_0006
 
 CLOCK_PERIOD_PS = 3126
 RESET_CYCLES = 3
@@ -81,6 +82,9 @@ class Bench:
         self.done = []
         self.errors = []
         self.busy_chance = 0.0
+        self.busy_cycles = None
+        self.epoch_cycles = EPOCH_CYCLES
+        self.refused = 0
         self.epochs_running = True
         self.boundary_powers = []
         self.records = lambda bench: (0, 0, 0)
@@ -134,8 +138,11 @@ class Bench:
 
     def cycle_inputs(self):
         inputs = CycleInputs()
-        inputs.epoch_last = int(self.epochs_running and self.epoch_cycle == EPOCH_CYCLES - 1)
-        inputs.ready = int(self.rng.random() >= self.busy_chance)
+        inputs.epoch_last = int(self.epochs_running and self.epoch_cycle == self.epoch_cycles - 1)
+        if self.busy_cycles is not None:
+            inputs.ready = int(self.epoch_cycle not in self.busy_cycles)
+        else:
+            inputs.ready = int(self.rng.random() >= self.busy_chance)
         if self.cycle in self.responses:
             inputs.rsp_valid = 1
             inputs.rsp_src, inputs.rsp_tag, inputs.rsp_res = self.responses.pop(self.cycle)
@@ -186,6 +193,7 @@ class Bench:
             tag = (request >> 17) & 0x3F
             self.responses[response_cycle] = (tm.SRC_TELEMETRY, tag, antilog(request & 0x1FFFF))
         elif not inputs.ready:
+            self.refused += valid
             self.responses[response_cycle] = (tm.SRC_LIMIT, self.rng.randrange(8),
                                               self.rng.getrandbits(32))
 
@@ -294,6 +302,62 @@ async def test_energy_epochs(dut):
         total = sum(antilog(powers[cluster]) for powers in bench.boundary_powers)
         value = await bench.energy(cluster)
         assert value == total, f"cluster {cluster}: energy 0x{value:016X}, expected 0x{total:016X}"
+    bench.finish()
+
+
+# Counters of clusters 0 and 1 at 1,000 and 10 with one counter unit each, so
+# a response added to its neighbour's counter gives 1,001 instead of 11
+SPLIT_START = [1000, 10, 0x0123_4567_89AB_CDEF, 0xFFFF_FFFF_0000_0007, 5, 0x8000_0000_0000_0000,
+               0xFFFF_FFF0, 0x5555_5555_AAAA_AAAA]
+SPLIT_UNIT_WORD = (-16 * 1024) & LOG_MASK
+SPLIT_EPOCH_CYCLES = 96
+SPLIT_BUSY_LAST = 10
+SPLIT_READ_CYCLE = 24
+SPLIT_EPOCHS_FREE = 3
+SPLIT_EPOCHS_HELD = 12
+
+
+@cocotb.test()
+async def test_energy_split_requests(dut):
+    """Every counter matches its sum in every epoch, back to back and with requests split."""
+    bench = Bench(dut, SEED_SPLIT)
+    bench.epoch_cycles = SPLIT_EPOCH_CYCLES
+    bench.busy_cycles = set()
+    await bench.start()
+    await bench.run(2)
+    for cluster, value in enumerate(SPLIT_START):
+        deposit_energy(dut, cluster, value)
+        bench.model.energy[cluster] = value
+
+    powers = [SPLIT_UNIT_WORD, SPLIT_UNIT_WORD] + [bench.rng.randrange(-4096, 16384) & LOG_MASK
+                                                   for _ in range(tm.NUM_CLUSTERS - 2)]
+    held = 0
+    for epoch in range(SPLIT_EPOCHS_FREE + SPLIT_EPOCHS_HELD):
+        bench.next_powers = list(powers)
+        while bench.next_powers is not None:
+            await bench.step()
+
+        # Ready low in some of cycles 0 to 10, as while the limit stage holds the converter
+        if epoch >= SPLIT_EPOCHS_FREE:
+            count = bench.rng.randrange(1, 5)
+            bench.busy_cycles = set(bench.rng.sample(range(SPLIT_BUSY_LAST + 1), count))
+            held += 1
+        else:
+            bench.busy_cycles = set()
+        while bench.epoch_cycle < SPLIT_READ_CYCLE:
+            await bench.step()
+        bench.busy_cycles = set()
+
+        for cluster in range(tm.NUM_CLUSTERS):
+            total = SPLIT_START[cluster] + sum(antilog(words[cluster])
+                                               for words in bench.boundary_powers)
+            value = await bench.energy(cluster)
+            if value != total & tm.ENERGY_MASK:
+                bench.errors.append(f"epoch {epoch} cluster {cluster}: energy {value}, "
+                                    f"expected {total & tm.ENERGY_MASK}")
+        assert bench.epoch_cycle < SPLIT_EPOCH_CYCLES - 1, "counter reads ran into the next epoch"
+    assert held == SPLIT_EPOCHS_HELD
+    assert bench.refused >= SPLIT_EPOCHS_HELD, f"only {bench.refused} telemetry requests were refused"
     bench.finish()
 
 

@@ -28,7 +28,8 @@ TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
-TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py
+TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py \
+                 dv/tests/test_window_settings.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 

@@ -41,6 +41,7 @@ LIGHT_CLUSTER_W = 5.0
 LIGHT_LIMIT_W   = 100.0
 LOG_F_TOP       = 256
 MANUAL_RATIO    = 16
+IDLE_CLUSTER    = 3
 LIMIT_EPOCHS    = 16
 CLAMPED_RUNS    = 6
 
@@ -242,10 +243,15 @@ class IrqWatch:
             self.high.append(cycle)
 
 
-async def light_load(tb):
+async def light_load(tb, idle_cluster=None):
     """Every core at the same steady activity, 5 W per cluster at any ratio."""
     counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
     counts[:, 0] = LIGHT_COUNT
+    expected = np.full(NUM_CLUSTERS, LIGHT_CLUSTER_W)
+    if idle_cluster is not None:
+        first_core = idle_cluster * CORES_PER_CLUSTER
+        counts[first_core:first_core + CORES_PER_CLUSTER, :] = 0
+        expected[idle_cluster] = 0.0
     EventDriver(tb, lambda epoch: counts)
     await program(tb, LIGHT_SETTINGS.registers())
     await program(tb, FLAT_TABLE)
@@ -253,7 +259,7 @@ async def light_load(tb):
     await tb.epochs(3)
     model = power_model.power(power_model.activity(counts, LIGHT_SETTINGS), [FLAT_VCODE] * NUM_CLUSTERS,
                               [0] * NUM_CLUSTERS, LIGHT_SETTINGS)
-    assert np.allclose(model.cluster, LIGHT_CLUSTER_W), f"model cluster powers {model.cluster}"
+    assert np.allclose(model.cluster, expected), f"model cluster powers {model.cluster}"
 
     # The power stage alone must leave the status clear
     status = await tb.read("LNS_STATUS")
@@ -334,6 +340,25 @@ class ClampedManualTest(ChbTest):
 
     async def body(self, tb):
         await light_load(tb)
+        irq = IrqWatch(tb)
+        settings = light_limit_settings()
+        await program(tb, settings.registers())
+        await program(tb, manual_words(MANUAL_RATIO))
+        start = await commit(tb)
+        checker = LimitChecker(tb, settings, self.logger)
+        for epoch in range(start, start + LIMIT_EPOCHS + 2):
+            checker.flag(epoch, manual=True)
+        await check_clamped_runs(self, tb, checker, irq, start + LIMIT_EPOCHS, manual=True)
+
+
+@test()
+class ClampedManualIdleClusterTest(ChbTest):
+    """Manual mode with an idle cluster of zero power keeps LNS_STATUS clear and irq low."""
+
+    WATCHDOG_CYCLES = (LIMIT_EPOCHS + 16) * 320
+
+    async def body(self, tb):
+        await light_load(tb, idle_cluster=IDLE_CLUSTER)
         irq = IrqWatch(tb)
         settings = light_limit_settings()
         await program(tb, settings.registers())

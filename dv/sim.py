@@ -77,7 +77,7 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
     )
 
     cases = ElementTree.parse(results).findall(".//testcase")
-    failed = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    failed = [c for c in cases if any(c.find(tag) is not None for tag in ("failure", "error", "skipped"))]
     if not cases:
         print(f"sim.py: {top}: no test ran")
         return 1

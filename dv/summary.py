@@ -23,9 +23,14 @@ def main():
     for name in missing:
         print(f"  FAILED: bench {name} did not build or run")
     for results in sorted(build.rglob("results.xml")):
-        for case in ElementTree.parse(results).iter("testcase"):
+        cases = list(ElementTree.parse(results).iter("testcase"))
+        if not cases:
+            print(f"  FAILED: bench {results.parent.name} ran no test")
+            missing.append(results.parent.name)
+        for case in cases:
             name = f"{case.get('classname')}.{case.get('name')}"
-            if case.find("failure") is not None or case.find("error") is not None:
+            # A skipped test did not run, so it counts as a failure
+            if any(case.find(tag) is not None for tag in ("failure", "error", "skipped")):
                 failed.append(name)
                 if name not in known:
                     unexpected.append(name)

@@ -2,6 +2,7 @@
 # test_epoch_path.py : power and limit stages on the real LNS unit and converters
 # ============================================================================
 
+import math
 import random
 
 import cocotb
@@ -9,9 +10,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from limit_reference import LimitInputs, LimitModel, item_cycles
+from model.telemetry import antilog_results
 from test_limit_ctrl import LIMIT_CFG_FIELDS, POWER_BUSY, STATUS_FIELDS as LIMIT_STATUS_FIELDS
 from test_limit_ctrl import base_config
-from unit.power.lns_float import (ZERO_WORD, antilog, from_float, log_convert, pack, pack_array,
+from unit.power.lns_float import (ZERO_WORD, from_float, log_convert, pack, pack_array,
                                   split, unpack, unpack_array, word)
 from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
 
@@ -163,6 +165,9 @@ async def test_power_and_limit_on_real_arithmetic(dut):
                                alog_latency)
     post = last_alog + 1
     assert target_valid == [epoch * EPOCH + post for epoch in range(2, epochs)]
+
+    # A 16-unit error in the log error of a cluster moves its step by the gain
+    log_f_tolerance = 2 + math.ceil(16 * abs(limit_cfg.gain_coef) / 2 ** limit_cfg.gain_shift)
     model = LimitModel()
     for epoch in range(2, epochs - 1):
         seen = published[epoch]
@@ -173,8 +178,13 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         log_f = [value - (1 << 15) if value >> 14 else value
                  for value in unpack_array(status["log_f"], CLUSTERS, 15)]
         for c in range(CLUSTERS):
-            assert abs(log_f[c] - model.log_f[c]) <= 24, f"epoch {epoch} cluster {c}"
-            ideal = min(255, (antilog(word(0, 0, log_f[c])) + (1 << 15)) >> 16)
-            assert abs(ratios[epoch + 1][c] - ideal) <= 1, f"epoch {epoch} cluster {c}"
+            assert abs(log_f[c] - model.log_f[c]) <= log_f_tolerance, \
+                f"epoch {epoch} cluster {c}: log f {log_f[c]}, model {model.log_f[c]}"
+
+            # Either converter result next to the ideal, rounded as the post rounds it
+            allowed = {min(255, (result + (1 << 15)) >> 16)
+                       for result in antilog_results(word(0, 0, log_f[c]))}
+            assert ratios[epoch + 1][c] in allowed, \
+                f"epoch {epoch} cluster {c}: ratio {ratios[epoch + 1][c]}, allowed {sorted(allowed)}"
         model.log_f = log_f
     assert ZERO_WORD not in published[epochs - 1]["cluster"]

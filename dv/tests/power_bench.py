@@ -7,6 +7,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from model import lns
+from model.dvfs import dvfs_settings_from, need
 from model.limit import LimitModel, LimitResult, LimitSettings, LimitState
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
@@ -201,7 +202,14 @@ def manual_words(ratios) -> dict:
 
 
 async def settled_vcodes(tb, ratios, epochs=8):
-    """Wait for the manual ratios to be applied and return the applied voltage codes."""
+    """Wait for the manual ratios and the codes the active table needs for them.
+
+    Returns the needed codes, so the power expected from them does not follow
+    a wrong code that the design may have applied.
+    """
+    table = dvfs_settings_from(tb.regs)
+    needed = [need(table, ratio) for ratio in ratios]
+    codes = None
     for _ in range(epochs):
         await tb.until_epoch_cycle(4)
         state = await tb.read("DVFS_STATE")
@@ -209,8 +217,11 @@ async def settled_vcodes(tb, ratios, epochs=8):
         now = [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
         if state & 0xFF == 0 and now == list(ratios):
             vcode = await tb.read("DVFS_VCODE_LO") | (await tb.read("DVFS_VCODE_HI") << 32)
-            return [vcode >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
-    raise AssertionError(f"DVFS did not settle at ratios {list(ratios)}")
+            codes = [vcode >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+            if codes == needed:
+                return needed
+    raise AssertionError(f"DVFS did not settle at ratios {list(ratios)} on codes {needed}, "
+                         f"last codes read {codes}")
 
 
 # ============================================================================

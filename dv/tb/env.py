@@ -240,6 +240,11 @@ class ChbTest(uvm_test):
             self.tb = Tb(self.env)
             await self.tb.start(watchdog=self.WATCHDOG_CYCLES)
             await self.body(self.tb)
+
+            # Scoreboards the test did not check itself
+            for board in (self.tb.fast_path, self.tb.release, self.tb.dvfs, self.tb.telemetry,
+                          self.tb.irq):
+                board.final_check()
         finally:
             self.drop_objection()
 

@@ -65,11 +65,14 @@ class Scoreboard(uvm_component):
 
     Subclasses call `compare` or `fail`. A test ends with `check`, which
     raises if anything was recorded, after logging the first few entries.
+    Every enabled scoreboard is also swept by `final_check` when the test
+    body returns, so a mismatch is never left unreported.
     """
 
     def build_phase(self):
         self.errors = []
         self.compared = 0
+        self.enabled = True
 
     def compare(self, what, seen, expected):
         self.compared += 1
@@ -85,3 +88,16 @@ class Scoreboard(uvm_component):
         assert not self.errors, (
             f"{self.get_name()}: {len(self.errors)} mismatches in {self.compared} checks")
         assert self.compared > 0, f"{self.get_name()}: nothing was compared"
+
+    def final_check(self):
+        """Mismatches still recorded at the end of a test fail it.
+
+        Unlike `check`, a scoreboard that compared nothing passes here,
+        because a test may not exercise the unit it watches.
+        """
+        if not self.enabled:
+            return
+        for line in self.errors[:20]:
+            self.logger.error(line)
+        assert not self.errors, (
+            f"{self.get_name()}: {len(self.errors)} mismatches left unchecked at the end of the test")

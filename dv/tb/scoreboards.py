@@ -428,6 +428,15 @@ class DvfsScoreboard(Scoreboard):
         assert not self.ordering.errors, f"{len(self.ordering.errors)} ordering violations"
         super().check()
 
+    def final_check(self):
+        if not self.enabled:
+            return
+        self.request_bounds()
+        for line in self.ordering.errors[:20]:
+            self.logger.error(line)
+        assert not self.ordering.errors, f"{len(self.ordering.errors)} ordering violations"
+        super().final_check()
+
 
 # IRQ_STATUS bits whose sources the fast-path, DVFS and telemetry models provide
 IRQ_MODELED = 0x331F

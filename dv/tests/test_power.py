@@ -300,6 +300,9 @@ class PowerResetTest(ChbTest):
         settings = random_settings(rng)
         temperatures = [500] * NUM_CLUSTERS
         driver = EventDriver(tb, lambda epoch: random_counts(rng))
+
+        # The limit controller sets the DVFS targets here, so the ports are checked for order only
+        tb.dvfs.start(compare_model=False)
         await program(tb, loop_settings(limit=(50.0, 40.0)).registers())
         await setup(tb, settings, temperatures)
         await tb.epochs(4)

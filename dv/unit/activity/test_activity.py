@@ -85,6 +85,7 @@ class Bench:
 
 def compare(dut, seen, due, cycles):
     due = {cycle: sums for cycle, sums in due.items() if cycle < cycles}
+    assert due, "no window closes within the run, so nothing is compared"
     missing = sorted(set(due) - set(seen))
     extra = sorted(set(seen) - set(due))
     wrong = [(cycle, seen[cycle], due[cycle]) for cycle in sorted(set(due) & set(seen))

@@ -239,7 +239,8 @@ async def test_operation_order_and_results(dut):
         requests, results = bench.expected_run(window)
         base = (window + 1) * EPOCH
         seen = bench.accepted_between(base, base + EPOCH - 1)
-        assert len(seen) == 119, f"window {window}: {len(seen)} requests"
+        assert len(seen) == len(requests) == 119, (
+            f"window {window}: {len(seen)} requests, model {len(requests)}")
         for expected, actual in zip(requests, seen):
             assert expected == actual, f"window {window}: expected {expected}, seen {actual}"
         check_publication(bench, window, results)

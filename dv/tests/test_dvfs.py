@@ -140,10 +140,14 @@ class OpTableRewrittenMidTransaction(ChbTest):
             await tb.commit()
             await tb.epochs(3)
         await wait_quiet(tb, errors)
+
+        # Each cluster runs on a rail code the last table allows, as completed on the pins
         settings = tb.dvfs.previous_settings
-        for cluster, state in enumerate(tb.dvfs.model.clusters):
-            if state.vlow < need(settings, state.ratio):
-                errors.append(f"cluster {cluster}: ratio {state.ratio} at code {state.vlow}")
+        for cluster in range(NUM_CLUSTERS):
+            ratio, code = tb.plls.ratio[cluster], tb.regulators.vcode[cluster]
+            if code < need(settings, ratio):
+                errors.append(f"cluster {cluster}: PLL at ratio {ratio} on rail code {code}, "
+                              f"the table needs {need(settings, ratio)}")
         finish(self, tb, errors)
 
 

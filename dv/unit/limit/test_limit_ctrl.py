@@ -319,6 +319,11 @@ async def run_aborted(bench, model, epoch, label=""):
                          posted=bench.posted(epoch))
     seen = bench.accepted_in(epoch)
     assert seen == requests[:len(seen)], f"{label} epoch {epoch}: request stream"
+
+    # The stream is compared as a prefix, so it must reach every item answered late or never
+    held = [item for run, item in bench.lns.late if run == epoch]
+    assert seen and all(item <= len(seen) for item in held), (
+        f"{label} epoch {epoch}: {len(seen)} requests, items {held} answered late or never")
     check_state(bench, model, f"{label} epoch {epoch} at the boundary")
 
     # Results of the aborted run that come after the boundary change nothing

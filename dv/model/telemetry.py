@@ -137,6 +137,18 @@ class EnergyModel:
         return any(self.matches(cluster, epoch, low_word, 32)
                    for epoch in self.candidates(cluster, setup_epoch, setup_epoch_cycle))
 
+    def low_word_bounded(self, cluster, setup_epoch, setup_epoch_cycle):
+        """True when some candidate bound excludes a low word.
+
+        One epoch of unknown power spans the whole 32-bit range, and then
+        every low word matches.
+        """
+        for epoch in self.candidates(cluster, setup_epoch, setup_epoch_cycle):
+            low, high = self.bounds(cluster, epoch)
+            if high - low < INCREMENT_MAX:
+                return True
+        return False
+
     def candidates(self, cluster, setup_epoch, setup_epoch_cycle):
         """Epochs whose update a read may include, from its setup cycle.
 

@@ -36,6 +36,7 @@ class TelemetryScoreboard(Scoreboard):
         self.sources = (0, 0)
         self.energy_checks = []
         self.pops = []
+        self.unbounded_reads = 0
         self.apb_seen = 0
         self.commits_seen = 0
         tb.clock.checkers.append(self._check)
@@ -46,6 +47,12 @@ class TelemetryScoreboard(Scoreboard):
 
     def state_at(self, cycle):
         return self.history.get(cycle)
+
+    def check(self):
+        if self.unbounded_reads:
+            self.logger.info(f"{self.unbounded_reads} ENERGY_LO reads fell in epochs of unknown "
+                             f"power and were not counted as checks")
+        super().check()
 
     # ========================================================================
     # Per cycle
@@ -162,7 +169,12 @@ class TelemetryScoreboard(Scoreboard):
             self.compare(f"DROOP_LOG_LEVEL {where}", value, before.level)
         elif address <= ENERGY_END and address % 8 == 0:
             cluster = (address - ENERGY_BASE) // 8
-            self.compared += 1
+
+            # A read whose bound covers every low word is not counted as a check
+            if energy.low_word_bounded(cluster, epoch, epoch_cycle):
+                self.compared += 1
+            else:
+                self.unbounded_reads += 1
             if not energy.low_word_matches(cluster, epoch, epoch_cycle, value):
                 self.fail(f"ENERGY_LO{cluster} 0x{value:08x} {where} is outside the model bounds")
             self.model.hold_source = (cluster, value, epoch, epoch_cycle)

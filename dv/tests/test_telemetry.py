@@ -525,7 +525,8 @@ class LogRandomTraffic(ChbTest):
         if model.lost > 0xFFFF or model.logged + model.lost != model.ended:
             errors.append(f"model: {model.ended} ended, {model.logged} logged, {model.lost} lost")
         await tb.write("IRQ_ENABLE", 0)
-        popped = len([value for _, value, count in tb.telemetry.pops if count])
+        # Entries are counted from the popped words, since no record reads as zero here
+        popped = len([value for _, value, _ in tb.telemetry.pops if value])
         held = await tb.read("DROOP_LOG_COUNT")
         self.logger.info(f"{model.ended} events: {popped} popped, {held} held, {model.lost} lost, "
                          f"{len(tb.telemetry.pops) - popped} empty pops")

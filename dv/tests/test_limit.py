@@ -30,8 +30,10 @@ SEED_IDLE     = 0x5EED_7208
 SEED_MIDEPOCH = 0x5EED_7209
 SEED_MANUAL   = 0x5EED_720A
 SEED_HELD     = 0x5EED_720B
+SEED_EXT_OUT  = 0x5EED_720C
 
 DR13_BAND     = 0.003
+EXT_OUT_LIMIT = 1 << 2
 
 Sample = namedtuple("Sample", "epoch log_f limited clamped current")
 
@@ -609,4 +611,57 @@ class LimitCommitWhileTableHeldTest(ChbTest):
         assert vcode == need({"op_ratio": [r for r, _ in HELD_TABLE],
                               "op_vcode": [v for _, v in HELD_TABLE]}, LOWER_RATIO), (
             f"cluster 2 at code {vcode} under the committed table")
+        await checker.report()
+
+
+# ============================================================================
+# External throttle output from the limit
+# ============================================================================
+@test()
+class LimitExtOutTest(ChbTest):
+    """ext_throttle_out with only EXT_OUT_LIMIT selected follows the exceeded flags of the runs."""
+
+    EPOCHS_EACH     = 10
+    PINNED_RATIO    = 24
+    WATCHDOG_CYCLES = (2 * EPOCHS_EACH + 24) * 320
+
+    async def body(self, tb):
+        # The fast-path model has no limit source, and the telemetry and interrupt
+        # scoreboards take their sources from it, so all three are off here.
+        for board in (tb.fast_path, tb.telemetry, tb.irq):
+            board.enabled = False
+
+        # Limits far under and then far over the die power at one fixed ratio
+        under = loop_settings(limit=(4.0, 3.0), ratio_min=self.PINNED_RATIO,
+                              ratio_max=self.PINNED_RATIO)
+        over = replace(under, limit=(2000.0, 1500.0))
+        await tb.write_field("THERMAL_CTRL", "EXT_OUT_SELECT", EXT_OUT_LIMIT)
+        _, _, start = await start_plant(tb, np.full(NUM_CORES, 0.8), SEED_EXT_OUT, under)
+        checker = LimitChecker(tb, under, self.logger)
+
+        seen = {False: 0, True: 0}
+
+        async def run_until(epoch):
+            while tb.epoch() < epoch:
+                readout, checked = await checker.epoch()
+                if checked is None:
+                    continue
+                exceeded = any(checked.model.exceeded)
+                seen[exceeded] += 1
+                assert tb.ports.ext_out == int(exceeded), (
+                    f"run of epoch {checked.epoch}: ext_throttle_out {tb.ports.ext_out} in cycle "
+                    f"{tb.cycle}, model exceeded {checked.model.exceeded}, "
+                    f"LIMIT_STATE exceeded {readout.exceeded}")
+
+        await run_until(start + self.EPOCHS_EACH)
+        await program(tb, {"LIMIT_SHORT": over.limit_word(0).pack(),
+                           "LIMIT_LONG": over.limit_word(1).pack()})
+        raised_from = await commit(tb)
+        checker.settings.set(raised_from, over)
+        await run_until(raised_from + self.EPOCHS_EACH)
+
+        self.logger.info(f"ext_throttle_out compared in {seen[True]} runs over the limit and "
+                         f"{seen[False]} runs under it")
+        assert seen[True] >= self.EPOCHS_EACH // 2 and seen[False] >= self.EPOCHS_EACH // 2, (
+            f"runs over and under the limit: {seen[True]} and {seen[False]}")
         await checker.report()

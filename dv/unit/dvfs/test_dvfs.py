@@ -111,6 +111,10 @@ class Bench:
         self.rail_volt = [BOOT_VCODE] * CLUSTERS
         self.rail_ratio = [BOOT_RATIO] * CLUSTERS
         self.order_checks = 0
+
+        # The boot point, tables written here without the commit hold and faulted clusters
+        # can leave a ratio above its need, so rail order is checked only where a test
+        # turns it on.
         self.check_rails = False
         self.previous = None
 

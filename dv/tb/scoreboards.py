@@ -44,8 +44,7 @@ class FastPathScoreboard(Scoreboard):
         tb.clock.checkers.append(self._check)
 
     def start(self):
-        """Forget earlier mismatches. The model itself runs from reset."""
-        self.errors = []
+        """Compare from now on. The model itself runs from reset, so earlier mismatches stay."""
         self.enabled = True
 
     def _check(self, cycle):
@@ -189,7 +188,6 @@ class ReleaseChecker(Scoreboard):
         tb.clock.checkers.append(self._check)
 
     def start(self):
-        self.errors = []
         self.enabled = True
 
     def _check(self, cycle):
@@ -267,13 +265,14 @@ class DvfsScoreboard(Scoreboard):
         return self.fault_now if self.enabled else 0
 
     def start(self, compare_model=True):
-        """Forget earlier mismatches. The model itself runs from reset.
+        """Compare from now on. The model itself runs from reset, so earlier mismatches stay.
 
         With the limit controller posting targets the model cannot follow
-        the source targets, so such runs check the ordering alone.
+        the source targets, so such runs check the ordering alone, and model
+        mismatches recorded before the call are dropped.
         """
-        self.errors = []
-        self.ordering.errors = []
+        if not compare_model:
+            self.errors = []
         self.compare_model = compare_model
         self.enabled = True
 
@@ -470,7 +469,6 @@ class IrqScoreboard(Scoreboard):
         self.apb_seen = len(self.tb.apb.transfers)
 
     def start(self):
-        self.errors = []
         self.enabled = True
 
     def words(self):

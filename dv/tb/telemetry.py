@@ -42,7 +42,6 @@ class TelemetryScoreboard(Scoreboard):
         tb.clock.checkers.append(self._check)
 
     def start(self):
-        self.errors = []
         self.enabled = True
 
     def state_at(self, cycle):

@@ -7,7 +7,8 @@
 Each row's fault is applied to a copy of the tree under build/mutants/ID and
 its catching bench is run there. A mutant is killed only when the bench builds
 and at least one of its tests fails. A row whose copy does not build is
-reported, never counted as killed.
+reported, never counted as killed. A waived row must give its reason, and
+more than two waived rows fail the run.
 """
 
 import concurrent.futures
@@ -21,6 +22,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 COPY_ITEMS = ("rtl", "dv", "sw", "Makefile")
 WALL_LIMIT_SECONDS = 1800
+MAX_WAIVED = 2
 
 
 def load(table):
@@ -58,6 +60,8 @@ def prepare(row):
 
 def run(row):
     if row["test"].startswith("waived"):
+        if not row["test"].partition(":")[2].strip():
+            return row["id"], "stale", "waived without a reason"
         return row["id"], "waived", row["test"]
     try:
         copy = prepare(row)
@@ -116,6 +120,9 @@ def main():
         return sum(1 for _, outcome, _ in outcomes if outcome == name)
     print(f"{count('killed')} killed, {count('equivalent')} proved equivalent, "
           f"{bad} not killed, {count('waived')} waived")
+    if count("waived") > MAX_WAIVED:
+        print(f"{count('waived')} rows waived, at most {MAX_WAIVED} may be")
+        return 1
     return 1 if bad else 0
 
 

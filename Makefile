@@ -21,13 +21,14 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
-TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-soak
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
+TOP_SOAK      := dv/tests/test_soak.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -91,6 +92,9 @@ top-telemetry:
 
 top-commit:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_COMMIT) --build $(TEST_DIR)/top_commit
+
+top-soak:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

@@ -79,10 +79,12 @@ class DvfsModel:
     """
 
     def __init__(self):
+        self.follow = False
         self.reset()
 
     def reset(self):
         self.clusters = [ClusterState() for _ in range(NUM_CLUSTERS)]
+        self.ready_visit = [None] * NUM_CLUSTERS
         self.commit_pending = False
         self.tick = False
         self.timeouts = []
@@ -170,6 +172,12 @@ class DvfsModel:
             state.drain = FREQ
             state.elapsed = 0
             return
+
+        # A follower leaves the choice of a new request to the ports
+        if self.follow:
+            self.ready_visit[cluster] = time
+            return
+
         needed = need(settings, target if state.fault else max(state.ratio, target))
         if not state.fault and state.vlow < needed:
             state.volt_target = needed
@@ -186,6 +194,24 @@ class DvfsModel:
             state.volt_slew = settings["volt_slew"]
             self._raise(time, cluster, state, VOLT)
             state.holding = True
+
+    def adopt(self, time, cluster, rail, payload):
+        """Take a request seen on the ports as raised by the ready visit at `time`.
+
+        Returns False when the cluster was not ready at that visit.
+        """
+        if self.ready_visit[cluster] != time:
+            return False
+        self.ready_visit[cluster] = None
+        state = self.clusters[cluster]
+        if rail == VOLT:
+            state.volt_target, state.volt_slew = payload
+            state.holding = state.volt_target <= state.vlow
+        else:
+            state.freq_ratio = payload[0]
+            state.holding = state.freq_ratio > state.ratio
+        self._raise(time, cluster, state, rail)
+        return True
 
     def _raise(self, time, cluster, state, rail, retry=False):
         if rail == VOLT:

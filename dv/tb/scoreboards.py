@@ -3,7 +3,8 @@
 # ============================================================================
 
 from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
-from model.dvfs import TICK_SHIFT, TIMER_MAX, DvfsModel, OrderingChecker, dvfs_settings_from
+from model.dvfs import (FREQ, TICK_SHIFT, TIMER_MAX, VOLT, DvfsModel, OrderingChecker,
+                        dvfs_settings_from)
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
 from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 
@@ -255,6 +256,8 @@ class DvfsScoreboard(Scoreboard):
         self.commit_hold = False
         self.history = []
         self.timeout_history = []
+        self.requests_prev = (0, 0)
+        self.adopted = 0
         self.enabled = True
         tb.clock.checkers.append(self._check)
 
@@ -266,15 +269,17 @@ class DvfsScoreboard(Scoreboard):
     def fault_flag(self, cycle):
         return self.fault_now if self.enabled else 0
 
-    def start(self, compare_model=True):
+    def start(self, compare_model=True, follow=False):
         """Forget earlier mismatches. The model itself runs from reset.
 
         With the limit controller posting targets the model cannot follow
-        the source targets, so such runs check the ordering alone.
+        the source targets, so such runs check the ordering alone, or with
+        `follow` set take every new request from the ports and model the rest.
         """
         self.errors = []
         self.ordering.errors = []
         self.compare_model = compare_model
+        self.model.follow = follow
         self.enabled = True
 
     def _check(self, cycle):
@@ -290,6 +295,7 @@ class DvfsScoreboard(Scoreboard):
             self.stuck_now = [0] * 8
             self.fault_now = 0
             self.commit_hold = False
+            self.requests_prev = (0, 0)
             self.ack_history.append((tb.regulators.ack_word(), tb.plls.ack_word()))
             self.ack_history.pop(0)
             return
@@ -310,6 +316,11 @@ class DvfsScoreboard(Scoreboard):
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
                             freq_ratio, volt_done, freq_lock, table_now=settings)
         self.compared += 1
+
+        # New requests of a follower come from the ports
+        if self.model.follow:
+            self._adopt(cycle, volt_req, volt_target, volt_slew, freq_req, freq_ratio)
+        self.requests_prev = (volt_req, freq_req)
 
         # Model against the ports
         expected = self.model.ports()
@@ -354,6 +365,18 @@ class DvfsScoreboard(Scoreboard):
             self.apb_seen += 1
             if transfer.write and transfer.effective and transfer.addr == 0x914:
                 self.clear_next = transfer.wdata & 0xFF
+
+    def _adopt(self, cycle, volt_req, volt_target, volt_slew, freq_req, freq_ratio):
+        visit = cycle - self.tb.clock.release_cycle - 1
+        volt_rise = volt_req & ~self.requests_prev[0]
+        freq_rise = freq_req & ~self.requests_prev[1]
+        for cluster, state in enumerate(self.model.clusters):
+            if volt_rise >> cluster & 1 and not state.volt_req:
+                payload = (volt_target >> (8 * cluster) & 0xFF, volt_slew >> (3 * cluster) & 0x7)
+                self.adopted += self.model.adopt(visit, cluster, VOLT, payload)
+            elif freq_rise >> cluster & 1 and not state.freq_req:
+                payload = (freq_ratio >> (8 * cluster) & 0xFF,)
+                self.adopted += self.model.adopt(visit, cluster, FREQ, payload)
 
     def status_snapshot(self):
         """DVFS status register words as the model has them in this cycle."""

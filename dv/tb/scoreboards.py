@@ -463,8 +463,8 @@ class IrqScoreboard(Scoreboard):
 
     Sources come from the fast-path, DVFS and telemetry models of the same cycle. The
     power and limit sources are not modelled here, so the irq pin is only
-    compared while IRQ_ENABLE selects modelled sources alone, and status
-    reads are compared on the modelled bits.
+    compared in a cycle that follows one in which IRQ_ENABLE selected
+    modelled sources alone, and status reads are compared on the modelled bits.
     """
 
     def attach(self, tb):
@@ -478,6 +478,7 @@ class IrqScoreboard(Scoreboard):
         self.status = 0
         self.enable = 0
         self.irq = 0
+        self.irq_modeled = True
         self.previous_emergency = [0] * NUM_CLUSTERS
         self.droop_count = [0] * NUM_CLUSTERS
         self.timeout_count = 0
@@ -512,7 +513,7 @@ class IrqScoreboard(Scoreboard):
             return
 
         # Pin and register state of this cycle
-        if not self.enable & ~IRQ_MODELED:
+        if self.irq_modeled:
             self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq)
         self.history.append((cycle, self.words()))
         if len(self.history) > 64:
@@ -548,8 +549,10 @@ class IrqScoreboard(Scoreboard):
             elif 0x040 <= transfer.addr <= 0x05C or transfer.addr == 0x060:
                 clear_counts.add(transfer.addr)
 
-        # Next cycle
+        # Next cycle. The pin then follows the enable of this cycle, so after a
+        # write that drops an unmodelled source it is compared one cycle later.
         self.irq = int(bool(self.status & self.enable))
+        self.irq_modeled = not self.enable & ~IRQ_MODELED
         self.status = (self.status & ~clear_status) | sources
         self.enable = enable
         for cluster in range(NUM_CLUSTERS):

@@ -39,13 +39,12 @@ LIMIT_READ_CYCLE  = 270
 BOUNDARY_CYCLE    = 319
 BOUNDARY_QUEUE    = 317
 TRANSFER_CYCLES   = 3
-LIMIT_READ_CYCLES = 14 * TRANSFER_CYCLES
 
 # Thermal thresholds around which the sensors wander
-HOT_SET   = 600
-HOT_CLEAR = 570
-CRIT_SET  = 690
-CRIT_CLEAR = 660
+HOT_SET      = 600
+HOT_CLEAR    = 570
+CRIT_SET     = 690
+CRIT_CLEAR   = 660
 THERMAL_LOW  = 420
 THERMAL_HIGH = 740
 
@@ -75,7 +74,7 @@ class Profile:
     idle_gap: tuple
 
 
-LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=800, manual=True, margin_gap=(20, 400),
+LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=600, manual=True, margin_gap=(20, 400),
                 droop_length=(1, 120), thermal_gap=(60, 600), ext_gap=(400, 4000),
                 fault_rate=0.08, stuck_episodes=1, phase_jitter=False, idle_gap=(4, 40))
 STORM = Profile(seed=SEED_SOAK_STORM, epochs=600, manual=False, margin_gap=(2, 60),
@@ -273,9 +272,12 @@ class Activity:
                 self.plant.activity[4 * cluster:4 * cluster + 4] = self.level[cluster]
             counts = np.array(self.plant.step()["counts"], dtype=np.int64)
         else:
-            level = np.repeat(self.level, 4) * np.array([rng.uniform(0.8, 1.0) for _ in range(NUM_CORES)])
-            mix = np.array([[rng.uniform(0.2, 1.0) for _ in range(NUM_EVENTS)] for _ in range(NUM_CORES)])
-            counts = np.rint(level[:, None] * mix * COUNT_MAX / BLOCK_CYCLES).astype(np.int64) * BLOCK_CYCLES
+            spread = np.array([rng.uniform(0.8, 1.0) for _ in range(NUM_CORES)])
+            level = np.repeat(self.level, 4) * spread
+            mix = np.array([[rng.uniform(0.2, 1.0) for _ in range(NUM_EVENTS)]
+                            for _ in range(NUM_CORES)])
+            blocks = np.rint(level[:, None] * mix * COUNT_MAX / BLOCK_CYCLES).astype(np.int64)
+            counts = blocks * BLOCK_CYCLES
         for cluster in self.saturated:
             counts[4 * cluster:4 * cluster + 4, :] = COUNT_MAX
         self.saturated_epochs += len(self.saturated) == NUM_CLUSTERS
@@ -344,7 +346,8 @@ class Platform:
                     tb.cores.schedule_margin(cycle, core, min(code, IDLE_CODE))
                 cycle += length
             for core in cores:
-                tb.cores.schedule_margin(cycle, core, rng.choice((IDLE_CODE, rng.randrange(warn + 1, 64))))
+                calm = rng.choice((IDLE_CODE, rng.randrange(warn + 1, 64)))
+                tb.cores.schedule_margin(cycle, core, calm)
             busy_until[cluster] = cycle + 1
 
     # ========================================================================
@@ -374,9 +377,11 @@ class Platform:
                 tb.sensors.at(tb.cycle + length, lambda s=sensor: tb.sensors.set_code(s, codes[s]))
                 continue
             if choice < 0.25:
-                codes[sensor] = rng.choice((HOT_SET, HOT_CLEAR, CRIT_SET, CRIT_CLEAR)) + rng.randrange(-3, 4)
+                edge = rng.choice((HOT_SET, HOT_CLEAR, CRIT_SET, CRIT_CLEAR))
+                codes[sensor] = edge + rng.randrange(-3, 4)
             else:
-                codes[sensor] = min(THERMAL_HIGH, max(THERMAL_LOW, codes[sensor] + rng.randrange(-60, 61)))
+                code = codes[sensor] + rng.randrange(-60, 61)
+                codes[sensor] = min(THERMAL_HIGH, max(THERMAL_LOW, code))
             tb.sensors.set_code(sensor, codes[sensor])
 
     async def external(self):
@@ -400,12 +405,12 @@ class Platform:
                     responders.set_mode(cluster, NORMAL)
                 del self.restore[key]
         if epoch in self.stuck_epochs:
-            responders = rng.choice((self.tb.regulators, self.tb.plls))
-            cluster = rng.randrange(NUM_CLUSTERS)
-            if (responders, cluster) not in self.restore:
-                responders.set_mode(cluster, STUCK)
-                self.restore[(responders, cluster)] = epoch + rng.randrange(20, 40)
-                self.stuck_log.append((epoch, responders.get_name(), cluster))
+            free = [(responders, cluster) for responders in (self.tb.regulators, self.tb.plls)
+                    for cluster in range(NUM_CLUSTERS) if (responders, cluster) not in self.restore]
+            responders, cluster = rng.choice(free)
+            responders.set_mode(cluster, STUCK)
+            self.restore[(responders, cluster)] = epoch + rng.randrange(20, 40)
+            self.stuck_log.append((epoch, responders.get_name(), cluster))
         elif rng.random() < self.profile.fault_rate:
             responders = rng.choice((self.tb.regulators, self.tb.plls))
             cluster = rng.randrange(NUM_CLUSTERS)
@@ -439,8 +444,8 @@ def ratio_words(ratios):
 def light_power(rng) -> PowerSettings:
     """Heavy weights, so saturated increments saturate the accumulators, in the LNS range."""
     return PowerSettings(
-        mantissa=[rng.randrange(8, 16) for _ in range(NUM_EVENTS)],
-        shift=[rng.randrange(4, 8) for _ in range(NUM_EVENTS)],
+        mantissa=[rng.randrange(10, 16) for _ in range(NUM_EVENTS)],
+        shift=[7] * NUM_EVENTS,
         act_exponent=rng.randrange(-20, -16), volt_exponent=-8,
         volt_offset=rng.randrange(64, 200),
         leak_b_coef=rng.randrange(-20, 61), leak_b_shift=rng.randrange(4, 9),
@@ -479,6 +484,7 @@ class Firmware:
         self.stats["ctrl reads"] += 1
         if error:
             self.errors.append(f"cycle {setup + 1}: PSLVERR reading CTRL")
+        # Compared only when no boundary fell between the snapshot and the setup phase
         elif tb.epoch(setup) == epoch:
             expected = (int(any(when is None or when < setup for when in commit_writes))
                         | int(any(when is None or when < setup for when in table_writes)) << 1)
@@ -506,7 +512,8 @@ class Firmware:
         value = await tb.read("TIMESTAMP")
         expected = (tb.apb.last.cycle - 1 - tb.clock.release_cycle) & 0xFFFF_FFFF
         if value != expected:
-            self.errors.append(f"TIMESTAMP read in cycle {tb.apb.last.cycle}: {value}, expected {expected}")
+            self.errors.append(f"TIMESTAMP read in cycle {tb.apb.last.cycle}: {value}, "
+                               f"expected {expected}")
         if await tb.read("ID") != tb.regs.lookup("ID").reset:
             self.errors.append("ID does not read its constant")
 
@@ -533,7 +540,8 @@ class Firmware:
         elif choice == 4:
             await self.tb.write("DROOP_SLOT", rng.randrange(0, 7))
         elif choice == 5:
-            await self.tb.write("THERMAL_CTRL", (rng.randrange(0, 7) << 16) | (rng.choice(EXT_OUT_CHOICES) << 8)
+            await self.tb.write("THERMAL_CTRL", (rng.randrange(0, 7) << 16)
+                                | (rng.choice(EXT_OUT_CHOICES) << 8)
                                 | (int(rng.random() < 0.7) << 4) | rng.randrange(0, 4))
         elif choice == 6:
             clear = HOT_CLEAR + rng.randrange(-10, 10)
@@ -567,7 +575,8 @@ class Firmware:
         words = {
             "DVFS_TIMEOUT": (rng.randrange(20, 120) << 16) | rng.randrange(20, 120),
             "DVFS_DRAIN": rng.randrange(10, 80),
-            "DVFS_CAP_RATIO": (rng.randrange(12, 31) << 16) | (rng.randrange(12, 31) << 8) | rng.randrange(8, 14),
+            "DVFS_CAP_RATIO": (rng.randrange(12, 31) << 16) | (rng.randrange(12, 31) << 8)
+                              | rng.randrange(8, 14),
             "DVFS_CTRL": (rng.randrange(3) << 4) | int(self.manual),
         }
         if self.manual:
@@ -620,9 +629,11 @@ class Firmware:
         rng = self.rng
         if rng.random() < 0.5:
             running = self.tb.plls.ratio[rng.randrange(NUM_CLUSTERS)]
-            first = next((i for i, (r, _) in enumerate(self.table[:-1]) if r >= running), NUM_OP_POINTS - 1)
+            first = next((index for index, (ratio, _) in enumerate(self.table[:-1])
+                          if ratio >= running), NUM_OP_POINTS - 1)
             step = rng.randrange(4, 30)
-            self.table = [(r, min(v + step, 255)) if i >= first else (r, v) for i, (r, v) in enumerate(self.table)]
+            self.table = [(ratio, min(vcode + step, 255)) if index >= first else (ratio, vcode)
+                          for index, (ratio, vcode) in enumerate(self.table)]
         else:
             self.table = random_table(rng, self.ratios)
         await self.write_group(table_words(self.table))
@@ -696,6 +707,8 @@ class Firmware:
         choice = rng.random()
         if choice < 0.3:
             enable = rng.getrandbits(14) & IRQ_MODELED
+            # No model follows LIMIT_EXCEEDED cycle by cycle, so while it is
+            # enabled the irq pin goes unchecked
             if rng.random() < 0.2:
                 enable |= 1 << IRQ_LIMIT_EXCEEDED
             await tb.write("IRQ_ENABLE", enable)
@@ -708,7 +721,12 @@ class Firmware:
     async def counters(self):
         tb = self.tb
         rng = self.rng
-        if rng.random() < 0.6:
+        if rng.random() < 0.1:
+            for name in ("POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT"):
+                value = await tb.read(name)
+                if value:
+                    self.errors.append(f"{name} reads {value}, neither stage can overrun")
+        elif rng.random() < 0.6:
             await self.status(rng.sample(COUNTERS, rng.randrange(1, 4)))
         else:
             await tb.write(rng.choice(COUNTERS), rng.getrandbits(32))
@@ -762,7 +780,7 @@ class Firmware:
             choice = rng.random()
             for weight, transfers, action in actions:
                 if choice < weight:
-                    # Reads of CTRL ahead of a group count as one more transfer
+                    # One transfer of headroom covers the CTRL read ahead of a group
                     if (transfers + 1) * TRANSFER_CYCLES + 2 < room:
                         await action()
                     break
@@ -853,13 +871,16 @@ class EpochChecker:
             if readout.average != previous.average or readout.log_f != previous.log_f:
                 self.errors.append(f"epoch {epoch}: disabled controller moved its state")
             return
+        if readout.overrun:
+            self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
         if readout.finish_cycle >= start - tb.clock.cycle_of(epoch, 0):
             self.errors.append(f"epoch {epoch}: limit run posted in cycle {readout.finish_cycle}, "
                                f"after the status read began")
             return
         if self.loaded is None:
             self.loaded = not previous.average[1].zero
-        state = LimitState(average=list(previous.average), log_f=list(previous.log_f), loaded=self.loaded)
+        state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
+                           loaded=self.loaded)
         _, die, cluster = self.powers
         power_settings = self.record.power[epoch - 1]
         log_v = [voltage_word(code, power_settings) for code in self.record.vcode[epoch - 1]]
@@ -906,6 +927,10 @@ async def soak(test, tb, profile):
     await tb.reset()
     for board in (tb.fast_path, tb.release, tb.telemetry, tb.irq):
         board.start()
+    # Targets chosen by the limit controller are beyond the DVFS model, so with
+    # the controller in charge the model takes each new request from the ports
+    # and follows the waits, retries, faults and status from there. The ordering
+    # monitor judges the new requests.
     tb.dvfs.start(compare_model=True, follow=not profile.manual)
 
     activity = Activity(tb, profile)

@@ -567,7 +567,9 @@ class Firmware:
             current_max=rng.choice((1000.0, rng.uniform(5.0, 40.0))),
             weight=tuple(rng.uniform(0.05, 0.3) for _ in range(NUM_CLUSTERS)),
             ratio_hot=rng.randrange(*caps), ratio_ext=rng.randrange(*caps),
-            ratio_safe=rng.randrange(10, 20), ratio_min=rng.randrange(*floors))
+            ratio_safe=rng.randrange(10, 20), ratio_min=rng.randrange(*floors),
+            gain_coef=rng.randrange(8, 40), gain_shift=rng.randrange(6, 9),
+            enable=rng.random() > 0.15)
         return settings.registers()
 
     def dvfs_group(self):
@@ -809,7 +811,7 @@ class EpochChecker:
         self.runs = 0
         self.power_epochs = 0
         self.holds = 0
-        self.loaded = None
+        self.loaded = False
         self.previous = None
         self.powers = None
         self.finish = []
@@ -861,33 +863,38 @@ class EpochChecker:
         follows = (previous is not None and previous.epoch == epoch - 1 and self.powers is not None
                    and self.powers[0] == epoch and epoch - 1 in self.record.vcode)
         self.previous = readout
-        if settings is None or not follows:
-            self.loaded = None
+        if settings is None:
             return
+
         # The first power run publishes at the end of epoch 1, so no limit run starts before epoch 2
-        if not settings.enable or epoch < FIRST_LIMIT_RUN:
-            self.loaded = False if not settings.enable else self.loaded
+        loaded = self.loaded
+        running = settings.enable and epoch >= FIRST_LIMIT_RUN
+        if not settings.enable:
+            self.loaded = False
+        elif running:
+            self.loaded = True
+        if not follows:
+            return
+        if not running:
             self.holds += 1
             if readout.average != previous.average or readout.log_f != previous.log_f:
-                self.errors.append(f"epoch {epoch}: disabled controller moved its state")
+                self.errors.append(f"epoch {epoch}: limit state moved without a run")
             return
+
         if readout.overrun:
             self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
         if readout.finish_cycle >= start - tb.clock.cycle_of(epoch, 0):
             self.errors.append(f"epoch {epoch}: limit run posted in cycle {readout.finish_cycle}, "
                                f"after the status read began")
             return
-        if self.loaded is None:
-            self.loaded = not previous.average[1].zero
         state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
-                           loaded=self.loaded)
+                           loaded=loaded)
         _, die, cluster = self.powers
         power_settings = self.record.power[epoch - 1]
         log_v = [voltage_word(code, power_settings) for code in self.record.vcode[epoch - 1]]
         flags = self.record.flags[epoch]
         result = LimitModel(settings, state).step(die, cluster, log_v, **flags)
         LimitChecker.compare(self, LimitRun(epoch, result, die, cluster, log_v, settings), readout)
-        self.loaded = True
 
 
 # ============================================================================
@@ -994,6 +1001,7 @@ async def soak(test, tb, profile):
                      f"faults {len(tb.dvfs.model.faults)}, stuck episodes {platform.stuck_log}, "
                      f"adopted requests {tb.dvfs.adopted}")
     test.logger.info(f"power epochs checked {checker.power_epochs}, limit runs checked {checker.runs}, "
+                     f"epochs without a run {checker.holds}, "
                      f"max power finish {max(checker.power_finish, default=None)}, max limit finish "
                      f"{max(checker.finish, default=None)}, late limit reads {checker.late_reads}, "
                      f"last limit read done in cycle {checker.read_end}")

@@ -469,7 +469,7 @@ class Firmware:
         self.stats = dict.fromkeys((
             "commits", "boundary commits", "boundary writes", "table writes", "ctrl reads",
             "energy pairs", "pops", "status reads", "readbacks", "irq writes", "clears",
-            "fast-path writes"), 0)
+            "fast-path writes", "refused"), 0)
 
     # ========================================================================
     # Checked reads
@@ -560,7 +560,7 @@ class Firmware:
         if self.manual:
             long, caps, floors = rng.uniform(5.0, 200.0), (10, 24), (8, 18)
         else:
-            long, caps, floors = rng.uniform(30.0, 110.0), (20, 32), (10, 11)
+            long, caps, floors = rng.uniform(40.0, 240.0), (20, 32), (10, 11)
         settings = loop_settings(
             limit=(long * rng.uniform(1.0, 1.2), long),
             alpha=(rng.choice((1 / 2, 1 / 4)), rng.choice((1 / 16, 1 / 32, 1 / 64))),
@@ -746,6 +746,34 @@ class Firmware:
             await tb.write("DVFS_FAULT", rng.choice((0xFF, 1 << rng.randrange(8))))
         self.stats["clears"] += 1
 
+    async def refused(self):
+        """A partial-strobe write, a write of a read-only register or an undefined offset."""
+        tb = self.tb
+        regs = tb.regs
+        rng = self.rng
+        choice = rng.randrange(3)
+        if choice == 0:
+            register = rng.choice([reg for reg in regs if reg.writable])
+            address, strobe = register.address, rng.choice((0x0, 0x1, 0x3, 0x7, 0xE))
+        elif choice == 1:
+            address, strobe = rng.choice([reg for reg in regs if not reg.writable]).address, 0xF
+        else:
+            address = rng.choice([offset for offset in range(0, 0x1000, 4) if not regs.defined(offset)])
+            address |= rng.choice((0, 0, 1, 2, 3))
+            strobe = 0xF
+        if choice < 2 or rng.random() < 0.5:
+            error = await tb.apb.write(address, rng.getrandbits(32), strobe)
+            expected = regs.apb_write(address, tb.apb.last.wdata, strobe, tb.apb.last.cycle)
+        else:
+            value, error = await tb.apb.read(address)
+            expected = regs.read_error(address)
+            if expected and value:
+                self.errors.append(f"read of undefined offset 0x{address:03x} returned 0x{value:08x}")
+        self.stats["refused"] += 1
+        if error != expected:
+            self.errors.append(f"transfer at 0x{address:03x} strobe 0x{strobe:x}: PSLVERR {int(error)}, "
+                               f"expected {int(expected)}")
+
     async def commit_joined(self):
         """COMMIT for a write left by the boundary cycle."""
         if self.commit_due and not self.boundary_commit:
@@ -766,7 +794,8 @@ class Firmware:
             (0.12, 4, self.status_reads),
             (0.06, 1, self.readback),
             (0.05, 2, self.timestamp),
-            (0.06, 1, self.clears),
+            (0.04, 1, self.clears),
+            (0.02, 1, self.refused),
             (0.05, 2, self.commit_joined),
         )
 

@@ -188,6 +188,9 @@ class EpochRecord:
         self.flags = {}
         self.rises = []
         self.stuck_seen = 0
+        self.crossings = dict.fromkeys(("hot_rise", "critical_rise", "invalid_rise"), 0)
+        self.ext_changes = 0
+        self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
         tb.clock.checkers.append(self._check)
 
@@ -198,8 +201,13 @@ class EpochRecord:
             self.previous_emergency = [0] * NUM_CLUSTERS
             return
 
-        # Emergency rises at the input register
-        emergency = tb.fast_path.history[-1][1]["emergency"]
+        # Emergency rises at the input register, sensor crossings and the external pin
+        fast = tb.fast_path.history[-1][1]
+        emergency = fast["emergency"]
+        for name in self.crossings:
+            self.crossings[name] += fast[name]
+        self.ext_changes += fast["ext_active"] != self.previous_ext
+        self.previous_ext = fast["ext_active"]
         for cluster in range(NUM_CLUSTERS):
             if emergency[cluster] and not self.previous_emergency[cluster]:
                 self.rises.append((cycle, cluster))
@@ -1027,7 +1035,8 @@ async def soak(test, tb, profile):
                      f"(target {EMERGENCY_TARGET})")
     test.logger.info(f"DVFS requests {monitor.requests}, timeouts {monitor.timeouts}, table commits "
                      f"{monitor.table_commits}, held boundaries {monitor.held_boundaries}, "
-                     f"faults {len(tb.dvfs.model.faults)}, stuck episodes {platform.stuck_log}, "
+                     f"faults {len(tb.dvfs.model.faults)}, late or silent episodes {platform.episodes}, "
+                     f"stuck episodes {platform.stuck_log}, "
                      f"adopted requests {tb.dvfs.adopted}")
     test.logger.info(f"power epochs checked {checker.power_epochs}, limit runs checked {checker.runs}, "
                      f"epochs without a run {checker.holds}, "
@@ -1037,6 +1046,8 @@ async def soak(test, tb, profile):
     test.logger.info(f"droop events ended {model.ended}, logged {model.logged}, lost {model.lost}, "
                      f"energy pairs checked {len(tb.telemetry.energy_checks)}, "
                      f"saturated epochs {activity.saturated_epochs}")
+    test.logger.info(f"sensor rises {record.crossings}, external throttle changes "
+                     f"{record.ext_changes}")
     test.logger.info(f"firmware {firmware.stats}")
 
     for line in (errors + checker.errors)[:REPORT_LINES]:
@@ -1064,6 +1075,8 @@ async def soak(test, tb, profile):
         "DVFS timeouts": monitor.timeouts > 0,
         "DVFS faults": len(tb.dvfs.model.faults) > 0,
         "stuck acknowledges": record.stuck_seen != 0,
+        "hot, critical and invalid rises": min(record.crossings.values()) > 0,
+        "external throttle changes": record.ext_changes > 2,
         "table commits": monitor.table_commits > 2,
         "boundary commits": firmware.stats["boundary commits"] > 0,
         "droop log entries popped": any(count for _, _, count in tb.telemetry.pops),

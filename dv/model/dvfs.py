@@ -198,12 +198,18 @@ class DvfsModel:
     def adopt(self, time, cluster, rail, payload):
         """Take a request seen on the ports as raised by the ready visit at `time`.
 
-        Returns False when the cluster was not ready at that visit.
+        Returns False when the cluster was not ready at that visit, or when no
+        target could give the request: a voltage request of a faulted cluster,
+        or one for the code the rail already holds, or a ratio already applied.
         """
+        state = self.clusters[cluster]
         if self.ready_visit[cluster] != time:
             return False
+        if rail == VOLT and (state.fault or (payload[0] == state.vlow and not state.uncertain)):
+            return False
+        if rail == FREQ and payload[0] == state.ratio:
+            return False
         self.ready_visit[cluster] = None
-        state = self.clusters[cluster]
         if rail == VOLT:
             state.volt_target, state.volt_slew = payload
             state.holding = state.volt_target <= state.vlow

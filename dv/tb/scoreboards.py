@@ -3,7 +3,8 @@
 # ============================================================================
 
 from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
-from model.dvfs import TICK_SHIFT, TIMER_MAX, DvfsModel, OrderingChecker, dvfs_settings_from
+from model.dvfs import (FREQ, TICK_SHIFT, TIMER_MAX, VOLT, DvfsModel, OrderingChecker,
+                        dvfs_settings_from)
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
 from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 
@@ -253,6 +254,8 @@ class DvfsScoreboard(Scoreboard):
         self.commit_hold = False
         self.history = []
         self.timeout_history = []
+        self.requests_prev = (0, 0)
+        self.adopted = 0
         self.enabled = True
         tb.clock.checkers.append(self._check)
 
@@ -264,16 +267,18 @@ class DvfsScoreboard(Scoreboard):
     def fault_flag(self, cycle):
         return self.fault_now if self.enabled else 0
 
-    def start(self, compare_model=True):
+    def start(self, compare_model=True, follow=False):
         """Compare from now on. The model itself runs from reset, so earlier mismatches stay.
 
         With the limit controller posting targets the model cannot follow
         the source targets, so such runs check the ordering alone, and model
-        mismatches recorded before the call are dropped.
+        mismatches recorded before the call are dropped. With `follow` set the
+        model takes every new request from the ports and models the rest.
         """
         if not compare_model:
             self.errors = []
         self.compare_model = compare_model
+        self.model.follow = follow
         self.enabled = True
 
     def _check(self, cycle):
@@ -289,6 +294,7 @@ class DvfsScoreboard(Scoreboard):
             self.stuck_now = [0] * 8
             self.fault_now = 0
             self.commit_hold = False
+            self.requests_prev = (0, 0)
             self.ack_history.append((tb.regulators.ack_word(), tb.plls.ack_word()))
             self.ack_history.pop(0)
             return
@@ -309,6 +315,11 @@ class DvfsScoreboard(Scoreboard):
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
                             freq_ratio, volt_done, freq_lock, table_now=settings)
         self.compared += 1
+
+        # New requests of a follower come from the ports
+        if self.model.follow:
+            self._adopt(cycle, volt_req, volt_target, volt_slew, freq_req, freq_ratio)
+        self.requests_prev = (volt_req, freq_req)
 
         # Model against the ports
         expected = self.model.ports()
@@ -353,6 +364,18 @@ class DvfsScoreboard(Scoreboard):
             self.apb_seen += 1
             if transfer.write and transfer.effective and transfer.addr == 0x914:
                 self.clear_next = transfer.wdata & 0xFF
+
+    def _adopt(self, cycle, volt_req, volt_target, volt_slew, freq_req, freq_ratio):
+        visit = cycle - self.tb.clock.release_cycle - 1
+        volt_rise = volt_req & ~self.requests_prev[0]
+        freq_rise = freq_req & ~self.requests_prev[1]
+        for cluster, state in enumerate(self.model.clusters):
+            if volt_rise >> cluster & 1 and not state.volt_req:
+                payload = (volt_target >> (8 * cluster) & 0xFF, volt_slew >> (3 * cluster) & 0x7)
+                self.adopted += self.model.adopt(visit, cluster, VOLT, payload)
+            elif freq_rise >> cluster & 1 and not state.freq_req:
+                payload = (freq_ratio >> (8 * cluster) & 0xFF,)
+                self.adopted += self.model.adopt(visit, cluster, FREQ, payload)
 
     def status_snapshot(self):
         """DVFS status register words as the model has them in this cycle."""
@@ -448,8 +471,8 @@ class IrqScoreboard(Scoreboard):
 
     Sources come from the fast-path, DVFS and telemetry models of the same cycle. The
     power and limit sources are not modelled here, so the irq pin is only
-    compared while IRQ_ENABLE selects modelled sources alone, and status
-    reads are compared on the modelled bits.
+    compared in a cycle that follows one in which IRQ_ENABLE selected
+    modelled sources alone, and status reads are compared on the modelled bits.
     """
 
     def attach(self, tb):
@@ -463,6 +486,7 @@ class IrqScoreboard(Scoreboard):
         self.status = 0
         self.enable = 0
         self.irq = 0
+        self.irq_modeled = True
         self.previous_emergency = [0] * NUM_CLUSTERS
         self.droop_count = [0] * NUM_CLUSTERS
         self.timeout_count = 0
@@ -496,7 +520,7 @@ class IrqScoreboard(Scoreboard):
             return
 
         # Pin and register state of this cycle
-        if not self.enable & ~IRQ_MODELED:
+        if self.irq_modeled:
             self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq)
         self.history.append((cycle, self.words()))
         if len(self.history) > 64:
@@ -532,8 +556,10 @@ class IrqScoreboard(Scoreboard):
             elif 0x040 <= transfer.addr <= 0x05C or transfer.addr == 0x060:
                 clear_counts.add(transfer.addr)
 
-        # Next cycle
+        # Next cycle. The pin then follows the enable of this cycle, so after a
+        # write that drops an unmodelled source it is compared one cycle later.
         self.irq = int(bool(self.status & self.enable))
+        self.irq_modeled = not self.enable & ~IRQ_MODELED
         self.status = (self.status & ~clear_status) | sources
         self.enable = enable
         for cluster in range(NUM_CLUSTERS):

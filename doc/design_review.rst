@@ -449,3 +449,121 @@ fixed in the specification and then in the RTL.
      - L is defined as a rule 3 lower or a rule 2 raise with its retry, and a changed bound is
        checked as E x 2^K >= B.
      - ``test_dvfs.test_timeout_change_mid_request`` (unit)
+
+Review of the remaining area changes
+====================================
+
+Three area changes had not been read on their own: the computation settings shared by all
+clusters, the activity accumulator's partial-sum ring and the flops that store a complement. A
+reviewer with no part in them read them with only the requirements and the specification, after
+their RTL was written. The fixes of RV-24 to RV-28 were specified first and read again by a
+second reviewer before their RTL (next section).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-24
+     - Firmware adds 1 to every event shift and lowers ``ACT_EXPONENT`` by 1 in one commit, which
+       must leave every power unchanged. The sums of cores 0 to 28 of the last window are converted
+       with the old exponent before the boundary and those of cores 29 to 31 with the new one after
+       it, so cluster 7 is published at 62.5% of its dynamic power for one epoch and the limit
+       controller acts on it.
+     - high
+     - ``ACT_EXPONENT`` belongs to the activity window. A 6-bit window exponent loaded on every
+       boundary edge serves the sums that arrive in cycles 0 to 2.
+     - ``test_window_settings.WindowRecalibrationTest``, ``WindowExponentStepTest``,
+       ``WindowExponentTwoCommitsTest``, ``test_power.PowerCommitTest``,
+       ``test_power_seq.test_act_exponent_commit_on_boundary`` (unit), assertion
+       ``a_late_sum_window_exponent``
+   * - RV-25
+     - With every cluster clamped (light load at ``LOG_F_MAX``, manual mode, or heavy load at
+       ``LOG_F_MIN``) the unclamped weight sum is zero and item 50 divides the pool by it. The LNS
+       unit flags an overflow, so ``LNS_STATUS.OVERFLOW`` and its interrupt are set in every run.
+     - medium
+     - Item 50 takes the zero word as its dividend when the weight sum is zero, and 0 / 0 is zero
+       with no flag.
+     - ``test_window_settings.ClampedLightLoadTest``, ``ClampedManualTest``,
+       ``test_limit_ctrl.test_every_cluster_clamped`` (unit)
+   * - RV-26
+     - The telemetry text said that the counter adder always reads slot 0, but a response that
+       meets a ring write must add to slot 1, and odd slots need an inversion on the adder and bus
+       read paths.
+     - low
+     - The text states the slot select and the odd-slot inversion as built. The RTL was right.
+     - ``test_telemetry.EnergyRingDifferentPowers``, ``EnergyRingReadSweep``,
+       ``test_telemetry.test_energy_split_requests`` (unit)
+   * - RV-27
+     - The telemetry reset paragraph cleared a count of outstanding requests that the flop
+       inventory does not hold.
+     - low
+     - Phrase removed. The count exists only for the simulation assertions.
+     - ``make synth-units`` (1,644 flops)
+   * - RV-28
+     - The limit item table left the order of the pool and weight sums open. Read as four pool
+       sums first, items 37 to 39 follow the terms they add by 9, 8 and 7 cycles, which fails for
+       an LNS latency of 6 to 8.
+     - low
+     - The table gives the alternating order of the RTL, in which every result is used at least
+       10 cycles after its request.
+     - ``make bench-limit`` and ``make bench-epoch``, which check the request cycle of
+       every item against the reference list
+
+Review of the window exponent and zero dividend fixes
+=====================================================
+
+The specification of the fixes for RV-24 to RV-28 was read by a second reviewer with no part in
+it, before its RTL was written, with only the requirements and the specification. The reviewer
+recomputed the acceptance cycle of every limit item and found the 10-cycle rule held at every LNS
+latency from 1 to 8. Every finding below was fixed in the specification and then in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-29
+     - In manual mode with ``LEAK_A`` zero and the four cores of cluster 3 idle, ``P_3`` is the
+       zero word and item 63 divides 12.5 W by it. The overflow flag and its interrupt are set in
+       every run, although the frequency law ignores the quotient of a zero power.
+     - medium
+     - Items 60 to 67 take the zero word as their dividend when ``P_c`` is the zero word. A limit
+       over a zero average (items 15 and 16) still sets the flag, because a zero die power shows a
+       power model that is not programmed.
+     - ``test_window_settings.ClampedManualIdleClusterTest``,
+       ``test_limit_ctrl.test_zero_cluster_power`` (unit), assertion
+       ``a_pool_and_step_divide_zero``
+   * - RV-30
+     - The LNS saturation rule exempted zero operands "except a zero divisor", which flags 0 / 0,
+       while the fix of RV-25 relies on 0 / 0 setting no flag.
+     - low
+     - The rule reads "except a zero divisor with a non-zero dividend", as the unit is built.
+     - ``test_lns_unit.test_directed`` (unit)
+   * - RV-31
+     - The power test table placed the log requests of cores 29 to 31 in cycles 0 to 2, which is
+       when their sums arrive. The requests follow one cycle later.
+     - low
+     - Cycles 1 to 3.
+     - Assertion ``a_late_sum_window_exponent``
+   * - RV-32
+     - The light-load test case left ``CURRENT_MAX`` at its reset value, so every cluster was
+       current-limited and the upper clamp was never reached.
+     - low
+     - The case sets ``CURRENT_MAX`` to 100 A and reaches ``LOG_F_MAX`` through several runs.
+     - ``test_window_settings.ClampedLightLoadTest``
+   * - RV-33
+     - The telemetry test table asked for the limit stage to hold the antilog converter between
+       energy requests at the top level, which cannot happen because the limit stage uses it only
+       from about cycle 153.
+     - low
+     - The case is a unit testbench case.
+     - ``test_telemetry.test_energy_split_requests`` (unit)

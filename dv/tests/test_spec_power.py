@@ -11,7 +11,7 @@ import numpy as np
 from model import lns
 from model.limit import LimitModel, LimitSettings, LimitState, positive
 from model.lns import Lns
-from model.power import LATE_CORE, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
                          read_limit)
 from tb import NEVER, ChbTest, test
@@ -139,6 +139,9 @@ class ExactLimit:
         self.check_ratios = True
         self.vcodes = {}
         tb.on_epoch(self._sample_vcodes)
+
+        # The DVFS model cannot follow targets posted by the limit stage
+        tb.dvfs.start(compare_model=False)
 
     def _sample_vcodes(self, epoch, cycle):
         self.vcodes[epoch] = list(self.tb.regulators.vcode)
@@ -409,12 +412,11 @@ class PowerVoltageRangeTest(ChbTest):
                 volts = Lns.from_log2(float(np.log2(code) + phase["volt_exponent"]))
                 bound = 2
 
-            # Sums of cores 0 to 28 of the window before the commit were converted with
-            # the old exponent, and those of cores 29 to 31 with the new one
+            # Every sum of the window before the commit takes the old exponent, also those of
+            # cores 29 to 31 that arrive after the boundary
             windows = [(start + 2, [phase["act_exponent"]] * NUM_CORES)]
             if previous is not None:
-                windows.insert(0, (start + 1, [previous["act_exponent"]] * LATE_CORE
-                                   + [phase["act_exponent"]] * (NUM_CORES - LATE_CORE)))
+                windows.insert(0, (start + 1, [previous["act_exponent"]] * NUM_CORES))
             for epoch, exponents in windows:
                 await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
                 die, cluster = await read_powers(tb)

@@ -68,6 +68,9 @@ target. On a clean clone with an empty home folder it took 14 minutes on an 8-co
 Python packages). The top-level
 tests run at simulator seed 1, and the reset and register tests run again at seed 5
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
+`make top-spec` checks the rules of the specification that the feature tests leave open, one
+directed test each, and `make top-soak` runs every feature at once for 600 epochs at two named
+seeds with every checker on.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on
 the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
@@ -200,10 +203,6 @@ Each line below is a missed target or a known weakness.
   toggle many flops (768 every cycle, 512 per update) in the always-on island.
 - The energy counter ring takes antilog responses in request order. The converter answers in order
   by design, and only a simulation assertion checks it.
-- The architecture changes made for area after the plan review (the settings shared across
-  clusters, the partial-sum ring, the complement storage, the energy counter ring and the DVFS
-  sequencer reading the limit controller's held targets) have not had an independent review of
-  their own.
 - The limit stage ends a run only when a step or antilog response is missing at the boundary. A
   lost response to an earlier item of the run would go unseen, and the run would post on time with
   a stale working word. The LNS unit has no drop path, so either needs a fault of that unit.
@@ -215,6 +214,16 @@ Each line below is a missed target or a known weakness.
   of a faulted cluster to the safe ratio under any committed table is tested, not proved.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
+- The interrupt scoreboard models the fast-path, DVFS and telemetry sources only. The power and
+  limit sources (`LNS_OVERFLOW`, `LIMIT_EXCEEDED` and the overrun bits) are checked by directed
+  tests, and the soak compares the `irq` pin only while every enabled source is modelled.
+- Some rules are checked in the unit benches only, because a top-level test cannot reach them in
+  its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
+  saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
+  the antilog converter, and the overrun and abort rules of the power and limit stages.
+- The mutant runner has no baseline run of the unchanged tree, so a test that failed for another
+  reason would count as a kill. `make test` fails on any such test, and `dv/known_failures.txt` is
+  empty.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The X check of `make gate` runs with reset settings only, and its testbench repeats the port

@@ -125,44 +125,49 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering, request bounds across timeout changes and the table hold during a lower or a frequency raise, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.6%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
-| Cover points hit | all | 8 of 8 | `make coverage` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
+| Cover points hit | all | 9 of 9 | `make coverage` |
 | Deliberate one-line faults of the mutant table (34 rows) killed, proved equivalent or waived | at most 2 waived | 30 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Whole block, cells (flops) | 40,000 | 42,460 (11,020) | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 626.2 ps, 958.1 ps | `make synth` |
+| Whole block, cells (flops) | 40,000 | 42,848 (11,026) | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 639.2 ps, 959.7 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 | Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
+| Layout after global routing, cells and utilization | | 53,283, 46.2% | `make pnr`, stopped |
+| Worst setup and hold slack after global routing, over both corners | 0 ps | +122.2 ps, +12.6 ps | `make pnr`, stopped |
+| Router DRC violations after detailed routing | 0 | DRC_FIGURE | `make pnr`, stopped |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
 clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
-results are given under known issues.
+figures come from a run of `make pnr` on this tree before the window exponent and zero dividend
+fixes, which was stopped in detailed routing (see known issues), so it gives no slack with
+extracted wires and no routed area.
 
 The cells and flops per unit from the hierarchical run of `make synth-units` are listed below
-against the unit guidance. This run keeps the unit boundaries, so it counts about 3,400 cells more
+against the unit guidance. This run keeps the unit boundaries, so it counts about 3,700 cells more
 than the flat run of record.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|
-| Register block, APB4 slave | 5,178 | 2,189 | 4,900 |
+| Register block, APB4 slave | 5,179 | 2,189 | 4,900 |
 | Margin aggregator | 2,474 | 417 | 2,400 |
 | Droop response sequencer | 927 | 168 | 1,000 |
-| Activity accumulator | 12,357 | 2,969 | 12,300 |
+| Activity accumulator | 12,442 | 2,969 | 12,300 |
 | Log and antilog converters | 2,312 | 147 | 2,400 |
-| LNS arithmetic unit | 4,794 | 271 | 4,800 |
-| Power model sequencer | 3,784 | 1,628 | 2,800 |
-| Limit controller | 5,208 | 736 | 4,200 |
-| DVFS sequencer | 2,702 | 489 | 3,200 |
+| LNS arithmetic unit | 4,789 | 271 | 4,800 |
+| Power model sequencer | 3,901 | 1,634 | 2,800 |
+| Limit controller | 5,262 | 736 | 4,200 |
+| DVFS sequencer | 2,888 | 489 | 3,200 |
 | Thermal and external throttle | 1,561 | 252 | 1,500 |
-| Telemetry | 4,179 | 1,644 | 3,300 |
-| Top and glue | 554 | 123 | 600 |
-| Total | 46,030 | 11,033 | 43,400 |
+| Telemetry | 4,213 | 1,644 | 3,300 |
+| Top and glue | 568 | 123 | 600 |
+| Total | 46,516 | 11,039 | 43,400 |
 
 ## Known issues
 
 Each line below is a missed target or a known weakness.
 
-- The block is 42,460 cells in `make synth` against the specification's limit of 40,000, so
+- The block is 42,848 cells in `make synth` against the specification's limit of 40,000, so
   `make synth` ends with an error. This is the best figure after two rounds of area work on every
   unit over its guidance. The first held less state (the power sequencer keeps per-cluster values
   only and no core powers, the limit controller one per-cluster bank with the budgets recomputed,
@@ -171,13 +176,20 @@ Each line below is a missed target or a known weakness.
   accumulator's pipeline flops and tried the area mapping script of abc, which saved 122 cells and
   was not kept. Seven units remain over their guidance (table above). Writing the accumulator's
   adders as plain RTL instead of hand-placed full adder cells costs 2,185 cells, so the cells stay.
+  The window exponent and the zero dividends of the limit item list (RV-24, RV-25, RV-29) then
+  moved the count from 42,460 to 42,848.
 - `make pnr` has not completed, so this tree is not a release, and the gate-level checks have run on
   the synthesized netlist only, without wire or cell delays. The first layout run aborted in hold
-  repair after clock tree synthesis (next item). The second, with that repair skipped, ran on logic
-  identical to this tree. After global routing it had 53,013 cells at 57.6% utilization, a worst
-  setup slack of +116.6 ps and a worst hold slack of -2.1 ps (an `event_inc` input to an activity
-  counter at the slow corner). Detailed routing had 20,533 violations after its first pass and was
-  still running when it was stopped.
+  repair after clock tree synthesis (next item). The second skipped that repair, reached a hold
+  slack of -2.1 ps after global routing at 57.6% utilization and had 20,533 router violations after
+  its first detailed routing pass when it was stopped. The later runs leave more room
+  (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) and overfix hold by 15 ps. The last ran on this tree
+  before the window exponent and zero dividend fixes, which add six flops and two operand selects.
+  It met setup and hold after global routing (table above) with 2,354 hold buffers, and detailed
+  routing left DRC_PASSES. It was stopped there to leave the machine to the test
+  run. Detailed routing converges slowly on this block, so a routed result needs a run of several
+  hours or a smaller block (the requirements allow a layout at reduced size or unit by unit past
+  40,000 cells).
 - Hold repair after clock tree synthesis aborts on the hand-placed full adder cells (OpenROAD
   ODB-1200 on the second output pin of a two-output cell), so `syn/config.mk` skips it and hold is
   repaired after global routing only.

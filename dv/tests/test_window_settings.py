@@ -332,6 +332,19 @@ class ClampedLightLoadTest(ChbTest):
         await check_clamped_runs(self, tb, checker, irq, start + LIMIT_EPOCHS, manual=False)
 
 
+async def clamped_manual(test, tb, idle_cluster=None):
+    await light_load(tb, idle_cluster)
+    irq = IrqWatch(tb)
+    settings = light_limit_settings()
+    await program(tb, settings.registers())
+    await program(tb, manual_words(MANUAL_RATIO))
+    start = await commit(tb)
+    checker = LimitChecker(tb, settings, test.logger)
+    for epoch in range(start, start + LIMIT_EPOCHS + 2):
+        checker.flag(epoch, manual=True)
+    await check_clamped_runs(test, tb, checker, irq, start + LIMIT_EPOCHS, manual=True)
+
+
 @test()
 class ClampedManualTest(ChbTest):
     """Manual mode with the controller enabled keeps LNS_STATUS clear and irq low."""
@@ -339,16 +352,7 @@ class ClampedManualTest(ChbTest):
     WATCHDOG_CYCLES = (LIMIT_EPOCHS + 16) * 320
 
     async def body(self, tb):
-        await light_load(tb)
-        irq = IrqWatch(tb)
-        settings = light_limit_settings()
-        await program(tb, settings.registers())
-        await program(tb, manual_words(MANUAL_RATIO))
-        start = await commit(tb)
-        checker = LimitChecker(tb, settings, self.logger)
-        for epoch in range(start, start + LIMIT_EPOCHS + 2):
-            checker.flag(epoch, manual=True)
-        await check_clamped_runs(self, tb, checker, irq, start + LIMIT_EPOCHS, manual=True)
+        await clamped_manual(self, tb)
 
 
 @test()
@@ -358,13 +362,4 @@ class ClampedManualIdleClusterTest(ChbTest):
     WATCHDOG_CYCLES = (LIMIT_EPOCHS + 16) * 320
 
     async def body(self, tb):
-        await light_load(tb, idle_cluster=IDLE_CLUSTER)
-        irq = IrqWatch(tb)
-        settings = light_limit_settings()
-        await program(tb, settings.registers())
-        await program(tb, manual_words(MANUAL_RATIO))
-        start = await commit(tb)
-        checker = LimitChecker(tb, settings, self.logger)
-        for epoch in range(start, start + LIMIT_EPOCHS + 2):
-            checker.flag(epoch, manual=True)
-        await check_clamped_runs(self, tb, checker, irq, start + LIMIT_EPOCHS, manual=True)
+        await clamped_manual(self, tb, idle_cluster=IDLE_CLUSTER)

@@ -133,15 +133,17 @@ The figures below were measured on this tree. Each names the make target that pr
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 | Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
-| Layout after global routing, cells and utilization | | 53,283, 46.2% | `make pnr`, stopped |
-| Worst setup and hold slack after global routing, over both corners | 0 ps | +122.2 ps, +12.6 ps | `make pnr`, stopped |
-| Router DRC violations after detailed routing | 0 | DRC_FIGURE | `make pnr`, stopped |
+| Routed block, standard cells, cell area, utilization | | 53,283, 8,489 um^2, 46.2% | `make pnr` |
+| Router DRC violations, wire length | 0 | 0, 319,551 um | `make pnr` |
+| Worst setup slack after routing, slow and fast corner | 0 ps | 193.7 ps, 760.3 ps | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | 0 ps | 35.1 ps, 14.1 ps | `make pnr` |
+| Routed netlist of the same run, X check and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
 clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
-figures come from a run of `make pnr` on this tree before the window exponent and zero dividend
-fixes, which was stopped in detailed routing (see known issues), so it gives no slack with
-extracted wires and no routed area.
+figures come from `make pnr` on this tree before the window exponent and zero dividend fixes (see
+known issues). Its slack is timed with the extracted wires and the built clock tree, and its cell
+count includes 2,354 hold buffers and the tap cells.
 
 The cells and flops per unit from the hierarchical run of `make synth-units` are listed below
 against the unit guidance. This run keeps the unit boundaries, so it counts about 3,700 cells more
@@ -178,18 +180,14 @@ Each line below is a missed target or a known weakness.
   adders as plain RTL instead of hand-placed full adder cells costs 2,185 cells, so the cells stay.
   The window exponent and the zero dividends of the limit item list (RV-24, RV-25, RV-29) then
   moved the count from 42,460 to 42,848.
-- `make pnr` has not completed, so this tree is not a release, and the gate-level checks have run on
-  the synthesized netlist only, without wire or cell delays. The first layout run aborted in hold
-  repair after clock tree synthesis (next item). The second skipped that repair, reached a hold
-  slack of -2.1 ps after global routing at 57.6% utilization and had 20,533 router violations after
-  its first detailed routing pass when it was stopped. The later runs leave more room
-  (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) and overfix hold by 15 ps. The last ran on this tree
-  before the window exponent and zero dividend fixes, which add six flops and two operand selects.
-  It met setup and hold after global routing (table above) with 2,354 hold buffers, and detailed
-  routing left DRC_PASSES. It was stopped there to leave the machine to the test
-  run. Detailed routing converges slowly on this block, so a routed result needs a run of several
-  hours or a smaller block (the requirements allow a layout at reduced size or unit by unit past
-  40,000 cells).
+- `make pnr` passed on this tree before the window exponent and zero dividend fixes (RV-24, RV-25
+  and RV-29 in `doc/design_review.rst`), which add six flops and two operand selects, and has not
+  run on this tree. This tree is therefore not called a release. It passes `make synth` timing
+  with 639 ps of setup slack and `make gate` on its synthesized netlist. The routed run took 2.6
+  hours, 1.8 of them in detailed routing (19,205 violations after the first pass and 0 after
+  the last), on a machine also running tests. It skips hold repair after clock tree synthesis (next
+  item), leaves room for the hold buffers (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) and
+  overfixes hold by 15 ps.
 - Hold repair after clock tree synthesis aborts on the hand-placed full adder cells (OpenROAD
   ODB-1200 on the second output pin of a two-output cell), so `syn/config.mk` skips it and hold is
   repaired after global routing only.

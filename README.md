@@ -63,8 +63,8 @@ flow.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. On a clean clone with an empty home folder it took 14 minutes on an 8-core machine (lint
-9 s, test 315 s, elab 4 s, coverage 1 s, formal 237 s, mutants 268 s, the rest installing the
+target. On a clean clone with an empty home folder it took 19 minutes on an 8-core machine (lint
+12 s, test 641 s, elab 4 s, coverage 1 s, formal 268 s, mutants 212 s, the rest installing the
 Python packages). The top-level
 tests run at simulator seed 1, and the reset and register tests run again at seed 5
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
@@ -127,7 +127,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
 | Cover points hit | all | 9 of 9 | `make coverage` |
-| Deliberate one-line faults of the mutant table (34 rows) killed, proved equivalent or waived | at most 2 waived | 30 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Deliberate one-line faults of the mutant table (37 rows) killed, proved equivalent or waived | at most 2 waived | 32 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Whole block, cells (flops) | 40,000 | 42,848 (11,026) | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 639.2 ps, 959.7 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |

@@ -105,7 +105,8 @@ The cover points below are written as `cover property` in the assertion section 
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target that printed it.
+The figures below were measured on this tree, except the layout rows at the end (see below the
+table). Each names the make target that printed it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -119,8 +120,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Limit stage finish cycle | before 319 | 266 | `make top-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
-| Average against a constant power at alpha 1/32 | 0.3% | 0.068% | `make top-epoch` |
-| Model power against plant power at ratios 20 and 32 | | -0.01%, +0.05% | `make top-control` |
+| Average against a constant power at alpha 1/32 | 0.3% | 0.063% | `make top-epoch` |
+| Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering, request bounds across timeout changes and the table hold during a lower or a frequency raise, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |

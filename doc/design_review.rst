@@ -120,7 +120,7 @@ following table gives each finding with the test or run that covers it.
      - Saturating energy counters stop after about 80 days at 40 W per cluster.
      - medium
      - Energy counters wrap.
-     - Not built. Telemetry and its energy counters are not yet part of the block.
+     - ``test_telemetry.test_energy_wrap`` (unit)
 
 Second review
 =============

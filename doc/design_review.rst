@@ -10,8 +10,7 @@ Findings
 The plan was worked through independently of its writing, before any RTL existed, using concrete
 cases (operations meeting on one state, limits, errors and resets in mid-operation) and recomputed
 budgets. Every finding below was shown with a failing case, and the plan was fixed before its RTL
-was written. The
-following table gives each finding with the test or run that covers it.
+was written. The following table gives each finding with the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +27,8 @@ following table gives each finding with the test or run that covers it.
        r1 = 0 bypass never fires.
      - high
      - r1 is r rounded toward zero to a multiple of 1/32, so r2 lies in (-1/32, 0].
-     - ``test_lns_unit.test_db_exhaustive`` and ``test_lns_unit.test_directed`` (r = -307/1024 and the other edges), ``make bench-lns``
+     - ``test_lns_unit.test_db_exhaustive`` and ``test_lns_unit.test_directed`` (r = -307/1024
+       and the other edges), ``make bench-lns``
    * - DR-02
      - An emergency code present for one cycle. The output took the force for one edge, but the
        droop level loaded 7 one edge later through a registered event, so the port ran 7, 0, 7 and
@@ -36,7 +36,8 @@ following table gives each finding with the test or run that covers it.
      - high
      - The droop level loads 7 from the same comparator outputs on the same edge as the output
        register.
-     - ``test_fast_path.EmergencyPulses`` on every channel, ``make top-control``, and the droop proof of ``make formal``
+     - ``test_fast_path.EmergencyPulses`` on every channel, ``make top-control``, and the emergency
+       latency proof ``fastpath:prove`` of ``make formal``
    * - DR-03
      - External throttle at level 6 released, or thermal critical cleared. The port code was the
        maximum of the sources, so all 32 cores fell 6/8 in one cycle, eight clusters stepping in
@@ -44,7 +45,8 @@ following table gives each finding with the test or run that covers it.
      - high
      - Every throttle source is a level request into the droop sequencer, which alone releases, one
        step per slot. The invariant is stated on the ports.
-     - ``test_fast_path.ReleaseEachSource``, ``make top-control``, and the release proof of ``make formal``
+     - ``test_fast_path.ReleaseEachSource``, ``make top-control``, and the release rule proof
+       ``fastpath:prove`` of ``make formal``
    * - DR-04
      - The activity count of a 1 us window already scales with f, and the model multiplied by the
        ratio again. From ratio 30 to 24 the modelled power dropped to 0.64 while real power fell to
@@ -81,7 +83,8 @@ following table gives each finding with the test or run that covers it.
      - high
      - Four-phase handshake, a drain wait for the acknowledge low before a retry, and after a
        timeout the rail is taken to be anywhere between the old and the new point.
-     - ``test_dvfs.RegulatorLateDoubleAfterReset`` and ``test_dvfs.TimeoutRetryFault``, ``make top-control``
+     - ``test_dvfs.RegulatorLateDoubleAfterReset`` and ``test_dvfs.TimeoutRetryFault``,
+       ``make top-control``
    * - DR-09
      - Firmware raised an operating point's voltage while a raise to that ratio was in flight, and
        the frequency request then broke the ordering against the active table.
@@ -95,27 +98,28 @@ following table gives each finding with the test or run that covers it.
      - medium
      - Budgets rebuilt to 36,500 cells with 3,500 in reserve, and a unit is redesigned when its
        overrun exceeds what is left of the reserve.
-     - ``make synth``, cells per unit in the README. The budgets are missed (known issue).
+     - ``make synth-units``, cells per unit in the README. The budgets are missed (README, known
+       issues).
    * - DR-11
      - 256 event counters of 12 bits with a 96-bit read mux and engine came to 13k to 17k cells
        against a budget of 10,000.
      - high
      - The engine visits each core every 32 cycles, so counters are 8 bits with 24-bit partial
        sums, and rarely loaded banks use clock gates.
-     - ``make synth``. The accumulator misses its budget (known issue).
+     - ``make synth-units``. The accumulator misses its budget (README, known issues).
    * - DR-12
      - Full duplicate shadow copies, 41-bit droop log entries and the operand store came to about
        49k to 51k cells. A 41-bit entry also cannot be read through one 32-bit register.
      - high
      - Clock-gated register banks instead of a hold mux per bit, a trimmed settings list, and 32-bit
        droop log entries.
-     - ``make synth``. The block misses 40,000 cells (known issue).
+     - ``make synth``. The block misses 40,000 cells (README, known issues).
    * - DR-13
      - Averaging in the 10-bit fraction loses updates below half an ulp, which leaves an error floor
        of 1.1% at alpha = 1/32 and up to 2.7% where sb misrounds.
      - medium
      - The averages carry 6 extra fraction bits through MUL and ADD.
-     - ``test_limit.LimitAverageTest`` and ``test_limit_ctrl.test_average_converges``
+     - ``test_limit.LimitAverageTest`` and ``test_limit_ctrl.test_average_converges`` (unit)
    * - DR-14
      - Saturating energy counters stop after about 80 days at 40 W per cluster.
      - medium
@@ -126,7 +130,8 @@ Second review
 =============
 
 A second reading of the plan against the requirements found the cases below. Each held for the
-plan as written and the plan was changed as shown.
+plan as written, and the plan was changed as shown. The following table gives each finding with
+the test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +150,8 @@ plan as written and the plan was changed as shown.
      - The pool may go negative. A cluster over its share that cannot go lower (minimum frequency or
        manual mode) adds its excess as a negative amount, which the unclamped clusters absorb by
        weight.
-     - ``test_closed_loop.ClosedLoopPoolTest``, ``test_closed_loop.ClosedLoopPoolCappedTest`` and ``test_limit_ctrl.test_pool_overdrawn_cluster``
+     - ``test_closed_loop.ClosedLoopPoolTest``, ``test_closed_loop.ClosedLoopPoolCappedTest`` and
+       ``test_limit_ctrl.test_pool_overdrawn_cluster`` (unit)
    * - R2-2
      - Firmware writes the leakage offset, a boundary passes, then it writes the temperature
        coefficient. For an epoch the model uses the new offset with the old coefficient and computes
@@ -181,8 +187,9 @@ Review of the revised plan
 
 The plan was revised to bring the block under its cell limit and to add telemetry (flat
 synthesis, a smaller power model store, a negative pool, the DVFS timebase and stuck acknowledge,
-thermal fraction bits, telemetry and the commit bit). A reader with no part in the revision worked
-cases through it. The following table gives each finding with the test that covers it.
+thermal fraction bits, telemetry and the commit bit). Cases were worked through the revised plan
+independently of the revision. The following table gives each finding with the test that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -200,14 +207,17 @@ cases through it. The following table gives each finding with the test that cove
      - high
      - A cluster whose budget after the split is zero or negative goes to its minimum frequency
        without the law. The design already did this, and the tests below confirm it.
-     - ``test_limit_ctrl.test_negative_budget_to_minimum``, ``test_limit_ctrl.test_zero_budget_to_minimum``, ``test_closed_loop.ClosedLoopNegativeBudgetTest``, ``test_limit.LimitZeroBudgetTest``
+     - ``test_limit_ctrl.test_negative_budget_to_minimum`` and
+       ``test_limit_ctrl.test_zero_budget_to_minimum`` (unit),
+       ``test_closed_loop.ClosedLoopNegativeBudgetTest``, ``test_limit.LimitZeroBudgetTest``
    * - DR-16
      - A published set of cluster powers overwritten mid-stage would let the limit stage mix two
        epochs (the pool from 10 W, the law from 25 W), depending on arbitration gaps.
      - medium
      - Cluster and die powers are published together at the boundary and hold for the next epoch.
        The reworked power sequencer keeps this, and an assertion checks it.
-     - ``test_publish.PublishedPowersHoldTest`` and the assertion ``a_powers_change_at_boundary`` of ``chb_top`` in every top-level test
+     - ``test_publish.PublishedPowersHoldTest`` and the assertion ``a_powers_change_at_boundary``
+       of ``chb_top`` in every top-level test
    * - DR-17
      - All 8 clusters end a droop in cycle t and restart in cycle t + 4. Clusters 4 to 7 lose their
        waiting records in one cycle, and a drop counter that adds 1 loses three events without
@@ -215,27 +225,30 @@ cases through it. The following table gives each finding with the test that cove
      - medium
      - The aggregator reports the number of records it loses in each cycle (``rec_lost_o``), and the
        drop counter adds it together with the record refused by a full log.
-     - ``test_telemetry.LogRestartInHandOver``, ``test_telemetry.LogDropInterrupt``, ``test_margin_agg.test_restart_loses_waiting_records``, ``test_margin_agg.test_restart_offsets``, ``test_telemetry.test_lost_records`` (unit)
+     - ``test_telemetry.LogRestartInHandOver``, ``test_telemetry.LogDropInterrupt``,
+       ``test_margin_agg.test_restart_loses_waiting_records``,
+       ``test_margin_agg.test_restart_offsets`` and ``test_telemetry.test_lost_records`` (unit)
    * - DR-18
      - Thermal filter with 7 fraction bits at k = 7 and a steady code at the critical threshold
        (900). y stalls at 899.008, rounds to 899, and critical never sets.
      - medium
      - Rising filter steps are rounded up and falling steps rounded down, so y reaches a steady
        input exactly for every k.
-     - ``test_thermal.test_steady_at_set_thresholds`` (unit), ``test_fast_path.ThermalSteadyEveryShift``
+     - ``test_thermal.test_steady_at_set_thresholds`` (unit),
+       ``test_fast_path.ThermalSteadyEveryShift``
    * - DR-19
      - Cluster 2 lowers its rail from 120 to 100 for ratio 30 while a commit raises ratio 30's need
        to 110. The request in flight cannot be withdrawn, and ratio 30 runs below its table voltage.
      - medium
      - While a commit is pending no voltage lower starts, and the commit waits for the first
        boundary with no lower in flight.
-     - ``test_dvfs.OpTableCommitDuringLower`` and the DVFS unit bench
+     - ``test_dvfs.OpTableCommitDuringLower``, ``test_dvfs.test_commit_during_lower`` (unit)
 
 Review of the telemetry specification
 =====================================
 
-The telemetry section and the register block rules it depends on were read by a reviewer with no
-part in them, who had only the requirements and the specification. The following table gives each
+The telemetry section and the register block rules it depends on were read independently of
+their writing, with only the requirements and the specification. The following table gives each
 finding with the test that covers it.
 
 .. list-table::
@@ -273,14 +286,15 @@ finding with the test that covers it.
        did not define.
      - medium
      - ``rec_lost_o`` is specified with the aggregator, counted in the start cycle of the new event.
-     - ``test_margin_agg.test_restart_offsets``
+     - ``test_margin_agg.test_restart_offsets`` (unit)
    * - RV-5
      - A pop whose access phase is stretched across a reset would remove an entry from a log that
        reset had emptied, and the count would underflow.
      - medium
      - A transfer whose setup phase falls in reset, or that is in progress when reset is asserted,
        completes with PSLVERR and has no effect.
-     - ``test_reset.TransferAcrossReset``, ``test_reset.FirstCycleOutOfReset``, ``test_regs.test_pready_after_reset`` (unit)
+     - ``test_reset.TransferAcrossReset``, ``test_reset.FirstCycleOutOfReset``,
+       ``test_regs.test_pready_after_reset`` (unit)
    * - RV-6
      - The update cycle of an energy counter was not given, so a read meeting the update could not
        be placed.
@@ -292,7 +306,7 @@ finding with the test that covers it.
      - A negative published power had no stated energy outcome.
      - low
      - The sign is not used, so the magnitude is added.
-     - None. A negative power needs a misprogrammed model, and no test sets one.
+     - ``test_spec_dvfs.EnergyOfNegativePower``, ``make top-spec``
    * - RV-8
      - A record meeting a full log in the setup phase of a pop could be read as dropped or as
        written.
@@ -305,10 +319,11 @@ Review of the area changes
 
 The changes made for area after the revised plan (the energy counter ring, the DVFS sequencer
 reading the limit controller's held targets, the DVFS tick timebase and commit hold, the recomputed
-budgets and the per-cluster power store) were read by a reviewer with no part in them, after their
+budgets and the per-cluster power store) were read independently of their writing, after their
 RTL was written, with only the requirements and the specification. RV-15 was a gap in the
 specification only, and the design already resets that state. The fixes of the other findings were
-specified first and reviewed before their RTL (next section).
+specified first and reviewed before their RTL (next section). The following table gives each
+finding with the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -387,9 +402,10 @@ specified first and reviewed before their RTL (next section).
 Review of the commit and overrun fixes
 ======================================
 
-The specification of the fixes for RV-9 to RV-16 was read by a reviewer with no part in it, before
-its RTL was written, with only the requirements and the specification. Every finding below was
-fixed in the specification and then in the RTL.
+The specification of the fixes for RV-9 to RV-16 was read independently of its writing, before
+its RTL was written, with only the requirements and the specification. Every finding was fixed in
+the specification and then in the RTL. The following table gives each finding with the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -409,8 +425,8 @@ fixed in the specification and then in the RTL.
      - medium
      - A frequency lower and its retry need no check of the rail, because a lower only adds
        margin. The first ordering invariant covers raises only.
-     - ``test_dvfs.test_fault_falls_after_commit``, ``test_dvfs.test_fault_lower_retry_after_commit``
-       (unit)
+     - ``test_dvfs.test_fault_falls_after_commit``,
+       ``test_dvfs.test_fault_lower_retry_after_commit`` (unit)
    * - RV-18
      - ``CTRL.COMMIT`` read 1 until the table commit, so firmware that waits for it before the next
        group waited up to about 93 epochs for a limit change.
@@ -454,10 +470,11 @@ Review of the remaining area changes
 ====================================
 
 Three area changes had not been read on their own: the computation settings shared by all
-clusters, the activity accumulator's partial-sum ring and the flops that store a complement. A
-reviewer with no part in them read them with only the requirements and the specification, after
-their RTL was written. The fixes of RV-24 to RV-28 were specified first and read again by a
-second reviewer before their RTL (next section).
+clusters, the activity accumulator's partial-sum ring and the flops that store a complement. They
+were read independently of their writing, with only the requirements and the specification, after
+their RTL was written. The fixes of RV-24 to RV-28 were specified first and read again
+independently before their RTL (next section). The following table gives each finding with the
+test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -517,10 +534,11 @@ second reviewer before their RTL (next section).
 Review of the window exponent and zero dividend fixes
 =====================================================
 
-The specification of the fixes for RV-24 to RV-28 was read by a second reviewer with no part in
-it, before its RTL was written, with only the requirements and the specification. The reviewer
-recomputed the acceptance cycle of every limit item and found the 10-cycle rule held at every LNS
-latency from 1 to 8. Every finding below was fixed in the specification and then in the RTL.
+The specification of the fixes for RV-24 to RV-28 was read a second time independently of its
+writing, before its RTL was written, with only the requirements and the specification. The
+acceptance cycle of every limit item was recomputed, and the 10-cycle rule held at every LNS
+latency from 1 to 8. Every finding was fixed in the specification and then in the RTL. The
+following table gives each finding with the test or run that covers it.
 
 .. list-table::
    :header-rows: 1

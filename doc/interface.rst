@@ -22,9 +22,9 @@ and moves each cluster's frequency target. The DVFS sequencer carries the target
 voltage regulators and PLLs in a safe order. Telemetry adds each cluster's power to its energy
 counter every epoch and keeps a log of droop events for firmware.
 
-All power arithmetic uses one 17-bit logarithmic number format and one shared pipelined LNS
-arithmetic unit. The power model and the limit controller are two stages of a software pipeline
-that share this unit.
+All power arithmetic uses one 16-bit logarithmic number format (a sign and a Q5.10 log), held with a
+zero flag as a 17-bit word, and one shared pipelined LNS arithmetic unit. The power model and the
+limit controller are two stages of a software pipeline that share this unit.
 
 The following figure shows the units and their main connections.
 
@@ -218,8 +218,8 @@ Data formats
 LNS word
 --------
 
-Power and every other quantity of the power arithmetic is held as one 17-bit LNS word. The fields
-are listed in the following table.
+Power and every other quantity of the power arithmetic is held as one 17-bit LNS word, the 16-bit
+format with a zero flag. The fields are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +289,8 @@ Shared resources
 ================
 
 The two computation stages share the LNS unit, and the limit stage shares the antilog converter with
-telemetry. The outcome of a meeting on each is given in the following table.
+telemetry. The outcome when both clients request a resource in one cycle is given in the
+following table.
 
 .. list-table::
    :header-rows: 1

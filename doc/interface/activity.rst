@@ -93,8 +93,8 @@ Reset
 ~~~~~
 
 Reset clears the output valid and the pipeline. Increments presented during reset are discarded,
-so window 0 of core ``c`` contains the increments of epoch cycles 0 to ``287 + c`` of epoch 0 only. ``sum_valid_o`` stays low until epoch cycle 291 of
-epoch 0.
+so window 0 of core ``c`` contains the increments of epoch cycles 0 to ``287 + c`` of epoch 0
+only. ``sum_valid_o`` stays low until epoch cycle 291 of epoch 0.
 
 Counter range
 ~~~~~~~~~~~~~

@@ -129,8 +129,9 @@ Accuracy
 An error is counted in ulp of the result, and a result is correctly rounded when it equals the ideal
 value rounded to the nearest multiple of the ulp. The log converter was run on all 2^24 values at
 exponent -12 and on 3,072 random values plus range edges at every exponent. The antilog converter
-was run on every log of both signs. Every miss is written to a list by the testbench. The measured
-accuracy of both converters against NumPy float64 is listed in the following table.
+was run on every log of both signs (65,536 results). Every miss is written to a list by the
+testbench. The accuracy of both converters against NumPy float64, as measured by
+``make bench-conv``, is listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -151,7 +152,7 @@ accuracy of both converters against NumPy float64 is listed in the following tab
      - 96.21%
      - < 1 ulp, >= 85%
      - 3,060
-   * - Antilog, all 32,768 logs
+   * - Antilog, all 32,768 logs, both signs
      - 0.771
      - 93.92%
      - < 1 ulp, >= 85%

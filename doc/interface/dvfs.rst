@@ -222,16 +222,16 @@ sets retry. A timeout with retry already set clears it and faults the cluster. T
 wait follows in both cases.
 
 A drain wait that expires with the acknowledge still high faults the cluster and sets stuck, clears
-retry and ends the wait, so the next visit starts a new drain wait. ``status_o.stuck[c]`` makes the droop
-sequencer request level 7 for the cluster.
+retry and ends the wait, so the next visit starts a new drain wait. ``status_o.stuck[c]`` makes the
+droop sequencer request level 7 for the cluster.
 
 Faults
 ~~~~~~
 
-A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage request.
-It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its voltage
-and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in cycle t + 1 when
-the fault flag of any cluster rises on edge t.
+A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage
+request. It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its
+voltage and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in
+cycle t + 1 when the fault flag of any cluster rises on edge t.
 
 A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster, or applied at once when
 it comes in a visit cycle. The visit clears fault and stuck before anything else, and events of the

@@ -579,3 +579,8 @@ The testbench must cover the runs with a zero divisor listed in the following ta
      - Every cluster clamped, ``r`` the zero word, item 60 + c of the idle cluster presenting
        the zero word as both operands, every ``log_f_c`` clamped without a step, ``LNS_STATUS``
        0 and ``irq`` low in every run
+
+The three cases are ``test_window_settings.ClampedLightLoadTest``, ``ClampedManualTest`` and
+``ClampedManualIdleClusterTest`` of ``make top-spec``. The unit testbench covers the same
+dividends in ``test_limit_ctrl.test_every_cluster_clamped`` and
+``test_limit_ctrl.test_zero_cluster_power``.

@@ -231,11 +231,11 @@ difference of close values must not rely on ``res_ext``.
 Saturation
 ~~~~~~~~~~
 
-Every operation forms an exact or rounded result log, and one saturation rule then applies. A log above
-``LNS_LOG_MAX`` (16383/1024) gives log = ``LNS_LOG_MAX`` with overflow set, and ``res_ext`` = 63
-when the extended fraction applies. A log below ``LNS_LOG_MIN`` (-16) gives a zero result with
-underflow set. The flags are never set together. A zero operand sets no flag, except a zero
-divisor with a non-zero dividend.
+Every operation forms an exact or rounded result log, and one saturation rule then applies. A log
+above ``LNS_LOG_MAX`` (16383/1024) gives log = ``LNS_LOG_MAX`` with overflow set, and
+``res_ext`` = 63 when the extended fraction applies. A log below ``LNS_LOG_MIN`` (-16) gives a
+zero result with underflow set. The flags are never set together. A zero operand sets no flag,
+except a zero divisor with a non-zero dividend.
 
 Pipeline
 ~~~~~~~~
@@ -266,8 +266,9 @@ Results
 The accuracy of sb and db was measured through ADD and SUB with one operand swept over every Q5.10
 value of r from 0 to -12800/1024, past the essential-zero point, against a float64 reference. A
 result is correctly rounded when it equals the float64 value rounded to nearest. The extended
-fraction was measured in the same way on every Q5.16 value of r over the same range (the unit
-testbench repeats this on every eleventh value). The results are listed in the following table.
+fraction was measured in the same way on every eleventh Q5.16 value of r over the same range, and
+its errors are given in units of 2^-16. The results of ``make bench-lns`` are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -292,15 +293,15 @@ testbench repeats this on every eleventh value). The results are listed in the f
      - 96.88%
      - 400
    * - sb (Q5.16)
-     - 819,200
-     - 12.1 ulp
-     - 2.11 ulp
+     - 74,473
+     - 11.9 x 2^-16
+     - 2.11 x 2^-16
      -
      -
    * - db (Q5.16)
-     - 819,199
-     - 14.0 ulp
-     - 2.20 ulp
+     - 74,473
+     - 13.8 x 2^-16
+     - 2.20 x 2^-16
      -
      -
 

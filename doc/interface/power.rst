@@ -387,8 +387,12 @@ every case, every core runs at the same steady activity, no activity sum saturat
    * - ``ACT_EXPONENT`` alone raised by 1
      - The log requests of window n all carry the old exponent, including those of cores 29 to 31
        in cycles 1 to 3 of epoch n + 1 (their sums arrive in cycles 0 to 2), and those of window
-       n + 1 all carry the new one. With
-       ``LEAK_A`` zero, every published power doubles on the boundary that ends epoch n + 2 and
-       changes on no other boundary.
+       n + 1 all carry the new one. With ``LEAK_A`` zero, every published power doubles on the
+       boundary that ends epoch n + 2 and changes on no other boundary.
    * - Commits of ``ACT_EXPONENT`` on two consecutive boundaries
      - Each window is converted with the value active in the epoch in which it closes
+
+The three cases are ``test_window_settings.WindowRecalibrationTest``, ``WindowExponentStepTest``
+and ``WindowExponentTwoCommitsTest`` of ``make top-spec``, and the unit testbench covers the last
+two in ``test_power_seq.test_act_exponent_commit_on_boundary`` and
+``test_power_seq.test_act_exponent_consecutive_commits``.

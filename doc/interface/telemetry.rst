@@ -17,20 +17,20 @@ published word is not used, so a negative word, which only a misprogrammed power
 adds its magnitude. One epoch adds less than 2^32. The counters wrap modulo 2^64 and are cleared
 only by reset. One adder serves all eight counters.
 
-The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``.
-Telemetry presents the antilog requests of clusters 0 to 7 in cluster order from cycle 0 of the
-epoch on the low-priority port of the antilog arbiter. A request that is not accepted because
-the limit stage holds the converter is presented again in the next cycle. The response of a
-request accepted in cycle ``a`` arrives in cycle ``a + 2``, and counter ``n`` is updated on the edge
-that ends cycle ``a + 3``. All 64 bits change on that edge. The adder takes the low 32 bits in the
-response cycle and the carry into the high 32 bits in the cycle after it, because a 64-bit add does
-not fit one cycle at the slow corner. When the limit stage leaves the converter free, counter ``n``
-is updated on the edge that ends cycle ``n + 3``, so every counter has its new value from cycle 11.
-This is always the case at the top level, because the limit stage presents its antilog requests
-only from about cycle 153 to the end of the epoch and never in cycles 0 to 10. The unit does not
-rely on it. A refused request delays the updates that follow it, and the limit stage uses the
-converter in at most eight cycles of an epoch, so every counter is still updated within the epoch. Until the power model first publishes, the
-published powers are the zero word and add nothing.
+The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``. Telemetry
+presents the antilog requests of clusters 0 to 7 in cluster order from cycle 0 of the epoch on the
+low-priority port of the antilog arbiter. A request that is not accepted because the limit stage
+holds the converter is presented again in the next cycle. The response of a request accepted in
+cycle ``a`` arrives in cycle ``a + 2``, and counter ``n`` is updated on the edge that ends cycle
+``a + 3``. All 64 bits change on that edge. The adder takes the low 32 bits in the response cycle
+and the carry into the high 32 bits in the cycle after it, because a 64-bit add does not fit one
+cycle at the slow corner. When the limit stage leaves the converter free, counter ``n`` is updated
+on the edge that ends cycle ``n + 3``, so every counter has its new value from cycle 11. This is
+always the case at the top level, because the limit stage presents its antilog requests only from
+about cycle 153 to the end of the epoch and never in cycles 0 to 10. The unit does not rely on it. A
+refused request delays the updates that follow it, and the limit stage uses the converter in at most
+eight cycles of an epoch, so every counter is still updated within the epoch. Until the power model
+first publishes, the published powers are the zero word and add nothing.
 
 Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY``. The converter
 returns responses in request order, so the responses of an epoch belong to clusters 0 to 7 in
@@ -45,9 +45,9 @@ Both words of a low-then-high pair therefore come from one value of the counter,
 counter is updated between the two reads. A read of the low word of another counter between the
 two reads replaces the holding register. The holding register resets to 0.
 
-The holding register is loaded on the edge that ends the setup phase of the low-word read, which
-is the edge on which the APB slave samples the low word. A read of
-``ENERGY_HIn`` in the setup phase of the next transfer therefore already sees the new high word.
+The holding register is loaded on the edge that ends the setup phase of the low-word read, which is
+the edge on which the APB slave samples the low word. A read of ``ENERGY_HIn`` in the setup phase of
+the next transfer therefore already sees the new high word.
 
 Droop log
 ~~~~~~~~~
@@ -96,11 +96,12 @@ Lost records
 
 ``DROOP_LOG_DROPS`` is a 16-bit counter that saturates at 0xFFFF. On the edge that ends each cycle
 it adds the number of records lost in that cycle, which is the aggregator's lost-record count
-``rec_lost_o`` (telemetry input ``rec_lost_i``, 4 bits) plus 1 for a record dropped by a full log. Several records can be lost in one cycle,
-because a full log and up to eight clusters restarting their events during the hand-over can meet.
-Every droop event that ends therefore gives exactly one log entry or one count in
-``DROOP_LOG_DROPS``, until the counter saturates. A write to ``DROOP_LOG_DROPS`` clears it, and a
-clear in a cycle in which records are lost leaves the number lost in that cycle.
+``rec_lost_o`` (telemetry input ``rec_lost_i``, 4 bits) plus 1 for a record dropped by a full log.
+Several records can be lost in one cycle, because a full log and up to eight clusters restarting
+their events during the hand-over can meet. Every droop event that ends therefore gives exactly one
+log entry or one count in ``DROOP_LOG_DROPS``, until the counter saturates. A write to
+``DROOP_LOG_DROPS`` clears it, and a clear in a cycle in which records are lost leaves the number
+lost in that cycle.
 
 Interrupt sources
 ~~~~~~~~~~~~~~~~~
@@ -232,11 +233,11 @@ the log. A write with ``pstrb`` other than 1111 returns PSLVERR as everywhere in
 Collisions
 ~~~~~~~~~~
 
-The outcome wherever two requests meet on one telemetry register or on the log in one cycle is
-given in the following table.
+The outcome of two requests on one telemetry register or on the log in one cycle is given in the
+following table.
 
 =============================================== =========================================================
-Meeting in one cycle                            Outcome
+Collision in one cycle                          Outcome
 =============================================== =========================================================
 Access phase of a pop and record, log not full  Both take effect. The count is unchanged.
 Access phase of a pop and record, log full      Both take effect. Nothing is dropped.
@@ -258,12 +259,11 @@ Write of ``DROOP_LOG_LEVEL`` and a record       The new level applies from the n
 Reset
 ~~~~~
 
-Reset clears every energy counter, the counter ring position, the antilog request and adder
-stages, the holding register, the log pointers and count
-and the drop counter, and loads ``DROOP_LOG_LEVEL`` with 16. The contents of the log storage are not reset and
-are never visible, because an empty log returns 0. A transfer whose access phase falls in the
-first cycle out of reset spans reset and has no effect, and no record is taken before the first
-cycle out of reset.
+Reset clears every energy counter, the counter ring position, the antilog request and adder stages,
+the holding register, the log pointers and count and the drop counter, and loads ``DROOP_LOG_LEVEL``
+with 16. The contents of the log storage are not reset and are never visible, because an empty log
+returns 0. A transfer whose access phase falls in the first cycle out of reset spans reset and has
+no effect, and no record is taken before the first cycle out of reset.
 
 Flops
 ~~~~~
@@ -272,12 +272,12 @@ The droop log is held in ``chb_ram_1r1w``, a flop array at this size (1,024 bits
 rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and the read port is
 an AND-OR of the rows on the decoded head pointer.
 
-The energy counters form a ring of eight 64-bit slots. Every update writes the new value into
-slot 7 and moves every other slot down by one, and after the eight updates of an epoch every
-counter is back in the slot of its cluster. The ring position is the cluster held in slot 0. The
-responses return in request order, so the responding cluster is the ring position, plus one when
-a write ends the response cycle, and no count of outstanding requests is held. The whole ring loads through one clock gate, as do the holding
-register and the drop counter, which makes 35 clock gates in all.
+The energy counters form a ring of eight 64-bit slots. Every update writes the new value into slot 7
+and moves every other slot down by one, and after the eight updates of an epoch every counter is
+back in the slot of its cluster. The ring position is the cluster held in slot 0. The responses
+return in request order, so the responding cluster is the ring position, plus one when a write ends
+the response cycle, and no count of outstanding requests is held. The whole ring loads through one
+clock gate, as do the holding register and the drop counter, which makes 35 clock gates in all.
 
 The adder reads the counter of the responding cluster from slot 0 or slot 1, and needs no other
 select. The low-word add in the response cycle reads slot 1 when the adder stage is valid, which
@@ -361,3 +361,7 @@ counter compared against the reference model.
        is not 0
      - Each read returns the counter of cluster n before or after its update, as given under
        collisions, for odd and even slots alike
+
+The three cases are ``test_telemetry.EnergyRingDifferentPowers`` and
+``test_telemetry.EnergyRingReadSweep`` of ``make top-telemetry`` and
+``test_telemetry.test_energy_split_requests`` of ``make bench-telemetry``.

@@ -232,9 +232,9 @@ Each line below is a missed target or a known weakness.
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
   the antilog converter, and the overrun and abort rules of the power and limit stages.
-- The mutant runner has no baseline run of the unchanged tree, so a test that failed for another
-  reason would count as a kill. `make test` fails on any such test, and `dv/known_failures.txt` is
-  empty.
+- The mutant runner runs each catching bench once on an unchanged copy of the tree before its
+  mutants. A test that fails there fails the run, and no mutant of that bench counts as killed.
+  `make test` fails on any such test, and `dv/known_failures.txt` is empty.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The X check of `make gate` runs with reset settings only, and its testbench repeats the port

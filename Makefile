@@ -21,7 +21,8 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
-TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-soak
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-soak \
+                 top-review
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
@@ -31,6 +32,7 @@ TOP_COMMIT    := dv/tests/test_dvfs_commit.py
 TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py \
                  dv/tests/test_window_settings.py
 TOP_SOAK      := dv/tests/test_soak.py
+TOP_REVIEW    := dv/tests/test_review_cases.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -100,6 +102,9 @@ top-spec:
 
 top-soak:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak
+
+top-review:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_REVIEW) --build $(TEST_DIR)/top_review
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

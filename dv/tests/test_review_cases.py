@@ -11,9 +11,9 @@ TICK_CYCLES  = VISIT_CYCLES << TICK_SHIFT
 # Ratio 8 + 4 i at code 40 + 5 i, so ratio 36 needs 75 and 40 needs 80
 TABLE = [(8 + 4 * index, 40 + 5 * index) for index in range(16)]
 
+BOOT_RATIO = 16
 FAULT_BIT  = 8
 STUCK_BIT  = 16
-BUSY_MASK  = 0xFF
 
 
 # ============================================================================
@@ -29,7 +29,7 @@ async def program_manual(tb, ratios, safe, drain=20, volt_timeout=40, pll_timeou
         await tb.write(f"OP_POINT{index}", (vcode << 8) | ratio)
     await tb.write("DVFS_TIMEOUT", (pll_timeout << 16) | volt_timeout)
     await tb.write("DVFS_DRAIN", drain)
-    await tb.write("DVFS_CAP_RATIO", (safe << 16) | (safe << 8) | safe)
+    await tb.write("DVFS_CAP_RATIO", (BOOT_RATIO << 16) | (BOOT_RATIO << 8) | safe)
     await set_manual_ratios(tb, ratios)
     await tb.write("DVFS_CTRL", 1)
     await tb.commit_and_wait()
@@ -81,7 +81,7 @@ class StuckDoneSafeFall(ChbTest):
     async def body(self, tb):
         errors = []
         cluster, safe = 3, 12
-        ratios = [16] * NUM_CLUSTERS
+        ratios = [BOOT_RATIO] * NUM_CLUSTERS
         ratios[cluster] = 40
         await program_manual(tb, ratios, safe)
         if await wait_ratio(tb, cluster, 40, 40 * TICK_CYCLES) is None:

@@ -585,3 +585,50 @@ following table gives each finding with the test or run that covers it.
      - low
      - The case is a unit testbench case.
      - ``test_telemetry.test_energy_split_requests`` (unit)
+
+Review of the RTL
+=================
+
+The RTL of every unit was read against its specification and the requirements, with cases worked
+through the code step by step. The following table gives each finding with the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-34
+     - Cluster 3 lowers its rail and the regulator done then sticks high. The drain wait expires
+       and faults the cluster, so its target falls to ``SAFE_RATIO``, but every later visit finds
+       the done high and starts a new drain wait before any rule. No PLL request is raised, so the
+       cluster stays at its ratio and no cap that lowers its target takes effect.
+     - high
+     - A stuck cluster whose PLL acknowledge is low is ready while only its done is high, when its
+       target is below its ratio, and then takes rule 2. No voltage request starts while the done
+       is high.
+     - ``test_review_cases.StuckDoneSafeFall``, ``make bench-dvfs`` (random misbehaviour and
+       acknowledge-after-reset cases), ``make formal``
+   * - RV-35
+     - The first-visit flags of the activity accumulator's weighting pipeline had no reset. They
+       took their values only because the reset synchronizer gives two edges in reset.
+     - low
+     - Both flags are reset to the first-visit value.
+     - ``make bench-activity``, ``make top-seed5``
+   * - RV-36
+     - The fixed-priority arbiter in front of the LNS unit and the antilog converter holds no
+       assertion of its own.
+     - low
+     - None. The arbiter has no state or clock, and the clients' hold assertions and the one-grant
+       assertions of ``chb_top`` check its handshakes.
+     - Assertions of ``chb_top``, ``chb_power_seq`` and ``chb_limit_seq``
+   * - RV-37
+     - The droop sequencer resets its per-stage counters to zero without the inversion of the
+       stored stage, so alternate clusters hold 0 and 0xFFFF after reset.
+     - cosmetic
+     - None. The first visit of every cluster reloads the counter.
+     - ``make bench-droop``

@@ -187,15 +187,16 @@ module chb_activity_acc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_close <= 1'b0;
+      s1_first <= 1'b1;
     end else begin
       s1_close <= visit_valid && (32'(epoch_cycle_i) >= CLOSE_CYCLE);
+      s1_first <= (32'(epoch_cycle_i) < ROUND);
     end
   end
 
   // The shift travels with the product because the closing visit of core 31
   // falls in cycle 319 and must not see the next epoch's weights
   always_ff @(posedge clk) begin
-    s1_first   <= (32'(epoch_cycle_i) < ROUND);
     s1_product <= product;
     s1_shift   <= cfg_i.shift;
   end
@@ -249,12 +250,16 @@ module chb_activity_acc
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_close <= 1'b0;
-    else s2_close <= s1_close;
+    if (!rst_n) begin
+      s2_close <= 1'b0;
+      s2_first <= 1'b1;
+    end else begin
+      s2_close <= s1_close;
+      s2_first <= s1_first;
+    end
   end
 
   always_ff @(posedge clk) begin
-    s2_first    <= s1_first;
     s2_weighted <= weighted;
   end
 

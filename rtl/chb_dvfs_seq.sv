@@ -380,6 +380,12 @@ module chb_dvfs_seq
   assign rule_lower = !fault_now && !commit_pending_i && (target == current.ratio)
                     && (current.vcode > need || current.uncertain);
 
+  // A regulator done stuck high would hold a stuck cluster above the safe ratio, so the
+  // cluster may still lower its PLL while the done is high
+  logic lower_past_done;
+
+  assign lower_past_done = current.stuck && !clear && !ack_freq && (target < current.ratio);
+
   // Next state of the visited cluster
   logic timeout_event;
   logic ready;
@@ -468,13 +474,13 @@ module chb_dvfs_seq
 
     // Decision of a ready cluster
     if (ready) begin
-      if (ack_volt) begin
+      if (ack_volt && !lower_past_done) begin
         next.state   = ST_VOLT_DRAIN;
         next.elapsed = '0;
       end else if (ack_freq) begin
         next.state   = ST_FREQ_DRAIN;
         next.elapsed = '0;
-      end else if (rule_raise || rule_lower) begin
+      end else if ((rule_raise || rule_lower) && !ack_volt) begin
         next.volt_target = need;
         next.volt_slew   = cfg_i.volt_slew;
         next.holding     = !rule_raise;

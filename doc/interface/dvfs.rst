@@ -115,8 +115,10 @@ Decisions
 ~~~~~~~~~
 
 A cluster is ready at a visit when no request of its own is high, no drain wait or retry is pending,
-and both of its synchronized acknowledges are low. Let X be T when F is set and max(R, T)
-otherwise, and V = need(X). A ready cluster takes the first rule of the following table that holds.
+and both of its synchronized acknowledges are low. A cluster with stuck set is also ready while
+only its regulator done is high, provided T is below R and the visit does not clear stuck, and it
+then takes rule 2. A done stuck high therefore cannot hold a faulted cluster above the safe ratio.
+Let X be T when F is set and max(R, T) otherwise, and V = need(X). A ready cluster takes the first rule of the following table that holds.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +224,8 @@ sets retry. A timeout with retry already set clears it and faults the cluster. T
 wait follows in both cases.
 
 A drain wait that expires with the acknowledge still high faults the cluster and sets stuck, clears
-retry and ends the wait, so the next visit starts a new drain wait. ``status_o.stuck[c]`` makes the
+retry and ends the wait, so the next visit starts a new drain wait, unless it lowers the PLL past
+a stuck regulator done as described under the decisions. ``status_o.stuck[c]`` makes the
 droop sequencer request level 7 for the cluster.
 
 Faults

@@ -167,7 +167,9 @@ class DvfsModel:
             self.faults.append((time, cluster))
 
     def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack):
-        if volt_ack:
+        # A stuck cluster lowers its PLL past a regulator done stuck high
+        lower_past_done = state.stuck and not freq_ack and target < state.ratio
+        if volt_ack and not lower_past_done:
             state.drain = VOLT
             state.elapsed = 0
             return

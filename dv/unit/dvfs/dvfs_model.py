@@ -212,17 +212,19 @@ class DvfsModel:
         if ready:
             nxt.state = IDLE
             need = cfg.need(target if fault else max(target, now.ratio))
-            if ack_volt:
+            # A stuck cluster lowers its PLL past a regulator done stuck high, by rule 2 only
+            lower_past_done = nxt.stuck and not ack_freq and target < now.ratio
+            if ack_volt and not lower_past_done:
                 nxt.state = VOLT_DRAIN
                 nxt.elapsed = 0
             elif ack_freq:
                 nxt.state = FREQ_DRAIN
                 nxt.elapsed = 0
-            elif not fault and now.vcode_low < need:
+            elif not fault and not ack_volt and now.vcode_low < need:
                 self._volt_request(cfg, nxt, need)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and not inputs.commit_pending and target == now.ratio
-                  and (now.vcode_low > need or now.uncertain)):
+            elif (not fault and not ack_volt and not inputs.commit_pending
+                  and target == now.ratio and (now.vcode_low > need or now.uncertain)):
                 self._volt_request(cfg, nxt, need)
                 nxt.holding = 1
                 self.events.append((cycle, c, "volt_lower"))

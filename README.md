@@ -70,7 +70,7 @@ tests run at simulator seed 1, and the reset and register tests run again at see
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, and `make top-soak` runs every feature at once for 600 epochs at two named
-seeds with every checker on. `make top-review` runs the failing cases of the RTL review.
+seeds with every checker on. `make top-review` runs the cases found in a review of the RTL.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on
 the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
@@ -232,11 +232,6 @@ Each line below is a missed target or a known weakness.
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
   the antilog converter, and the overrun and abort rules of the power and limit stages.
-- A regulator done that sticks high keeps a faulted cluster at its ratio instead of taking it to
-  the safe ratio, because the DVFS sequencer raises no request while either acknowledge of the
-  cluster is high. No request of the cluster is raised while the done stays high, so no cap that
-  lowers its target takes effect, and issue throttle 7 from the stuck flag is the only response
-  (`test_review_cases.StuckDoneSafeFall`, `make top-review`).
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The X check of `make gate` runs with reset settings only, and its testbench repeats the port

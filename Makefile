@@ -21,7 +21,7 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
-TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-soak
+TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges top-soak
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
@@ -30,6 +30,7 @@ TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
 TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py \
                  dv/tests/test_window_settings.py
+TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
@@ -97,6 +98,9 @@ top-commit:
 
 top-spec:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC) --build $(TEST_DIR)/top_spec
+
+top-edges:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EDGES) --build $(TEST_DIR)/top_edges
 
 top-soak:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak

@@ -1,0 +1,803 @@
+# ============================================================================
+# test_spec_edges.py : settings at the ends of their ranges
+# ============================================================================
+
+import json
+import random
+from contextlib import contextmanager
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from model import lns
+from model.limit import LimitSettings
+from model.lns import Lns
+from model import power as power_model
+from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from model.dvfs import need
+from model.telemetry import antilog_results
+from power_bench import POWER_FINISH_CYCLE, EventDriver, commit, program
+import test_spec_power as spec_power
+from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
+                             leakage_word, limit_power_settings, settled_powers)
+from test_fast_path import DROOP_STATUS, THERMAL_STATUS
+from test_fast_path import finish as fast_finish
+from test_spec_dvfs import (DVFS_STATUS, commit_field, finish, program_dvfs, rail_steps, read_bytes,
+                            set_manual_ratios, start_checkers, table_settings, wait_quiet)
+from tb import LATE, NEVER, NORMAL, ChbTest, test
+
+CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_text())
+
+SEED_ZERO_BOUNDS = 0x5EED_0E01
+SEED_FAST_EDGES  = 0x5EED_0E02
+
+LNS_OVERFLOW     = 1
+LNS_UNDERFLOW    = 2
+IRQ_EXCEEDED     = 1 << 7
+IRQ_LNS_OVERFLOW = 1 << 10
+LNS_TOP          = lns.LOG_MAX
+COUNTER_MODULUS  = 1 << 64
+MARGIN_CLEAN     = 63
+TIMESTAMP_MASK   = (1 << 32) - 1
+
+# Heartbeat reads fall after the energy updates of cycles 3 to 10
+HEARTBEAT_CYCLE  = 20
+
+# A voltage that is no power of two converts to within one ulp and enters squared
+VOLTAGE_SQUARE_ULP = 2
+
+
+# ============================================================================
+# Heartbeat
+# ============================================================================
+@dataclass
+class Beat:
+    epoch: int
+    setup: int
+    stamp: int
+    power: list
+    energy: list
+    power_state: int
+
+
+async def beat(tb) -> Beat:
+    await tb.until_epoch_cycle(HEARTBEAT_CYCLE)
+    epoch = tb.epoch()
+    stamp = await tb.read("TIMESTAMP")
+    setup = tb.apb.last.cycle - 1
+    power = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
+    energy = []
+    for c in range(NUM_CLUSTERS):
+        low = await tb.read(f"ENERGY_LO{c}")
+        energy.append(low | (await tb.read(f"ENERGY_HI{c}")) << 32)
+    state = await tb.read("POWER_STATE")
+    assert tb.epoch() == epoch, "heartbeat readout crossed a boundary"
+    return Beat(epoch, setup, stamp, power, energy, state)
+
+
+async def keeps_publishing(tb, errors, epochs=2):
+    """The timestamp, the power runs and every energy counter advance each epoch.
+
+    Each step of a counter is the antilog of the power published at the
+    boundary before it. Returns the beats read.
+    """
+    beats = [await beat(tb) for _ in range(epochs + 1)]
+    for before, after in zip(beats, beats[1:]):
+        label = f"epochs {before.epoch} to {after.epoch}"
+        if after.epoch != before.epoch + 1:
+            errors.append(f"{label}: heartbeat reads are not one epoch apart")
+        expected = (after.setup - tb.clock.release_cycle) & TIMESTAMP_MASK
+        if after.stamp != expected:
+            errors.append(f"{label}: TIMESTAMP {after.stamp}, expected {expected}")
+        if (after.stamp - before.stamp) & TIMESTAMP_MASK != after.setup - before.setup:
+            errors.append(f"{label}: TIMESTAMP moved {after.stamp - before.stamp} in "
+                          f"{after.setup - before.setup} cycles")
+        for c in range(NUM_CLUSTERS):
+            step = (after.energy[c] - before.energy[c]) % COUNTER_MODULUS
+            allowed = antilog_results(after.power[c])
+            if step not in allowed:
+                errors.append(f"{label}: ENERGY{c} stepped by {step} for power "
+                              f"0x{after.power[c]:05x}, expected one of {allowed}")
+    for item in beats:
+        finish, overrun = item.power_state & 0x1FF, item.power_state >> 16 & 1
+        if finish != POWER_FINISH_CYCLE or overrun:
+            errors.append(f"epoch {item.epoch}: POWER_STATE finish cycle {finish}, overrun "
+                          f"{overrun}, expected {POWER_FINISH_CYCLE} and 0")
+    for name in ("POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT"):
+        count = await tb.read(name)
+        if count:
+            errors.append(f"{name} {count}, expected 0")
+    return beats
+
+
+def report(test, errors):
+    for line in errors[:30]:
+        test.logger.error(line)
+    assert not errors, f"{len(errors)} mismatches"
+
+
+# ============================================================================
+# Limit settings given as register words
+# ============================================================================
+LIMIT_RESET_WORDS = {
+    "LIMIT_CTRL": 0, "LIMIT_SHORT": 0x10000, "LIMIT_LONG": 0x10000, "ALPHA_SHORT": 0x10000,
+    "ALPHA_LONG": 0x10000, "KEEP_SHORT": 0x00000, "KEEP_LONG": 0x00000, "CURRENT_MAX": 0x10000,
+    "LIMIT_GAIN": 0, "LOG_F_HOT": 0x1000, "LOG_F_EXT": 0x1000, "LOG_F_SAFE": 0x1000,
+    "LOG_F_MIN": 0x0000, "LOG_F_MAX": 0x2000,
+    **{f"WEIGHT{c}": 0x00000 for c in range(NUM_CLUSTERS)},
+}
+
+
+def signed_log(word) -> int:
+    word &= lns.LOG_MASK
+    return word - (1 << lns.LOG_BITS) if word >> (lns.LOG_BITS - 1) else word
+
+
+@dataclass
+class WordLimitSettings(LimitSettings):
+    """Limit settings held as the words firmware writes, reset values by default."""
+    words: dict = field(default_factory=lambda: dict(LIMIT_RESET_WORDS))
+
+    def __post_init__(self):
+        self.enable = bool(self.words["LIMIT_CTRL"] & 1)
+        gain = self.words["LIMIT_GAIN"]
+        self.gain_coef = (gain & 0xFF) - ((gain & 0x80) << 1)
+        self.gain_shift = gain >> 8 & 0xF
+
+    def changed(self, **words):
+        return WordLimitSettings(words={**self.words, **words})
+
+    def word(self, name) -> Lns:
+        return Lns.unpack(self.words[name])
+
+    def limit_word(self, window):
+        return self.word(("LIMIT_SHORT", "LIMIT_LONG")[window])
+
+    def log_keep(self, window):
+        return self.word(("KEEP_SHORT", "KEEP_LONG")[window])
+
+    def log_alpha(self, window):
+        return self.word(("ALPHA_SHORT", "ALPHA_LONG")[window])
+
+    def current_word(self):
+        return self.word("CURRENT_MAX")
+
+    def weight_word(self, cluster):
+        return self.word(f"WEIGHT{cluster}")
+
+    def low(self):
+        return signed_log(self.words["LOG_F_MIN"])
+
+    def high(self, hot=False, ext=False, safe=False):
+        value = signed_log(self.words["LOG_F_MAX"])
+        for flag, name in ((hot, "LOG_F_HOT"), (ext, "LOG_F_EXT"), (safe, "LOG_F_SAFE")):
+            if flag:
+                value = min(value, signed_log(self.words[name]))
+        return value
+
+    def registers(self):
+        return dict(self.words)
+
+
+async def run_phases(tb, checker, first, phases, log):
+    """Run each (name, settings, runs) phase, staging the next one in the last run."""
+    epoch = first
+    seen = {}
+    for index, (name, settings, runs) in enumerate(phases):
+        for run in range(runs):
+            staged = phases[index + 1][1] if run == runs - 1 and index + 1 < len(phases) else None
+
+            async def stage(staged=staged):
+                if staged is not None:
+                    await program(tb, staged.registers())
+                    await tb.commit()
+
+            result, readout = await checker.run(epoch, settings, before_status=stage)
+            seen.setdefault(name, []).append((result, readout))
+            epoch += 1
+    return seen, epoch
+
+
+# ============================================================================
+# Limit controller
+# ============================================================================
+@test()
+class LimitResetWordsEnabled(ChbTest):
+    """ENABLE alone over reset words, then every limit word at the largest code."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["reset_words"]
+        errors = []
+        await tb.write("IRQ_ENABLE", IRQ_EXCEEDED | IRQ_LNS_OVERFLOW)
+        await start_limit_words(tb, case["counts"])
+        reset = WordLimitSettings().changed(LIMIT_CTRL=1)
+        top = reset.changed(**{name: int(word, 16) for name, word in case["top_words"].items()})
+        first = await enable(tb, reset)
+        checker = ExactLimit(tb, self.logger)
+        await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+
+        phases = [("reset words", reset, case["reset_runs"]), ("largest codes", top, case["top_runs"])]
+        seen, _ = await run_phases(tb, checker, first, phases, self.logger)
+        status = await tb.read("LNS_STATUS")
+        irq = await tb.read("IRQ_STATUS")
+        await keeps_publishing(tb, errors)
+        checker.report(case["reset_runs"] + case["top_runs"])
+
+        # Zero limits and a zero current cap leave no budget, so every cluster sits at LOG_F_MIN
+        result, readout = seen["reset words"][-1]
+        if readout.log_f != [0] * NUM_CLUSTERS or readout.exceeded != 0x3:
+            errors.append(f"reset words: log f {readout.log_f}, exceeded {readout.exceeded}")
+        if readout.current_limited != 0xFF or readout.clamped != 0xFF:
+            errors.append(f"reset words: current_limited 0x{readout.current_limited:02x}, clamped "
+                          f"0x{readout.clamped:02x}, expected 0xff and 0xff")
+        result, readout = seen["largest codes"][-1]
+        if readout.log_f != [LNS_TOP] * NUM_CLUSTERS or readout.exceeded:
+            errors.append(f"largest codes: log f {readout.log_f}, exceeded {readout.exceeded}")
+        if not irq & IRQ_EXCEEDED:
+            errors.append(f"IRQ_STATUS 0x{irq:04x} without LIMIT_EXCEEDED")
+        if status:
+            errors.append(f"LNS_STATUS 0x{status:x}: no zero divisor meets a non-zero dividend")
+        ratios = await read_ratios(tb)
+        if ratios != [255] * NUM_CLUSTERS:
+            errors.append(f"applied ratios {ratios} at log f {LNS_TOP}, expected 255")
+        report(self, errors)
+
+
+async def start_limit_words(tb, counts):
+    EventDriver(tb, lambda epoch: cluster_counts(counts))
+    await program(tb, limit_power_settings().registers())
+    await commit(tb)
+    return await settled_powers(tb)
+
+
+async def read_ratios(tb):
+    applied = await tb.read("DVFS_RATIO_LO") | (await tb.read("DVFS_RATIO_HI") << 32)
+    return [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+
+
+@test()
+class LimitZeroWeightsThenEqualClamps(ChbTest):
+    """Every WEIGHTn zero leaves an empty unclamped weight, then LOG_F_MIN equal to LOG_F_MAX."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["zero_weights"]
+        errors = []
+        die, _ = await start_limit_words(tb, case["counts"])
+        words = {name: int(word, 16) for name, word in case["words"].items()}
+        words["LIMIT_SHORT"] = words["LIMIT_LONG"] = die.pack()
+        empty = WordLimitSettings().changed(**words)
+        equal = empty.changed(**{name: int(word, 16) for name, word in case["equal_words"].items()})
+        first = await enable(tb, empty)
+        checker = ExactLimit(tb, self.logger)
+        await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+
+        phases = [("zero weights", empty, case["empty_runs"]), ("equal clamps", equal, case["equal_runs"])]
+        seen, _ = await run_phases(tb, checker, first, phases, self.logger)
+        status = await tb.read("LNS_STATUS")
+        await keeps_publishing(tb, errors)
+        checker.report(case["empty_runs"] + case["equal_runs"])
+
+        low = signed_log(words["LOG_F_MIN"])
+        for _, readout in seen["zero weights"]:
+            if readout.log_f != [low] * NUM_CLUSTERS:
+                errors.append(f"zero weights: log f {readout.log_f}, expected LOG_F_MIN {low}")
+        pinned = signed_log(int(case["equal_words"]["LOG_F_MAX"], 16))
+        result, readout = seen["equal clamps"][-1]
+        if readout.log_f != [pinned] * NUM_CLUSTERS or readout.clamped != 0xFF:
+            errors.append(f"equal clamps: log f {readout.log_f}, clamped 0x{readout.clamped:02x}, "
+                          f"expected {pinned} and 0xff")
+        if status:
+            errors.append(f"LNS_STATUS 0x{status:x}: item 50 divides the zero word by the zero word")
+        ratios = await read_ratios(tb)
+        expected = round(2.0 ** (pinned / 1024))
+        if ratios != [expected] * NUM_CLUSTERS:
+            errors.append(f"applied ratios {ratios}, expected {expected} at log f {pinned}")
+        report(self, errors)
+
+
+# ============================================================================
+# Every core at the highest activity
+# ============================================================================
+@contextmanager
+def voltage_words(word_of_code):
+    """Let ExactLimit take the voltage logs of this test's power settings.
+
+    ExactLimit computes them from the settings of its own test cases, so the
+    function it calls is swapped for the duration of one test.
+    """
+    saved = spec_power.voltage_word
+    spec_power.voltage_word = word_of_code
+    try:
+        yield
+    finally:
+        spec_power.voltage_word = saved
+
+
+def saturated_settings(case) -> PowerSettings:
+    return PowerSettings(
+        mantissa=[case["mantissa"]] * NUM_EVENTS, shift=[case["shift"]] * NUM_EVENTS,
+        act_exponent=case["act_exponent"], volt_exponent=case["volt_exponent"],
+        volt_offset=case["volt_offset"], leak_b_coef=case["b_coef"], leak_b_shift=case["b_shift"],
+        leak_c_coef=case["c_coef"], leak_c_shift=case["c_shift"],
+        log_c=Lns.unpack(int(case["log_c"], 16)), leak_a=Lns.unpack(int(case["leak_a"], 16)))
+
+
+def expected_cluster_word(settings: PowerSettings, window_sum, vcode, temperature):
+    """Cluster power word by the operations of the run, with the flags they raise."""
+    activity = Lns.from_log2(float(np.log2(window_sum)) + settings.act_exponent)
+    code = vcode + settings.volt_offset
+    volts = Lns.from_log2(float(np.log2(code)) + settings.volt_exponent)
+    dynamic = dynamic_cluster([activity] * 4, volts, settings.log_c)
+    phase = {"leak_a": settings.leak_a.log, "b_coef": settings.leak_b_coef,
+             "b_shift": settings.leak_b_shift, "c_coef": settings.leak_c_coef,
+             "c_shift": settings.leak_c_shift}
+    leak, over, under = lns.ZERO, False, False
+    if not settings.leak_a.zero:
+        leak, over, under = leakage_word(phase, temperature, vcode)
+    word, add_over, add_under = lns.add(dynamic, leak)
+    return word, volts, over or add_over, under or add_under
+
+
+@test()
+class SaturatedActivityEveryCore(ChbTest):
+    """Every core at increment 7 on every event and every power word at the largest code."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["saturated"]
+        errors = []
+        tb.cores.set_events([[7] * NUM_EVENTS for _ in range(NUM_CORES)])
+        settings = saturated_settings(case)
+        await program(tb, settings.registers())
+        await commit(tb)
+        die, cluster = await settled_powers(tb)
+        vcodes = list(tb.regulators.vcode)
+        temperatures = [(await tb.read(f"THERMAL_TEMP{c}")) & 0x3FF for c in range(NUM_CLUSTERS)]
+
+        # Sums saturate at 2^24 - 1, and every product after them at LNS_LOG_MAX
+        window_sum = min(power_model.ACTIVITY_MAX, 320 * 7 * NUM_EVENTS
+                         * (case["mantissa"] << case["shift"]))
+        expected = [expected_cluster_word(settings, window_sum, vcodes[c], temperatures[c])
+                    for c in range(NUM_CLUSTERS)]
+        expected_die, (die_over, _) = die_word([item[0] for item in expected])
+        for c in range(NUM_CLUSTERS):
+            if cluster[c] != expected[c][0]:
+                errors.append(f"CLUSTER_POWER{c} 0x{cluster[c].pack():05x}, model "
+                              f"0x{expected[c][0].pack():05x}")
+        if die != expected_die:
+            errors.append(f"DIE_POWER 0x{die.pack():05x}, model 0x{expected_die.pack():05x}")
+        power_over = die_over or any(item[2] for item in expected)
+        status = await tb.read("LNS_STATUS")
+        if bool(status & LNS_OVERFLOW) != power_over:
+            errors.append(f"LNS_STATUS 0x{status:x} after saturated power runs")
+
+        # Energy steps of nearly 2^32 carry into the high word every epoch
+        await keeps_publishing(tb, errors, epochs=case["energy_epochs"])
+
+        # Limit runs on a saturated die
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        limit = WordLimitSettings().changed(**words)
+        volts = {vcodes[c]: expected[c][1] for c in range(NUM_CLUSTERS)}
+        with voltage_words(lambda vcode: volts[vcode]):
+            first = await enable(tb, limit)
+            checker = ExactLimit(tb, self.logger)
+            seen, _ = await run_phases(tb, checker, first, [("saturated", limit, case["limit_runs"])],
+                                       self.logger)
+        checker.report(case["limit_runs"])
+        _, readout = seen["saturated"][-1]
+        top = Lns(False, 0, LNS_TOP)
+        if readout.average != [top, top] or readout.exceeded:
+            errors.append(f"averages {readout.average}, exceeded {readout.exceeded}, expected "
+                          f"the largest word with extension 0 and nothing exceeded")
+        report(self, errors)
+
+
+# ============================================================================
+# Operating-point table at its ends
+# ============================================================================
+def table_of(rows):
+    return [tuple(row) for row in rows]
+
+
+async def dvfs_counts(tb, errors, label):
+    """Timeouts and faults must stay at zero while every answer is inside its bound."""
+    timeouts = await tb.read("DVFS_TIMEOUT_COUNT")
+    state = await tb.read("DVFS_STATE")
+    if timeouts or state >> 8 & 0xFFFF:
+        errors.append(f"{label}: DVFS_TIMEOUT_COUNT {timeouts}, DVFS_STATE 0x{state:08x}, "
+                      f"expected no timeout and no fault")
+
+
+async def move_all(tb, errors, ratios, label, limit):
+    since = tb.cycle
+    await set_manual_ratios(tb, ratios, commit=False)
+    await tb.commit_and_wait()
+    await wait_quiet(tb, errors, limit=limit)
+    applied = await read_bytes(tb, "DVFS_RATIO")
+    if applied != list(ratios):
+        errors.append(f"{label}: applied ratios {applied}, expected {list(ratios)}")
+    return since
+
+
+@test()
+class TableEndsLargestBounds(ChbTest):
+    """Ratios 0 and 255 at codes 0 and 255, slew 7 and every timeout at 0xFFFF, late answers."""
+
+    WATCHDOG_CYCLES = 120 * 320
+
+    async def body(self, tb):
+        case = CASES["table_ends"]
+        errors = []
+        table = table_of(case["table"])
+        settings = table_settings(table)
+        late = case["late_cycles"]
+        power = PowerSettings(mantissa=[case["mantissa"]] + [0] * (NUM_EVENTS - 1),
+                              act_exponent=case["act_exponent"], volt_exponent=case["volt_exponent"],
+                              volt_offset=case["volt_offset"], log_c=Lns.unpack(int(case["log_c"], 16)),
+                              leak_a=lns.ZERO)
+        EventDriver(tb, lambda epoch: cluster_counts([case["count"]] * NUM_CLUSTERS))
+        await program(tb, power.registers())
+        start_checkers(tb)
+
+        # Bottom of the table with the largest bounds
+        since = tb.cycle
+        await program_dvfs(tb, [0] * NUM_CLUSTERS, table=table, volt_timeout=0xFFFF,
+                           pll_timeout=0xFFFF, drain=0xFFFF, slew=7)
+        await wait_quiet(tb, errors)
+        for cluster in range(NUM_CLUSTERS):
+            steps = rail_steps(tb, cluster, since)
+            if steps != [("freq", 0), ("volt", 0)]:
+                errors.append(f"cluster {cluster} to the first point: requests {steps}")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if vcodes != [0] * NUM_CLUSTERS:
+            errors.append(f"codes {vcodes} at ratio 0, expected {need(settings, 0)}")
+
+        # Top of the table, half the rails and half the PLLs answering late
+        for cluster in range(NUM_CLUSTERS // 2):
+            tb.regulators.set_mode(cluster, LATE, late)
+            tb.plls.set_mode(cluster + NUM_CLUSTERS // 2, LATE, late)
+        since = await move_all(tb, errors, [255] * NUM_CLUSTERS, "last point", 6 * late)
+        for cluster in range(NUM_CLUSTERS):
+            steps = rail_steps(tb, cluster, since)
+            if steps != [("volt", 255), ("freq", 255)]:
+                errors.append(f"cluster {cluster} to the last point: requests {steps}")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if vcodes != [255] * NUM_CLUSTERS:
+            errors.append(f"codes {vcodes} at ratio 255, expected {need(settings, 255)}")
+        await dvfs_counts(tb, errors, "slew 7, timeouts 0xFFFF")
+
+        # Code 255 plus VOLT_OFFSET 255 is the largest nine-bit sum
+        await tb.epochs(2)
+        _, cluster = await spec_power.read_powers(tb)
+        window_sum = case["count"] * case["mantissa"]
+        for c in range(NUM_CLUSTERS):
+            want = expected_cluster_word(power, window_sum, 255, 0)[0]
+            if cluster[c].zero or abs(cluster[c].log - want.log) > VOLTAGE_SQUARE_ULP:
+                errors.append(f"CLUSTER_POWER{c} 0x{cluster[c].pack():05x} on code 255 with "
+                              f"offset 255, model 0x{want.pack():05x}")
+
+        # Slew 7 alone carries a full-range lower past the late answers
+        await commit_field(tb, "DVFS_TIMEOUT", "VOLT", 0)
+        await move_all(tb, errors, [0] * NUM_CLUSTERS, "back to the first point", 6 * late)
+        await dvfs_counts(tb, errors, "VOLT_TIMEOUT 0 and slew 7")
+
+        # VOLT_TIMEOUT 0xFFFF plus a small step at slew 0 needs a 17-bit bound
+        await tb.write("DVFS_TIMEOUT", 0xFFFF_FFFF)
+        await tb.write_field("DVFS_CTRL", "VOLT_SLEW", 0)
+        await move_all(tb, errors, [1] * NUM_CLUSTERS, "one step up", 6 * late)
+        await dvfs_counts(tb, errors, "VOLT_TIMEOUT 0xFFFF and slew 0")
+
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        await keeps_publishing(tb, errors)
+        finish(self, tb, errors)
+
+
+@test()
+class ZeroBoundsEveryCluster(ChbTest):
+    """VOLT_TIMEOUT, PLL_TIMEOUT and DRAIN_TIME of 0 at slew 0 on all eight clusters at once."""
+
+    WATCHDOG_CYCLES = 120 * 320
+
+    async def body(self, tb):
+        case = CASES["zero_bounds"]
+        errors = []
+        rng = random.Random(SEED_ZERO_BOUNDS)
+        table = table_of(case["table"])
+        start_checkers(tb)
+        await program_dvfs(tb, [16] * NUM_CLUSTERS, table=table, volt_timeout=0, pll_timeout=0,
+                           drain=0, slew=0)
+
+        # Answers from prompt to never, with the targets moving under them
+        behaviours = [(NORMAL, None), (LATE, case["late_cycles"]), (NEVER, None)]
+        for _ in range(case["moves"]):
+            for cluster in range(NUM_CLUSTERS):
+                mode, delay = rng.choice(behaviours)
+                tb.regulators.set_mode(cluster, mode, delay)
+                mode, delay = rng.choice(behaviours)
+                tb.plls.set_mode(cluster, mode, delay)
+            ratios = [rng.choice(case["ratios"]) for _ in range(NUM_CLUSTERS)]
+            await set_manual_ratios(tb, ratios)
+            await tb.cycles(rng.randrange(*case["dwell_cycles"]))
+            if rng.random() < 0.5:
+                await tb.write("DVFS_FAULT", 0xFF)
+        timeouts = await tb.read("DVFS_TIMEOUT_COUNT")
+        faults = await tb.read("IRQ_STATUS") >> 8 & 1
+
+        # Prompt answers and the fault clear must bring every cluster to its target
+        for cluster in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(cluster, NORMAL)
+            tb.plls.set_mode(cluster, NORMAL)
+            tb.regulators.release_stuck(cluster)
+            tb.plls.release_stuck(cluster)
+        await tb.write("DVFS_TIMEOUT", (40 << 16) | 40)
+        await tb.write("DVFS_DRAIN", 20)
+        await tb.commit_and_wait()
+        await wait_quiet(tb, errors, limit=8 * case["late_cycles"])
+        await tb.write("DVFS_FAULT", 0xFF)
+        await wait_quiet(tb, errors, limit=8 * case["late_cycles"])
+        applied = await read_bytes(tb, "DVFS_RATIO")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        settings = table_settings(table)
+        wanted = [need(settings, ratio) for ratio in ratios]
+        if applied != ratios or vcodes != wanted:
+            errors.append(f"after the clear: ratios {applied} on codes {vcodes}, expected {ratios} "
+                          f"on {wanted}")
+        if timeouts < case["timeouts_min"] or not faults:
+            errors.append(f"{timeouts} timeouts and fault status {faults}: the bounds of 0 were "
+                          f"never reached, so the case checks nothing")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        await keeps_publishing(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Fast path at the ends of its settings
+# ============================================================================
+def fast_words(edge) -> dict:
+    margin = (edge["emerg"] << 8) | edge["warn"]
+    level = edge["level"]
+    thermal = edge["thermal"] | (edge["thermal"] << 16)
+    words = {f"MARGIN_THRESHOLD{c}": margin for c in range(NUM_CLUSTERS)}
+    words.update({
+        "MARGIN_DEBOUNCE": edge["debounce"],
+        "DROOP_LEVEL": (level << 8) | (level << 4) | level,
+        "DROOP_TIMING": (edge["dwell"] << 16) | edge["hold"],
+        "DROOP_SLOT": edge["slot_len"],
+        "THERMAL_HOT": thermal,
+        "THERMAL_CRIT": thermal,
+        "THERMAL_CTRL": (edge["invalid_limit"] << 16) | (0xF << 8) | (1 << 4) | edge["filter_shift"],
+    })
+    return words
+
+
+async def fast_path_edges(test, tb, edge):
+    errors = []
+    rng = random.Random(SEED_FAST_EDGES)
+    codes = [edge["warn"] - 1, edge["warn"], edge["warn"] + 1, 0, MARGIN_CLEAN, MARGIN_CLEAN]
+    codes = [code for code in codes if 0 <= code <= MARGIN_CLEAN]
+    temperatures = [edge["thermal"] - 1, edge["thermal"], edge["thermal"] + 1, 0, 1023]
+    temperatures = [code for code in temperatures if 0 <= code <= 1023]
+
+    # Filters loaded at the threshold first, so a large shift starts next to it
+    tb.sensors.set_all(edge["thermal"])
+    await tb.write("THERMAL_CTRL", 0)
+    await tb.cycles(2 * NUM_CLUSTERS)
+    await tb.write("DVFS_CAP_RATIO", CASES["fast_edges"]["cap_ratio"])
+    await tb.commit_and_wait()
+    await program(tb, {**fast_words(edge), "IRQ_ENABLE": 0x1F})
+    tb.fast_path.start()
+    tb.release.start()
+    tb.dvfs.start()
+    tb.irq.start()
+
+    for index in range(CASES["fast_edges"]["events"]):
+        choice = rng.random()
+        if choice < 0.5:
+            cluster = rng.randrange(NUM_CLUSTERS)
+            for core in range(4 * cluster, 4 * cluster + 4):
+                tb.cores.set_margin(core, rng.choice(codes))
+        elif choice < 0.75:
+            sensor = rng.randrange(NUM_CLUSTERS)
+            tb.sensors.set_code(sensor, rng.choice(temperatures), int(rng.random() > 0.1))
+        elif choice < 0.85:
+            tb.sensors.set_ext_throttle(rng.randrange(2))
+        elif choice < 0.9:
+            await tb.write("SENSOR_INVALID", rng.getrandbits(8))
+        else:
+            errors.extend(await tb.compare_status(DROOP_STATUS + THERMAL_STATUS))
+        await tb.cycles(rng.randrange(1, 48))
+    tb.cores.set_all_margin(MARGIN_CLEAN)
+    tb.sensors.set_ext_throttle(0)
+    await tb.cycles(64)
+    errors.extend(await tb.compare_status(DROOP_STATUS + THERMAL_STATUS))
+    test.logger.info(f"{tb.release.steps} release steps, {len(tb.fast_path.model.events)} droop "
+                     f"events")
+    if not tb.fast_path.model.events:
+        errors.append("no droop event was seen, so the case checks nothing")
+    await keeps_publishing(tb, errors)
+    fast_finish(test, tb, errors)
+    tb.dvfs.check()
+
+
+@test()
+class FastPathSmallestSettings(ChbTest):
+    """DEBOUNCE, HOLD, DWELL, SLOT_LEN, FILTER_SHIFT and INVALID_LIMIT of 0, thresholds equal."""
+
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        await fast_path_edges(self, tb, CASES["fast_edges"]["smallest"])
+
+
+@test()
+class FastPathLargestSettings(ChbTest):
+    """Every fast-path count at its largest value, levels at 7 and thresholds equal."""
+
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        await fast_path_edges(self, tb, CASES["fast_edges"]["largest"])
+
+
+# ============================================================================
+# Table writes and commits in the boundary cycle
+# ============================================================================
+def raised(table, ratio, step):
+    return [(r, v + step if r >= ratio else v) for r, v in table]
+
+
+def ctrl_model(tb, cycle):
+    return int(tb.regs.commit_pending_in(cycle)) | int(tb.regs.table_pending_in(cycle)) << 1
+
+
+async def ctrl_expect(tb, errors, expected, what):
+    value = await tb.read("CTRL")
+    setup = tb.apb.last.cycle - 1
+    model = ctrl_model(tb, setup)
+    if value != expected or model != expected:
+        errors.append(f"CTRL {what}: read 0x{value:x}, specified 0x{expected:x}, model 0x{model:x}")
+
+
+async def write_in(tb, cycle, name, value):
+    register = tb.regs.lookup(name)
+    await tb.apb.write_accepted_in(cycle, register.address, value)
+    tb.regs.apb_write(register.address, value, 0xF, cycle)
+
+
+def rails_since(tb, since):
+    return [[code for rail, code in rail_steps(tb, cluster, since) if rail == "volt"]
+            for cluster in range(NUM_CLUSTERS)]
+
+
+@test()
+class TableWritesOnTableCommitEdge(ChbTest):
+    """An OP_POINT write or a COMMIT in cycle 319 of the edge that loads a pending table."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["table_edge"]
+        errors = []
+        ratio = case["ratio"]
+        base = table_of(case["table"])
+        start_checkers(tb)
+        await program_dvfs(tb, [ratio] * NUM_CLUSTERS, table=base)
+        await wait_quiet(tb, errors)
+
+        # Table commit pending, and one more OP_POINT write accepted in its boundary cycle
+        first = raised(base, ratio, case["steps"][0])
+        late = raised(base, ratio, case["steps"][1])
+        index = [r for r, _ in base].index(ratio)
+        await tb.until_epoch_cycle(case["write_cycle"])
+        for entry, (r, v) in enumerate(first):
+            await tb.write(f"OP_POINT{entry}", (v << 8) | r)
+        await tb.commit()
+        await ctrl_expect(tb, errors, 0x3, "with a table commit pending")
+        since = tb.cycle
+        boundary = tb.boundary_cycle()
+        r, v = late[index]
+        await write_in(tb, boundary, f"OP_POINT{index}", (v << 8) | r)
+        await tb.until(boundary + 2)
+        await ctrl_expect(tb, errors, 0x0, "after the table commit")
+        await tb.cycles(case["settle_cycles"])
+        expected = [first[index][1]]
+
+        # The OP_POINT write of cycle 319 counts as written since that table commit
+        await tb.commit()
+        await ctrl_expect(tb, errors, 0x3, "after COMMIT with an OP_POINT write from cycle 319")
+        await tb.epochs(1)
+        await tb.cycles(case["settle_cycles"])
+        await ctrl_expect(tb, errors, 0x0, "after the second table commit")
+        expected.append(late[index][1])
+
+        # COMMIT in cycle 319 of the edge that makes the pending table commit
+        final = raised(late, ratio, case["steps"][2] - case["steps"][1])
+        await tb.write(f"OP_POINT{index}", (final[index][1] << 8) | ratio)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        await write_in(tb, boundary, "CTRL", 1)
+        await tb.until(boundary + 2)
+        await ctrl_expect(tb, errors, 0x1, "after COMMIT in the boundary cycle of a table commit")
+        await tb.epochs(1)
+        await tb.cycles(case["settle_cycles"])
+        await ctrl_expect(tb, errors, 0x0, "after the main commit of that COMMIT")
+        expected.append(final[index][1])
+
+        for cluster, codes in enumerate(rails_since(tb, since)):
+            if codes != expected:
+                errors.append(f"cluster {cluster} voltage requests {codes}, expected {expected}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        await keeps_publishing(tb, errors)
+        finish(self, tb, errors)
+
+
+# ============================================================================
+# Ratio 0 posted by the limit stage, down to a rail at code 0
+# ============================================================================
+@test()
+class LimitPostsRatioZero(ChbTest):
+    """LOG_F_MIN and LOG_F_MAX at the most negative log: ratio 0, code 0, zero V' and cap."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["ratio_zero"]
+        errors = []
+        power = PowerSettings(mantissa=[case["mantissa"]] + [0] * (NUM_EVENTS - 1),
+                              act_exponent=case["act_exponent"], volt_exponent=case["volt_exponent"],
+                              volt_offset=0, log_c=Lns.unpack(int(case["log_c"], 16)),
+                              leak_a=Lns.unpack(int(case["leak_a"], 16)))
+        table = table_of(case["table"])
+        EventDriver(tb, lambda epoch: cluster_counts([case["count"]] * NUM_CLUSTERS))
+        await program(tb, power.registers())
+        await program(tb, {f"OP_POINT{i}": (v << 8) | r for i, (r, v) in enumerate(table)})
+        await commit(tb)
+        await settled_powers(tb)
+
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        settings = WordLimitSettings().changed(**words)
+
+        def volts(vcode):
+            if vcode == 0:
+                return lns.ZERO
+            return Lns.from_log2(float(np.log2(vcode)) + case["volt_exponent"])
+
+        with voltage_words(volts):
+            first = await enable(tb, settings)
+            checker = ExactLimit(tb, self.logger)
+            await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+            seen, _ = await run_phases(tb, checker, first, [("ratio 0", settings, case["runs"])],
+                                       self.logger)
+        checker.report(case["runs"])
+        status = await tb.read("LNS_STATUS")
+        flags = 0
+        for result, _ in seen["ratio 0"]:
+            flags |= LNS_OVERFLOW * result.overflow | LNS_UNDERFLOW * result.underflow
+        if status != flags:
+            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{flags:x}")
+
+        # Rails at the first point of the table, where only leakage is left
+        await tb.until_epoch_cycle(spec_power.POWER_READ_CYCLE)
+        ratios = await read_ratios(tb)
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if ratios != [0] * NUM_CLUSTERS or vcodes != [table[0][1]] * NUM_CLUSTERS:
+            errors.append(f"ratios {ratios} on codes {vcodes}, expected 0 on {table[0][1]}")
+        die, cluster = await spec_power.read_powers(tb)
+        leak = power.leak_a
+        expected_die, _ = die_word([leak] * NUM_CLUSTERS)
+        if cluster != [leak] * NUM_CLUSTERS or die != expected_die:
+            errors.append(f"powers on code 0: clusters {[hex(w.pack()) for w in cluster]}, die "
+                          f"0x{die.pack():05x}, expected 0x{leak.pack():05x} and "
+                          f"0x{expected_die.pack():05x}")
+        _, readout = seen["ratio 0"][-1]
+        if readout.current_limited != 0xFF or readout.log_f != [lns.LOG_MIN] * NUM_CLUSTERS:
+            errors.append(f"last run: current_limited 0x{readout.current_limited:02x}, log f "
+                          f"{readout.log_f}, expected 0xff under a zero cap and {lns.LOG_MIN}")
+        await keeps_publishing(tb, errors)
+        report(self, errors)

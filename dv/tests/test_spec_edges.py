@@ -39,6 +39,7 @@ IRQ_LNS_OVERFLOW = 1 << 10
 LNS_TOP          = lns.LOG_MAX
 COUNTER_MODULUS  = 1 << 64
 MARGIN_CLEAN     = 63
+BOOT_LOG_F       = 4096
 TIMESTAMP_MASK   = (1 << 32) - 1
 
 # Heartbeat reads fall after the energy updates of cycles 3 to 10
@@ -576,7 +577,7 @@ def fast_words(edge) -> dict:
     return words
 
 
-async def fast_path_edges(test, tb, edge):
+async def fast_path_edges(test, tb, edge, directed=None):
     errors = []
     rng = random.Random(SEED_FAST_EDGES)
     codes = [edge["warn"] - 1, edge["warn"], edge["warn"] + 1, 0, MARGIN_CLEAN, MARGIN_CLEAN]
@@ -614,6 +615,8 @@ async def fast_path_edges(test, tb, edge):
         await tb.cycles(rng.randrange(1, 48))
     tb.cores.set_all_margin(MARGIN_CLEAN)
     tb.sensors.set_ext_throttle(0)
+    if directed is not None:
+        await directed(tb, errors)
     await tb.cycles(64)
     errors.extend(await tb.compare_status(DROOP_STATUS + THERMAL_STATUS))
     test.logger.info(f"{tb.release.steps} release steps, {len(tb.fast_path.model.events)} droop "
@@ -642,7 +645,56 @@ class FastPathLargestSettings(ChbTest):
     WATCHDOG_CYCLES = 80 * 320
 
     async def body(self, tb):
-        await fast_path_edges(self, tb, CASES["fast_edges"]["largest"])
+        await fast_path_edges(self, tb, CASES["fast_edges"]["largest"], largest_counts)
+
+
+async def largest_counts(tb, errors):
+    """Runs as long as the largest DEBOUNCE, INVALID_LIMIT and DWELL, on one cluster each."""
+    case = CASES["fast_edges"]["counts"]
+    debounce_cluster, sensor, dwell_cluster = case["debounce_cluster"], case["sensor"], case["dwell_cluster"]
+
+    # Sensors one code under the thresholds, so no critical holds a level
+    cool = CASES["fast_edges"]["largest"]["thermal"] - 1
+    tb.sensors.set_all(cool)
+    await tb.write("SENSOR_INVALID", 0xFF)
+
+    # A warning-only code held past 255 cycles
+    await tb.write(f"MARGIN_THRESHOLD{debounce_cluster}", case["warn_only_threshold"])
+    for core in range(4 * debounce_cluster, 4 * debounce_cluster + 4):
+        tb.cores.set_margin(core, case["warning_code"])
+    await tb.cycles(case["debounce_cycles"])
+    if not tb.fast_path.model.warning[debounce_cluster]:
+        errors.append(f"the model never debounced cluster {debounce_cluster}, so the case checks nothing")
+    for core in range(4 * debounce_cluster, 4 * debounce_cluster + 4):
+        tb.cores.set_margin(core, MARGIN_CLEAN)
+    await tb.cycles(case["debounce_cycles"])
+
+    # 255 invalid samples in a row set the latch, a clear restarts the count
+    await tb.write("SENSOR_INVALID", 0xFF)
+    tb.sensors.set_code(sensor, 0, valid=1)
+    await tb.cycles(case["invalid_cycles"])
+    await tb.write("SENSOR_INVALID", 1 << sensor)
+    await tb.cycles(case["invalid_cycles"])
+    if not tb.fast_path.model.sensors[sensor].invalid_latch:
+        errors.append(f"sensor {sensor} never latched invalid, so the case checks nothing")
+    tb.sensors.set_code(sensor, cool, valid=1)
+    await tb.write("SENSOR_INVALID", 1 << sensor)
+
+    # HOLD 0 and DWELL 0xFFFF: one step at the first visit, then none for 65,535 visits
+    await tb.write("DROOP_TIMING", 0xFFFF << 16)
+    await tb.write("DROOP_SLOT", 0)
+    since = tb.cycle
+    for core in range(4 * dwell_cluster, 4 * dwell_cluster + 4):
+        tb.cores.set_margin(core, 0)
+    await tb.cycles(4)
+    for core in range(4 * dwell_cluster, 4 * dwell_cluster + 4):
+        tb.cores.set_margin(core, MARGIN_CLEAN)
+    await tb.cycles(case["dwell_cycles"])
+    levels = [codes[4 * dwell_cluster] for cycle, codes in tb.ports.throttle_log if cycle > since]
+    falls = sum(1 for before, after in zip(levels, levels[1:]) if after < before)
+    if tb.ports.cluster_throttle(dwell_cluster) != [6] * 4 or falls != 1:
+        errors.append(f"cluster {dwell_cluster} throttle {levels} after the emergency, expected one "
+                      f"step from 7 to 6 under DWELL 0xFFFF")
 
 
 # ============================================================================
@@ -799,5 +851,159 @@ class LimitPostsRatioZero(ChbTest):
         if readout.current_limited != 0xFF or readout.log_f != [lns.LOG_MIN] * NUM_CLUSTERS:
             errors.append(f"last run: current_limited 0x{readout.current_limited:02x}, log f "
                           f"{readout.log_f}, expected 0xff under a zero cap and {lns.LOG_MIN}")
+        await keeps_publishing(tb, errors)
+        report(self, errors)
+
+
+# ============================================================================
+# Activity exponent at -32 and +31 on consecutive boundaries
+# ============================================================================
+@test()
+class ActivityExponentEnds(ChbTest):
+    """ACT_EXPONENT committed between -32 and +31, each window converted with its own."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["exponent_ends"]
+        errors = []
+        exponents = case["exponents"]
+        settings = PowerSettings(mantissa=[case["mantissa"]] + [0] * (NUM_EVENTS - 1),
+                                 shift=[case["shift"]] + [0] * (NUM_EVENTS - 1),
+                                 act_exponent=exponents[0], volt_exponent=case["volt_exponent"],
+                                 volt_offset=case["volt_offset"],
+                                 log_c=Lns.unpack(int(case["log_c"], 16)), leak_a=lns.ZERO)
+        EventDriver(tb, lambda epoch: cluster_counts([case["count"]] * NUM_CLUSTERS))
+        await program(tb, settings.registers())
+        first = await commit(tb)
+        window_sum = case["count"] * case["mantissa"] << case["shift"]
+        volts = Lns.from_log2(float(np.log2((tb.regulators.vcode[0] + case["volt_offset"])
+                                            * 2.0 ** case["volt_exponent"])))
+
+        def expected(exponent):
+            activity = Lns.from_log2(float(np.log2(window_sum)) + exponent)
+            word = dynamic_cluster([activity] * 4, volts, settings.log_c)
+            return word, die_word([word] * NUM_CLUSTERS)[0]
+
+        # The exponent of window first + i is committed in the epoch before it
+        active = {first: exponents[0]}
+        for index, exponent in enumerate(exponents[1:], start=1):
+            await tb.until_epoch_cycle(case["commit_cycle"])
+            epoch = tb.epoch()
+            await tb.write("POWER_SCALE", PowerSettings(act_exponent=exponent,
+                                                        volt_exponent=case["volt_exponent"],
+                                                        volt_offset=case["volt_offset"]).scale_word())
+            await tb.commit()
+            active[epoch + 1] = exponent
+            await self.check_window(tb, errors, epoch - 2, active, expected)
+        for _ in range(2):
+            await tb.until_epoch_cycle(case["commit_cycle"])
+            await self.check_window(tb, errors, tb.epoch() - 2, active, expected)
+        await keeps_publishing(tb, errors)
+        report(self, errors)
+
+    async def check_window(self, tb, errors, window, active, expected):
+        """Powers published for `window`, read in the epoch two after it."""
+        known = [epoch for epoch in active if epoch <= window]
+        if not known:
+            return
+        exponent = active[max(known)]
+        want, want_die = expected(exponent)
+        die, cluster = await spec_power.read_powers(tb)
+        self.logger.info(f"window {window} at ACT_EXPONENT {exponent}: clusters "
+                         + " ".join(f"0x{word.pack():05x}" for word in cluster)
+                         + f", die 0x{die.pack():05x}")
+        for c in range(NUM_CLUSTERS):
+            if cluster[c] != want:
+                errors.append(f"window {window}, ACT_EXPONENT {exponent}: CLUSTER_POWER{c} "
+                              f"0x{cluster[c].pack():05x}, model 0x{want.pack():05x}")
+        if die != want_die:
+            errors.append(f"window {window}, ACT_EXPONENT {exponent}: DIE_POWER "
+                          f"0x{die.pack():05x}, model 0x{want_die.pack():05x}")
+
+
+# ============================================================================
+# Manual mode committed in the boundary cycle
+# ============================================================================
+@test()
+class ManualCommitInBoundaryCycle(ChbTest):
+    """MANUAL_ENABLE committed in cycle 319 reaches the limit run one epoch later."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["manual_boundary"]
+        errors = []
+        die, _ = await start_limit_words(tb, case["counts"])
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        words["LIMIT_SHORT"] = words["LIMIT_LONG"] = Lns(False, 0, die.log + case["limit_log"]).pack()
+        settings = WordLimitSettings().changed(**words)
+        await program(tb, {"MANUAL_RATIO_LO": 0x1010_1010, "MANUAL_RATIO_HI": 0x1010_1010})
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        checker.check_ratios = False
+
+        # Each step writes MANUAL_ENABLE early in its epoch and commits it then or in cycle 319
+        sampled = {}
+        manual = False
+        epoch = first
+        modes = []
+        for step in case["steps"]:
+            staged = step["commit"]
+
+            async def stage(staged=staged):
+                await tb.write_field("DVFS_CTRL", "MANUAL_ENABLE", int(staged["manual"]))
+                if not staged["in_boundary_cycle"]:
+                    await tb.commit()
+
+            manual = sampled.get(epoch, manual)
+            _, readout = await checker.run(epoch, settings, manual=manual,
+                                           before_status=stage if staged else None)
+            modes.append((epoch, manual, readout.log_f[0], readout.clamped))
+            if staged and staged["in_boundary_cycle"]:
+                await write_in(tb, tb.boundary_cycle(epoch), "CTRL", 1)
+            if staged:
+                delay = 2 if staged["in_boundary_cycle"] else 1
+                sampled[epoch + delay] = staged["manual"]
+            epoch += 1
+        clamped = [mode for mode in modes if mode[1]]
+        if not clamped or any(mode[3] != 0xFF for mode in clamped):
+            errors.append(f"runs with manual mode sampled: {clamped}, expected every cluster "
+                          f"clamped")
+        self.logger.info("run, manual sampled, log f of cluster 0, clamped: " + str(modes))
+        checker.report(len(modes))
+        await keeps_publishing(tb, errors)
+        report(self, errors)
+
+
+# ============================================================================
+# Idle die under zero limits
+# ============================================================================
+@test()
+class IdleDieUnderZeroLimits(ChbTest):
+    """Every core idle with LEAK_A zero and both limits zero: 0 / 0 is zero, no flag."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["idle_zero"]
+        errors = []
+        die, cluster = await start_limit_words(tb, [0] * NUM_CLUSTERS)
+        if not die.zero or not all(word.zero for word in cluster):
+            errors.append(f"idle die publishes 0x{die.pack():05x}, so the case checks nothing")
+        settings = WordLimitSettings().changed(LIMIT_CTRL=1)
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+        await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+        seen, _ = await run_phases(tb, checker, first, [("idle", settings, case["runs"])], self.logger)
+        status = await tb.read("LNS_STATUS")
+        checker.report(case["runs"])
+        for _, readout in seen["idle"]:
+            if readout.log_f != [BOOT_LOG_F] * NUM_CLUSTERS or readout.exceeded:
+                errors.append(f"idle run: log f {readout.log_f}, exceeded {readout.exceeded}, "
+                              f"expected {BOOT_LOG_F} held without a step and nothing exceeded")
+        if status:
+            errors.append(f"LNS_STATUS 0x{status:x}: a zero limit over a zero average divides "
+                          f"the zero word")
         await keeps_publishing(tb, errors)
         report(self, errors)

@@ -17,7 +17,7 @@ from model import power as power_model
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from model.dvfs import need
 from model.telemetry import antilog_results
-from power_bench import POWER_FINISH_CYCLE, EventDriver, commit, program
+from power_bench import LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program
 import test_spec_power as spec_power
 from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
                              leakage_word, limit_power_settings, settled_powers)
@@ -31,6 +31,7 @@ CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_te
 
 SEED_ZERO_BOUNDS = 0x5EED_0E01
 SEED_FAST_EDGES  = 0x5EED_0E02
+SEED_EDGES_MEET  = 0x5EED_0E03
 
 LNS_OVERFLOW     = 1
 LNS_UNDERFLOW    = 2
@@ -40,6 +41,8 @@ LNS_TOP          = lns.LOG_MAX
 COUNTER_MODULUS  = 1 << 64
 MARGIN_CLEAN     = 63
 BOOT_LOG_F       = 4096
+THERMAL_RESET    = 0x03FE_03FE
+EXT_OUT_MODELLED = 0xB
 TIMESTAMP_MASK   = (1 << 32) - 1
 
 # Heartbeat reads fall after the energy updates of cycles 3 to 10
@@ -181,7 +184,7 @@ class WordLimitSettings(LimitSettings):
         return dict(self.words)
 
 
-async def run_phases(tb, checker, first, phases, log):
+async def run_phases(tb, checker, first, phases):
     """Run each (name, settings, runs) phase, staging the next one in the last run."""
     epoch = first
     seen = {}
@@ -221,7 +224,7 @@ class LimitResetWordsEnabled(ChbTest):
         await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
 
         phases = [("reset words", reset, case["reset_runs"]), ("largest codes", top, case["top_runs"])]
-        seen, _ = await run_phases(tb, checker, first, phases, self.logger)
+        seen, _ = await run_phases(tb, checker, first, phases)
         status = await tb.read("LNS_STATUS")
         irq = await tb.read("IRQ_STATUS")
         await keeps_publishing(tb, errors)
@@ -278,7 +281,7 @@ class LimitZeroWeightsThenEqualClamps(ChbTest):
         await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
 
         phases = [("zero weights", empty, case["empty_runs"]), ("equal clamps", equal, case["equal_runs"])]
-        seen, _ = await run_phases(tb, checker, first, phases, self.logger)
+        seen, _ = await run_phases(tb, checker, first, phases)
         status = await tb.read("LNS_STATUS")
         await keeps_publishing(tb, errors)
         checker.report(case["empty_runs"] + case["equal_runs"])
@@ -388,8 +391,7 @@ class SaturatedActivityEveryCore(ChbTest):
         with voltage_words(lambda vcode: volts[vcode]):
             first = await enable(tb, limit)
             checker = ExactLimit(tb, self.logger)
-            seen, _ = await run_phases(tb, checker, first, [("saturated", limit, case["limit_runs"])],
-                                       self.logger)
+            seen, _ = await run_phases(tb, checker, first, [("saturated", limit, case["limit_runs"])])
         checker.report(case["limit_runs"])
         _, readout = seen["saturated"][-1]
         top = Lns(False, 0, LNS_TOP)
@@ -560,7 +562,7 @@ class ZeroBoundsEveryCluster(ChbTest):
 # ============================================================================
 # Fast path at the ends of its settings
 # ============================================================================
-def fast_words(edge) -> dict:
+def fast_words(edge, ext_out_select=0xF) -> dict:
     margin = (edge["emerg"] << 8) | edge["warn"]
     level = edge["level"]
     thermal = edge["thermal"] | (edge["thermal"] << 16)
@@ -572,7 +574,8 @@ def fast_words(edge) -> dict:
         "DROOP_SLOT": edge["slot_len"],
         "THERMAL_HOT": thermal,
         "THERMAL_CRIT": thermal,
-        "THERMAL_CTRL": (edge["invalid_limit"] << 16) | (0xF << 8) | (1 << 4) | edge["filter_shift"],
+        "THERMAL_CTRL": ((edge["invalid_limit"] << 16) | (ext_out_select << 8) | (1 << 4)
+                         | edge["filter_shift"]),
     })
     return words
 
@@ -610,6 +613,8 @@ async def fast_path_edges(test, tb, edge, directed=None):
             tb.sensors.set_ext_throttle(rng.randrange(2))
         elif choice < 0.9:
             await tb.write("SENSOR_INVALID", rng.getrandbits(8))
+        elif choice < 0.95:
+            await tb.read("DROOP_LOG_POP")
         else:
             errors.extend(await tb.compare_status(DROOP_STATUS + THERMAL_STATUS))
         await tb.cycles(rng.randrange(1, 48))
@@ -617,6 +622,13 @@ async def fast_path_edges(test, tb, edge, directed=None):
     tb.sensors.set_ext_throttle(0)
     if directed is not None:
         await directed(tb, errors)
+
+    # Every ended event is one log entry or one drop, read back against the model
+    await tb.cycles(64)
+    await tb.read("DROOP_LOG_DROPS")
+    for _ in range((await tb.read("DROOP_LOG_COUNT")) + 1):
+        await tb.read("DROOP_LOG_POP")
+    tb.telemetry.check()
     await tb.cycles(64)
     errors.extend(await tb.compare_status(DROOP_STATUS + THERMAL_STATUS))
     test.logger.info(f"{tb.release.steps} release steps, {len(tb.fast_path.model.events)} droop "
@@ -824,8 +836,7 @@ class LimitPostsRatioZero(ChbTest):
             first = await enable(tb, settings)
             checker = ExactLimit(tb, self.logger)
             await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
-            seen, _ = await run_phases(tb, checker, first, [("ratio 0", settings, case["runs"])],
-                                       self.logger)
+            seen, _ = await run_phases(tb, checker, first, [("ratio 0", settings, case["runs"])])
         checker.report(case["runs"])
         status = await tb.read("LNS_STATUS")
         flags = 0
@@ -995,7 +1006,7 @@ class IdleDieUnderZeroLimits(ChbTest):
         first = await enable(tb, settings)
         checker = ExactLimit(tb, self.logger)
         await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
-        seen, _ = await run_phases(tb, checker, first, [("idle", settings, case["runs"])], self.logger)
+        seen, _ = await run_phases(tb, checker, first, [("idle", settings, case["runs"])])
         status = await tb.read("LNS_STATUS")
         checker.report(case["runs"])
         for _, readout in seen["idle"]:
@@ -1007,3 +1018,85 @@ class IdleDieUnderZeroLimits(ChbTest):
                           f"the zero word")
         await keeps_publishing(tb, errors)
         report(self, errors)
+
+
+# ============================================================================
+# Every unit at an edge at once
+# ============================================================================
+@test()
+class EdgesMeetInOneRun(ChbTest):
+    """Full-range limit law, table ends with zero bounds, smallest fast path and 319 commits."""
+
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        case = CASES["meet"]
+        errors = []
+        rng = random.Random(SEED_EDGES_MEET)
+        counts = {}
+
+        def counts_for(epoch):
+            counts[epoch] = [rng.choice(case["counts"]) for _ in range(NUM_CLUSTERS)]
+            return cluster_counts(counts[epoch])
+
+        EventDriver(tb, counts_for)
+        await program(tb, limit_power_settings().registers())
+        tables = [table_of(rows) for rows in case["tables"]]
+        await program(tb, {f"OP_POINT{i}": (v << 8) | r for i, (r, v) in enumerate(tables[0])})
+        await program(tb, {"DVFS_TIMEOUT": 0, "DVFS_DRAIN": 0})
+        # Smallest fast-path counts, with the thermal thresholds left above every sensor. The
+        # fast-path model has no source for EXT_OUT_LIMIT, so that source is left out.
+        fast = {**fast_words(CASES["fast_edges"]["smallest"], EXT_OUT_MODELLED), "IRQ_ENABLE": 0x1F}
+        fast.update(THERMAL_HOT=THERMAL_RESET, THERMAL_CRIT=THERMAL_RESET)
+        await program(tb, fast)
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        await program(tb, WordLimitSettings().changed(**words).registers())
+        await tb.commit_and_wait()
+        tb.dvfs.start(compare_model=False)
+        tb.fast_path.start()
+        tb.release.start()
+        tb.irq.start()
+
+        # Half the PLLs lock later than a bound of 0 allows
+        for cluster in range(NUM_CLUSTERS // 2):
+            tb.plls.delay[cluster] = case["slow_lock_cycles"]
+
+        finishes = []
+        for epoch_index in range(case["epochs"]):
+            await tb.until_epoch_cycle(case["write_cycle"])
+            for _ in range(case["margin_changes"]):
+                cluster = rng.randrange(NUM_CLUSTERS)
+                for core in range(4 * cluster, 4 * cluster + 4):
+                    tb.cores.set_margin(core, rng.choice([0, 1, MARGIN_CLEAN]))
+            if epoch_index % case["clear_every"] == 0:
+                await tb.write("DVFS_FAULT", 0xFF)
+            table_epoch = epoch_index % case["table_every"] == case["table_every"] - 1
+            if table_epoch:
+                table = tables[(epoch_index // case["table_every"] + 1) % len(tables)]
+                for i, (r, v) in enumerate(table):
+                    await tb.write(f"OP_POINT{i}", (v << 8) | r)
+
+            await tb.until_epoch_cycle(case["read_cycle"])
+            epoch = tb.epoch()
+            finish = (await tb.read("LIMIT_FINISH")) & 0x1FF
+            power = (await tb.read("POWER_STATE")) & 0x1FF
+            finishes.append((epoch, power, finish))
+
+            # The new table is committed in the boundary cycle
+            if table_epoch:
+                await write_in(tb, tb.boundary_cycle(epoch), "CTRL", 1)
+        tb.cores.set_all_margin(MARGIN_CLEAN)
+
+        late = [item for item in finishes[2:] if item[1:] != (POWER_FINISH_CYCLE, LIMIT_POST_CYCLE)]
+        if late:
+            errors.append(f"epochs whose power or limit stage did not finish in its cycle: {late[:8]}")
+        moves = [len(tb.plls.handshakes(c)) for c in range(NUM_CLUSTERS)]
+        timeouts = await tb.read("DVFS_TIMEOUT_COUNT")
+        self.logger.info(f"PLL requests per cluster {moves}, table commits {tb.regs.table_commits}, "
+                         f"timeouts {timeouts}")
+        if tb.regs.table_commits < 2 or min(moves) < case["epochs"] // 4 or not timeouts:
+            errors.append(f"{tb.regs.table_commits} table commits, PLL requests {moves} and "
+                          f"{timeouts} timeouts, so the edges did not meet")
+        await keeps_publishing(tb, errors)
+        tb.dvfs.check()
+        fast_finish(self, tb, errors)

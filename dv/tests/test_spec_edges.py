@@ -15,7 +15,7 @@ from model.limit import LimitSettings
 from model.lns import Lns
 from model import power as power_model
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from model.dvfs import need
+from model.dvfs import UNCERTAIN_STEP, need
 from model.telemetry import antilog_results
 from power_bench import LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program
 import test_spec_power as spec_power
@@ -23,8 +23,9 @@ from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_clust
                              leakage_word, limit_power_settings, settled_powers)
 from test_fast_path import DROOP_STATUS, THERMAL_STATUS
 from test_fast_path import finish as fast_finish
-from test_spec_dvfs import (DVFS_STATUS, commit_field, finish, program_dvfs, rail_steps, read_bytes,
-                            set_manual_ratios, start_checkers, table_settings, wait_quiet)
+from test_spec_dvfs import (DVFS_STATUS, commit_field, expiry_visit, finish, fixed, program_dvfs,
+                            rail_steps, read_bytes, set_manual_ratios, start_checkers, table_settings,
+                            wait_fall, wait_quiet, wait_request)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_text())
@@ -43,6 +44,9 @@ MARGIN_CLEAN     = 63
 BOOT_LOG_F       = 4096
 THERMAL_RESET    = 0x03FE_03FE
 EXT_OUT_MODELLED = 0xB
+
+# One extended ADD is within 16 units of 2^-16 of the exact sum
+EXTENDED_ADD_UNITS = 16
 TIMESTAMP_MASK   = (1 << 32) - 1
 
 # Heartbeat reads fall after the energy updates of cycles 3 to 10
@@ -1100,3 +1104,124 @@ class EdgesMeetInOneRun(ChbTest):
         await keeps_publishing(tb, errors)
         tb.dvfs.check()
         fast_finish(self, tb, errors)
+
+
+# ============================================================================
+# Averages at the ends of KEEP
+# ============================================================================
+def fine_log(word: Lns) -> int:
+    return (word.log << lns.EXT_BITS) + word.ext
+
+
+@test()
+class AveragesAtKeepEnds(ChbTest):
+    """KEEP of one ulp below 1.0 still moves the average every run, and KEEP of 2^-16 follows P."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["keep_ends"]
+        errors = []
+        counts = list(case["counts"])
+        EventDriver(tb, lambda epoch: cluster_counts(counts))
+        await program(tb, limit_power_settings().registers())
+        await commit(tb)
+        await settled_powers(tb)
+
+        keep = [Lns.unpack(int(word, 16)) for word in case["keep"]]
+        alpha = [Lns.from_log2(float(np.log2(1.0 - 2.0 ** word.log2))) for word in keep]
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        words.update(KEEP_SHORT=keep[0].pack(), KEEP_LONG=keep[1].pack(),
+                     ALPHA_SHORT=alpha[0].pack(), ALPHA_LONG=alpha[1].pack())
+        first = await enable(tb, WordLimitSettings().changed(**words))
+        counts[:] = case["step_counts"]
+
+        previous = None
+        moves = []
+        for epoch in range(first, first + case["runs"]):
+            await tb.until(tb.clock.cycle_of(epoch, spec_power.POWER_READ_CYCLE))
+            die = Lns.unpack(await tb.read("DIE_POWER"))
+            await tb.until(tb.clock.cycle_of(epoch, spec_power.STATUS_READ_CYCLE))
+            average = [Lns.unpack_ext(await tb.read(name)) for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
+            for window in range(2):
+                if previous is None:
+                    want = Lns(False, die.sign, die.log, 0)
+                    allowed = 0
+                else:
+                    kept, _, _ = lns.mul(previous[window], keep[window], extended=True)
+                    fresh, _, _ = lns.mul(alpha[window], die)
+                    want, _, _ = lns.add(kept, fresh, extended=True)
+                    allowed = EXTENDED_ADD_UNITS
+                got = average[window]
+                if got.zero or abs(fine_log(got) - fine_log(want)) > allowed:
+                    errors.append(f"run of epoch {epoch}, window {window}: average "
+                                  f"0x{got.pack_ext():06x}, model 0x{want.pack_ext():06x} from "
+                                  f"the previous average and P_die 0x{die.pack():05x}")
+            if previous is not None:
+                moves.append(fine_log(previous[0]) - fine_log(average[0]))
+            previous = average
+        self.logger.info(f"short average moved by {moves} units of 2^-16 per run")
+        if not any(moves):
+            errors.append("the die power never stepped, so the case checks nothing")
+        await keeps_publishing(tb, errors)
+        report(self, errors)
+
+
+# ============================================================================
+# Voltage bounds at the ends of VOLT_SLEW
+# ============================================================================
+@test()
+class VoltageBoundsAtSlewEnds(ChbTest):
+    """A silent rail times out on D << VOLT_SLEW at slew 0 and 7, and its retry on 255 << slew."""
+
+    WATCHDOG_CYCLES = 80 * 320
+
+    async def body(self, tb):
+        case = CASES["slew_ends"]
+        errors = []
+        cluster = case["cluster"]
+        table = table_of(case["table"])
+        settings = table_settings(table)
+        ratios = [case["ratios"][0]] * NUM_CLUSTERS
+        start_checkers(tb)
+        await program_dvfs(tb, ratios, table=table, volt_timeout=0, slew=0)
+        await wait_quiet(tb, errors)
+
+        for slew, ratio, answer_retry in case["phases"]:
+            await commit_field(tb, "DVFS_CTRL", "VOLT_SLEW", slew)
+            low = need(settings, ratios[cluster])
+            step = need(settings, ratio) - low
+            tb.regulators.set_mode(cluster, NEVER)
+            since = tb.cycle
+            ratios[cluster] = ratio
+            await set_manual_ratios(tb, ratios)
+
+            # First attempt on the step, its retry on 255 while the rail is uncertain
+            shake = await wait_request(tb, tb.regulators, cluster, since=since)
+            fall = await wait_fall(tb, shake, limit=case["wait_limit"])
+            if answer_retry:
+                tb.regulators.set_mode(cluster, NORMAL)
+            expiry = expiry_visit(tb, shake.req_cycle, fixed(step << slew))
+            if fall != expiry + 1:
+                errors.append(f"slew {slew}: request of {step} codes from cycle {shake.req_cycle} "
+                              f"fell in cycle {fall}, expected {expiry + 1}")
+            retry = await wait_request(tb, tb.regulators, cluster, since=fall + 1)
+            retry_fall = await wait_fall(tb, retry, limit=case["wait_limit"])
+            if not answer_retry:
+                expiry = expiry_visit(tb, retry.req_cycle, fixed(UNCERTAIN_STEP << slew))
+                if retry_fall != expiry + 1:
+                    errors.append(f"slew {slew}: retry from cycle {retry.req_cycle} fell in cycle "
+                                  f"{retry_fall}, expected {expiry + 1} on 255 codes")
+                tb.regulators.set_mode(cluster, NORMAL)
+                await tb.write("DVFS_FAULT", 1 << cluster)
+            if retry.payload != shake.payload:
+                errors.append(f"slew {slew}: retry payload {retry.payload}, first {shake.payload}")
+            await wait_quiet(tb, errors, limit=case["wait_limit"])
+
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if vcodes[cluster] != need(settings, ratios[cluster]):
+            errors.append(f"cluster {cluster} on code {vcodes[cluster]}, expected "
+                          f"{need(settings, ratios[cluster])}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        await keeps_publishing(tb, errors)
+        finish(self, tb, errors)

@@ -11,13 +11,15 @@ from pathlib import Path
 import numpy as np
 
 from model import lns
-from model.limit import LimitSettings
+from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
 from model import power as power_model
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from model.dvfs import UNCERTAIN_STEP, need
+from model.regs import RW, RWS
 from model.telemetry import antilog_results
-from power_bench import LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program
+from power_bench import (LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program,
+                         read_limit)
 import test_spec_power as spec_power
 from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
                              leakage_word, limit_power_settings, settled_powers)
@@ -27,12 +29,15 @@ from test_spec_dvfs import (DVFS_STATUS, commit_field, expiry_visit, finish, fix
                             rail_steps, read_bytes, set_manual_ratios, start_checkers, table_settings,
                             wait_fall, wait_quiet, wait_request)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
+from tb.scoreboards import IRQ_MODELED
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_text())
 
 SEED_ZERO_BOUNDS = 0x5EED_0E01
 SEED_FAST_EDGES  = 0x5EED_0E02
 SEED_EDGES_MEET  = 0x5EED_0E03
+SEED_ALL_ONES    = 0x5EED_0E04
+SEED_ALL_ZEROS   = 0x5EED_0E05
 
 LNS_OVERFLOW     = 1
 LNS_UNDERFLOW    = 2
@@ -1225,3 +1230,100 @@ class VoltageBoundsAtSlewEnds(ChbTest):
         errors.extend(await tb.compare_status(DVFS_STATUS))
         await keeps_publishing(tb, errors)
         finish(self, tb, errors)
+
+
+# ============================================================================
+# Every setting at all ones, then at all zeros
+# ============================================================================
+async def write_every_setting(tb, value, keep):
+    """Write `value` to every RW and RWS register not in `keep`, then commit."""
+    for register in tb.regs:
+        if register.access in (RW, RWS) and register.name not in keep:
+            await tb.write(register.name, value)
+    for name, word in keep.items():
+        await tb.write(name, word)
+    await tb.commit_and_wait()
+
+
+async def margin_traffic(tb, rng, codes, changes):
+    for _ in range(changes):
+        cluster = rng.randrange(NUM_CLUSTERS)
+        for core in range(4 * cluster, 4 * cluster + 4):
+            tb.cores.set_margin(core, rng.choice(codes))
+        await tb.cycles(rng.randrange(1, 64))
+
+
+@test()
+class EverySettingAllOnes(ChbTest):
+    """Every writable field at its largest code: zero LNS words, manual ratio 255, level 7."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["all_ones"]
+        errors = []
+        rng = random.Random(SEED_ALL_ONES)
+        await write_every_setting(tb, 0xFFFF_FFFF, {"IRQ_ENABLE": IRQ_MODELED})
+        await margin_traffic(tb, rng, [0, 40, MARGIN_CLEAN], case["margin_changes"])
+        await wait_quiet(tb, errors, limit=case["settle_cycles"])
+        table = table_settings([(255, 255)] * 16)
+        ratios = await read_bytes(tb, "DVFS_RATIO")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if ratios != [255] * NUM_CLUSTERS or vcodes != [need(table, 255)] * NUM_CLUSTERS:
+            errors.append(f"ratios {ratios} on codes {vcodes}, expected 255 on 255")
+
+        # Zero power, zero limits and manual mode: every cluster clamped at LOG_F_MAX of -1
+        settings = WordLimitSettings().changed(**{name: tb.regs.program[tb.regs.lookup(name).address]
+                                                  for name in LIMIT_RESET_WORDS})
+        for _ in range(case["runs"]):
+            await tb.until_epoch_cycle(spec_power.POWER_READ_CYCLE)
+            die, cluster = await spec_power.read_powers(tb)
+            model = LimitModel(settings, LimitState(loaded=True))
+            result = model.step(die, cluster, [lns.ONE] * NUM_CLUSTERS, manual=True)
+            await tb.until_epoch_cycle(spec_power.STATUS_READ_CYCLE)
+            readout = await read_limit(tb)
+            seen = (readout.average, readout.headroom, readout.exceeded, readout.clamped,
+                    readout.current_limited, readout.log_f, readout.finish_cycle)
+            want = (result.average, result.headroom, 0, 0xFF, 0, result.log_f, LIMIT_POST_CYCLE)
+            if not die.zero or seen != want:
+                errors.append(f"epoch {readout.epoch}: die 0x{die.pack():05x}, limit status {seen}, "
+                              f"model {want}")
+        status = await tb.read("LNS_STATUS")
+        if status:
+            errors.append(f"LNS_STATUS 0x{status:x} with every LNS setting the zero word")
+        errors.extend(await tb.compare_status(DVFS_STATUS + DROOP_STATUS + THERMAL_STATUS))
+        await keeps_publishing(tb, errors)
+        tb.dvfs.check()
+        fast_finish(self, tb, errors)
+
+
+@test()
+class EverySettingAllZeros(ChbTest):
+    """Every writable field at 0: table of ratio 0 at code 0, zero bounds, unit LNS words."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["all_zeros"]
+        errors = []
+        rng = random.Random(SEED_ALL_ZEROS)
+        await write_every_setting(tb, 0, {})
+        await margin_traffic(tb, rng, [0, 1, MARGIN_CLEAN], case["margin_changes"])
+        await wait_quiet(tb, errors, limit=case["settle_cycles"])
+        ratios = await read_bytes(tb, "DVFS_RATIO")
+        vcodes = await read_bytes(tb, "DVFS_VCODE")
+        if ratios != [0] * NUM_CLUSTERS or vcodes != [0] * NUM_CLUSTERS:
+            errors.append(f"ratios {ratios} on codes {vcodes}, expected the only point 0 on 0")
+
+        # No activity and a zero V', so each cluster draws LEAK_A x 2^0 x 2^0 = 1 W
+        await tb.epochs(2)
+        await tb.until_epoch_cycle(spec_power.POWER_READ_CYCLE)
+        die, cluster = await spec_power.read_powers(tb)
+        expected_die, _ = die_word([lns.ONE] * NUM_CLUSTERS)
+        if cluster != [lns.ONE] * NUM_CLUSTERS or die != expected_die:
+            errors.append(f"clusters {[hex(word.pack()) for word in cluster]}, die "
+                          f"0x{die.pack():05x}, expected 0x00000 and 0x{expected_die.pack():05x}")
+        errors.extend(await tb.compare_status(DVFS_STATUS + DROOP_STATUS + THERMAL_STATUS))
+        await keeps_publishing(tb, errors)
+        tb.dvfs.check()
+        fast_finish(self, tb, errors)

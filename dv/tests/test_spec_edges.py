@@ -11,23 +11,23 @@ from pathlib import Path
 import numpy as np
 
 from model import lns
+from model import power as power_model
+from model.dvfs import UNCERTAIN_STEP, need
 from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
-from model import power as power_model
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from model.dvfs import UNCERTAIN_STEP, need
 from model.regs import RW, RWS
 from model.telemetry import antilog_results
 from power_bench import (LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program,
                          read_limit)
 import test_spec_power as spec_power
-from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
-                             leakage_word, limit_power_settings, settled_powers)
 from test_fast_path import DROOP_STATUS, THERMAL_STATUS
 from test_fast_path import finish as fast_finish
 from test_spec_dvfs import (DVFS_STATUS, commit_field, expiry_visit, finish, fixed, program_dvfs,
                             rail_steps, read_bytes, set_manual_ratios, start_checkers, table_settings,
                             wait_fall, wait_quiet, wait_request)
+from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
+                             leakage_word, limit_power_settings, settled_powers)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
 from tb.scoreboards import IRQ_MODELED
 
@@ -39,23 +39,21 @@ SEED_EDGES_MEET  = 0x5EED_0E03
 SEED_ALL_ONES    = 0x5EED_0E04
 SEED_ALL_ZEROS   = 0x5EED_0E05
 
-LNS_OVERFLOW     = 1
-LNS_UNDERFLOW    = 2
-IRQ_EXCEEDED     = 1 << 7
-IRQ_LNS_OVERFLOW = 1 << 10
-LNS_TOP          = lns.LOG_MAX
-COUNTER_MODULUS  = 1 << 64
-MARGIN_CLEAN     = 63
-BOOT_LOG_F       = 4096
-THERMAL_RESET    = 0x03FE_03FE
-EXT_OUT_MODELLED = 0xB
-
-# One extended ADD is within 16 units of 2^-16 of the exact sum
+LNS_OVERFLOW       = 1
+LNS_UNDERFLOW      = 2
+IRQ_EXCEEDED       = 1 << 7
+IRQ_LNS_OVERFLOW   = 1 << 10
+LNS_TOP            = lns.LOG_MAX
+COUNTER_MODULUS    = 1 << 64
+TIMESTAMP_MASK     = (1 << 32) - 1
+MARGIN_CLEAN       = 63
+BOOT_LOG_F         = 4096
+THERMAL_RESET      = 0x03FE_03FE
+EXT_OUT_MODELLED   = 0xB
 EXTENDED_ADD_UNITS = 16
-TIMESTAMP_MASK   = (1 << 32) - 1
 
 # Heartbeat reads fall after the energy updates of cycles 3 to 10
-HEARTBEAT_CYCLE  = 20
+HEARTBEAT_CYCLE    = 20
 
 # A voltage that is no power of two converts to within one ulp and enters squared
 VOLTAGE_SQUARE_ULP = 2
@@ -113,9 +111,9 @@ async def keeps_publishing(tb, errors, epochs=2):
                 errors.append(f"{label}: ENERGY{c} stepped by {step} for power "
                               f"0x{after.power[c]:05x}, expected one of {allowed}")
     for item in beats:
-        finish, overrun = item.power_state & 0x1FF, item.power_state >> 16 & 1
-        if finish != POWER_FINISH_CYCLE or overrun:
-            errors.append(f"epoch {item.epoch}: POWER_STATE finish cycle {finish}, overrun "
+        done, overrun = item.power_state & 0x1FF, item.power_state >> 16 & 1
+        if done != POWER_FINISH_CYCLE or overrun:
+            errors.append(f"epoch {item.epoch}: POWER_STATE finish cycle {done}, overrun "
                           f"{overrun}, expected {POWER_FINISH_CYCLE} and 0")
     for name in ("POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT"):
         count = await tb.read(name)
@@ -212,6 +210,15 @@ async def run_phases(tb, checker, first, phases):
     return seen, epoch
 
 
+def model_flags(seen) -> int:
+    """LNS_STATUS bits the model runs raise."""
+    flags = 0
+    for runs in seen.values():
+        for result, _ in runs:
+            flags |= LNS_OVERFLOW * result.overflow | LNS_UNDERFLOW * result.underflow
+    return flags
+
+
 # ============================================================================
 # Limit controller
 # ============================================================================
@@ -240,19 +247,19 @@ class LimitResetWordsEnabled(ChbTest):
         checker.report(case["reset_runs"] + case["top_runs"])
 
         # Zero limits and a zero current cap leave no budget, so every cluster sits at LOG_F_MIN
-        result, readout = seen["reset words"][-1]
+        _, readout = seen["reset words"][-1]
         if readout.log_f != [0] * NUM_CLUSTERS or readout.exceeded != 0x3:
             errors.append(f"reset words: log f {readout.log_f}, exceeded {readout.exceeded}")
         if readout.current_limited != 0xFF or readout.clamped != 0xFF:
             errors.append(f"reset words: current_limited 0x{readout.current_limited:02x}, clamped "
                           f"0x{readout.clamped:02x}, expected 0xff and 0xff")
-        result, readout = seen["largest codes"][-1]
+        _, readout = seen["largest codes"][-1]
         if readout.log_f != [LNS_TOP] * NUM_CLUSTERS or readout.exceeded:
             errors.append(f"largest codes: log f {readout.log_f}, exceeded {readout.exceeded}")
         if not irq & IRQ_EXCEEDED:
             errors.append(f"IRQ_STATUS 0x{irq:04x} without LIMIT_EXCEEDED")
-        if status:
-            errors.append(f"LNS_STATUS 0x{status:x}: no zero divisor meets a non-zero dividend")
+        if status != model_flags(seen):
+            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{model_flags(seen):x}")
         ratios = await read_ratios(tb)
         if ratios != [255] * NUM_CLUSTERS:
             errors.append(f"applied ratios {ratios} at log f {LNS_TOP}, expected 255")
@@ -300,12 +307,13 @@ class LimitZeroWeightsThenEqualClamps(ChbTest):
             if readout.log_f != [low] * NUM_CLUSTERS:
                 errors.append(f"zero weights: log f {readout.log_f}, expected LOG_F_MIN {low}")
         pinned = signed_log(int(case["equal_words"]["LOG_F_MAX"], 16))
-        result, readout = seen["equal clamps"][-1]
+        _, readout = seen["equal clamps"][-1]
         if readout.log_f != [pinned] * NUM_CLUSTERS or readout.clamped != 0xFF:
             errors.append(f"equal clamps: log f {readout.log_f}, clamped 0x{readout.clamped:02x}, "
                           f"expected {pinned} and 0xff")
-        if status:
-            errors.append(f"LNS_STATUS 0x{status:x}: item 50 divides the zero word by the zero word")
+        if status != model_flags(seen):
+            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{model_flags(seen):x}, with item 50 "
+                          f"dividing the zero word by the zero word")
         ratios = await read_ratios(tb)
         expected = round(2.0 ** (pinned / 1024))
         if ratios != [expected] * NUM_CLUSTERS:
@@ -848,11 +856,8 @@ class LimitPostsRatioZero(ChbTest):
             seen, _ = await run_phases(tb, checker, first, [("ratio 0", settings, case["runs"])])
         checker.report(case["runs"])
         status = await tb.read("LNS_STATUS")
-        flags = 0
-        for result, _ in seen["ratio 0"]:
-            flags |= LNS_OVERFLOW * result.overflow | LNS_UNDERFLOW * result.underflow
-        if status != flags:
-            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{flags:x}")
+        if status != model_flags(seen):
+            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{model_flags(seen):x}")
 
         # Rails at the first point of the table, where only leakage is left
         await tb.until_epoch_cycle(spec_power.POWER_READ_CYCLE)
@@ -1022,9 +1027,9 @@ class IdleDieUnderZeroLimits(ChbTest):
             if readout.log_f != [BOOT_LOG_F] * NUM_CLUSTERS or readout.exceeded:
                 errors.append(f"idle run: log f {readout.log_f}, exceeded {readout.exceeded}, "
                               f"expected {BOOT_LOG_F} held without a step and nothing exceeded")
-        if status:
-            errors.append(f"LNS_STATUS 0x{status:x}: a zero limit over a zero average divides "
-                          f"the zero word")
+        if status != model_flags(seen):
+            errors.append(f"LNS_STATUS 0x{status:x}, model 0x{model_flags(seen):x}, with a zero "
+                          f"limit over a zero average")
         await keeps_publishing(tb, errors)
         report(self, errors)
 

@@ -1332,3 +1332,70 @@ class EverySettingAllZeros(ChbTest):
         await keeps_publishing(tb, errors)
         tb.dvfs.check()
         fast_finish(self, tb, errors)
+
+
+# ============================================================================
+# Invalid sensors at the smallest INVALID_LIMIT under the limit stage
+# ============================================================================
+@test()
+class InvalidLatchCapsLimit(ChbTest):
+    """INVALID_LIMIT 0 latches on one sample, and the latch caps log f at LOG_F_SAFE."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["invalid_caps"]
+        errors = []
+        invalid = [c in case["invalid_sensors"] for c in range(NUM_CLUSTERS)]
+        hot = [c in case["hot_sensors"] for c in range(NUM_CLUSTERS)]
+        threshold = case["hot_code"] | case["hot_code"] << 16
+        await program(tb, {"THERMAL_CTRL": 0, "THERMAL_HOT": threshold})
+        await program(tb, {"DVFS_CAP_RATIO": int(case["dvfs_caps"], 16)})
+        for c in range(NUM_CLUSTERS):
+            if hot[c]:
+                tb.sensors.set_code(c, case["hot_code"])
+            if invalid[c]:
+                tb.sensors.set_code(c, case["invalid_code"])
+        die, _ = await start_limit_words(tb, case["counts"])
+        state = await tb.read("THERMAL_STATE")
+        latched = [bool(state >> (16 + c) & 1) for c in range(NUM_CLUSTERS)]
+        critical = [bool(state >> (8 + c) & 1) for c in range(NUM_CLUSTERS)]
+        if latched != invalid or critical != invalid or state & 0xFF != sum(hot[c] << c for c in range(8)):
+            errors.append(f"THERMAL_STATE 0x{state:08x} before the runs, expected sensors "
+                          f"{case['invalid_sensors']} invalid and critical, {case['hot_sensors']} hot")
+
+        words = {name: int(word, 16) for name, word in case["limit_words"].items()}
+        words["LIMIT_SHORT"] = words["LIMIT_LONG"] = Lns(False, 0, die.log + case["limit_log"]).pack()
+        settings = WordLimitSettings().changed(**words)
+        first = await enable(tb, settings)
+        checker = ExactLimit(tb, self.logger)
+
+        # Every sensor back to a cool valid code, so no cap is left and the pool stays empty
+        async def restore():
+            tb.sensors.set_all(case["restored_code"])
+            await tb.write("SENSOR_INVALID", 0xFF)
+
+        epoch = first
+        capped = None
+        for run in range(case["runs"]):
+            last = run == case["runs"] - 1
+            _, capped = await checker.run(epoch, settings, hot=hot, critical=invalid,
+                                          before_status=restore if last else None)
+            epoch += 1
+        released = []
+        for _ in range(case["released_runs"]):
+            _, readout = await checker.run(epoch, settings)
+            released.append(readout)
+            epoch += 1
+        checker.report(case["runs"] + case["released_runs"])
+
+        safe, top = signed_log(words["LOG_F_SAFE"]), signed_log(words["LOG_F_HOT"])
+        expected = [safe if invalid[c] else top if hot[c] else None for c in range(NUM_CLUSTERS)]
+        for c in range(NUM_CLUSTERS):
+            if expected[c] is not None and capped.log_f[c] != expected[c]:
+                errors.append(f"cluster {c} at log f {capped.log_f[c]} under its cap, expected "
+                              f"{expected[c]}")
+        if not any(released[-1].log_f[c] > safe for c in range(NUM_CLUSTERS) if invalid[c]):
+            errors.append(f"log f {released[-1].log_f} after the clear, the safe cap did not lift")
+        await keeps_publishing(tb, errors)
+        report(self, errors)

@@ -1399,3 +1399,56 @@ class InvalidLatchCapsLimit(ChbTest):
             errors.append(f"log f {released[-1].log_f} after the clear, the safe cap did not lift")
         await keeps_publishing(tb, errors)
         report(self, errors)
+
+
+@test()
+class TableWriteInHeldBoundary(ChbTest):
+    """An OP_POINT write in cycle 319 of a held table commit joins that commit when it lands."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["held_edge"]
+        errors = []
+        ratio, lowered, cluster = case["ratio"], case["lowered_ratio"], case["cluster"]
+        base = table_of(case["table"])
+        start_checkers(tb)
+        ratios = [ratio] * NUM_CLUSTERS
+        await program_dvfs(tb, ratios, table=base)
+        await wait_quiet(tb, errors)
+
+        # A slow voltage lower holds the table commit across the boundary
+        tb.regulators.set_mode(cluster, LATE, case["late_cycles"])
+        since = tb.cycle
+        ratios[cluster] = lowered
+        await set_manual_ratios(tb, ratios, commit=False)
+        await tb.commit_and_wait()
+        low = need(table_settings(base), lowered)
+        await wait_request(tb, tb.regulators, cluster, payload=low, since=since)
+        first = raised(base, ratio, case["steps"][0])
+        index = [r for r, _ in base].index(ratio)
+        for entry, (r, v) in enumerate(first):
+            await tb.write(f"OP_POINT{entry}", (v << 8) | r)
+        await tb.commit()
+        boundary = tb.boundary_cycle()
+        late = raised(base, ratio, case["steps"][1])
+        await write_in(tb, boundary, f"OP_POINT{index}", (late[index][1] << 8) | ratio)
+        await tb.until(boundary + 2)
+        await ctrl_expect(tb, errors, 0x2, "with the table commit held over the boundary")
+
+        # The lower lands, and the next boundary loads the table with the cycle-319 write
+        await tb.epochs(1)
+        await tb.cycles(case["settle_cycles"])
+        await ctrl_expect(tb, errors, 0x0, "after the held table commit")
+        if tb.regs.table_commits < 2:
+            errors.append("the table commit did not land in the epoch after the lower")
+        await tb.commit()
+        await ctrl_expect(tb, errors, 0x1, "after COMMIT with no OP_POINT write since the table commit")
+        await wait_quiet(tb, errors)
+        for other, codes in enumerate(rails_since(tb, since)):
+            expected = [low] if other == cluster else [late[index][1]]
+            if codes != expected:
+                errors.append(f"cluster {other} voltage requests {codes}, expected {expected}")
+        errors.extend(await tb.compare_status(DVFS_STATUS))
+        await keeps_publishing(tb, errors)
+        finish(self, tb, errors)

@@ -296,7 +296,8 @@ class LimitZeroWeightsThenEqualClamps(ChbTest):
         checker = ExactLimit(tb, self.logger)
         await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
 
-        phases = [("zero weights", empty, case["empty_runs"]), ("equal clamps", equal, case["equal_runs"])]
+        phases = [("zero weights", empty, case["empty_runs"]),
+                  ("equal clamps", equal, case["equal_runs"])]
         seen, _ = await run_phases(tb, checker, first, phases)
         status = await tb.read("LNS_STATUS")
         await keeps_publishing(tb, errors)
@@ -680,7 +681,8 @@ class FastPathLargestSettings(ChbTest):
 async def largest_counts(tb, errors):
     """Runs as long as the largest DEBOUNCE, INVALID_LIMIT and DWELL, on one cluster each."""
     case = CASES["fast_edges"]["counts"]
-    debounce_cluster, sensor, dwell_cluster = case["debounce_cluster"], case["sensor"], case["dwell_cluster"]
+    debounce_cluster, sensor = case["debounce_cluster"], case["sensor"]
+    dwell_cluster = case["dwell_cluster"]
 
     # Sensors one code under the thresholds, so no critical holds a level
     cool = CASES["fast_edges"]["largest"]["thermal"] - 1
@@ -693,7 +695,8 @@ async def largest_counts(tb, errors):
         tb.cores.set_margin(core, case["warning_code"])
     await tb.cycles(case["debounce_cycles"])
     if not tb.fast_path.model.warning[debounce_cluster]:
-        errors.append(f"the model never debounced cluster {debounce_cluster}, so the case checks nothing")
+        errors.append(f"the model never debounced cluster {debounce_cluster}, so the case "
+                      f"checks nothing")
     for core in range(4 * debounce_cluster, 4 * debounce_cluster + 4):
         tb.cores.set_margin(core, MARGIN_CLEAN)
     await tb.cycles(case["debounce_cycles"])
@@ -709,7 +712,7 @@ async def largest_counts(tb, errors):
     tb.sensors.set_code(sensor, cool, valid=1)
     await tb.write("SENSOR_INVALID", 1 << sensor)
 
-    # HOLD 0 and DWELL 0xFFFF: one step at the first visit, then none for 65,535 visits
+    # HOLD 0 and DWELL 0xFFFF give one step at the first visit and none for 65,535 visits
     await tb.write("DROOP_TIMING", 0xFFFF << 16)
     await tb.write("DROOP_SLOT", 0)
     since = tb.cycle
@@ -823,7 +826,7 @@ class TableWritesOnTableCommitEdge(ChbTest):
 # ============================================================================
 @test()
 class LimitPostsRatioZero(ChbTest):
-    """LOG_F_MIN and LOG_F_MAX at the most negative log: ratio 0, code 0, zero V' and cap."""
+    """LOG_F_MIN and LOG_F_MAX at the most negative log give ratio 0, code 0 and a zero V'."""
 
     WATCHDOG_CYCLES = 40 * 320
 
@@ -1006,7 +1009,7 @@ class ManualCommitInBoundaryCycle(ChbTest):
 # ============================================================================
 @test()
 class IdleDieUnderZeroLimits(ChbTest):
-    """Every core idle with LEAK_A zero and both limits zero: 0 / 0 is zero, no flag."""
+    """Every core idle with LEAK_A zero and both limits zero, where 0 / 0 is zero without a flag."""
 
     WATCHDOG_CYCLES = 30 * 320
 
@@ -1152,7 +1155,8 @@ class AveragesAtKeepEnds(ChbTest):
             await tb.until(tb.clock.cycle_of(epoch, spec_power.POWER_READ_CYCLE))
             die = Lns.unpack(await tb.read("DIE_POWER"))
             await tb.until(tb.clock.cycle_of(epoch, spec_power.STATUS_READ_CYCLE))
-            average = [Lns.unpack_ext(await tb.read(name)) for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
+            average = [Lns.unpack_ext(await tb.read(name))
+                       for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
             for window in range(2):
                 if previous is None:
                     want = Lns(False, die.sign, die.log, 0)
@@ -1260,7 +1264,7 @@ async def margin_traffic(tb, rng, codes, changes):
 
 @test()
 class EverySettingAllOnes(ChbTest):
-    """Every writable field at its largest code: zero LNS words, manual ratio 255, level 7."""
+    """Every writable field at its largest code, so LNS words are zero and manual ratios 255."""
 
     WATCHDOG_CYCLES = 40 * 320
 
@@ -1277,7 +1281,7 @@ class EverySettingAllOnes(ChbTest):
         if ratios != [255] * NUM_CLUSTERS or vcodes != [need(table, 255)] * NUM_CLUSTERS:
             errors.append(f"ratios {ratios} on codes {vcodes}, expected 255 on 255")
 
-        # Zero power, zero limits and manual mode: every cluster clamped at LOG_F_MAX of -1
+        # Zero power, zero limits and manual mode clamp every cluster at a LOG_F_MAX of -1
         settings = WordLimitSettings().changed(**{name: tb.regs.program[tb.regs.lookup(name).address]
                                                   for name in LIMIT_RESET_WORDS})
         for _ in range(case["runs"]):
@@ -1304,7 +1308,7 @@ class EverySettingAllOnes(ChbTest):
 
 @test()
 class EverySettingAllZeros(ChbTest):
-    """Every writable field at 0: table of ratio 0 at code 0, zero bounds, unit LNS words."""
+    """Every writable field at 0, so the table holds ratio 0 at code 0 and LNS words are 1.0."""
 
     WATCHDOG_CYCLES = 40 * 320
 
@@ -1360,7 +1364,8 @@ class InvalidLatchCapsLimit(ChbTest):
         state = await tb.read("THERMAL_STATE")
         latched = [bool(state >> (16 + c) & 1) for c in range(NUM_CLUSTERS)]
         critical = [bool(state >> (8 + c) & 1) for c in range(NUM_CLUSTERS)]
-        if latched != invalid or critical != invalid or state & 0xFF != sum(hot[c] << c for c in range(8)):
+        hot_bits = sum(int(hot[c]) << c for c in range(NUM_CLUSTERS))
+        if latched != invalid or critical != invalid or state & 0xFF != hot_bits:
             errors.append(f"THERMAL_STATE 0x{state:08x} before the runs, expected sensors "
                           f"{case['invalid_sensors']} invalid and critical, {case['hot_sensors']} hot")
 
@@ -1401,6 +1406,9 @@ class InvalidLatchCapsLimit(ChbTest):
         report(self, errors)
 
 
+# ============================================================================
+# Table write in the boundary cycle of a held table commit
+# ============================================================================
 @test()
 class TableWriteInHeldBoundary(ChbTest):
     """An OP_POINT write in cycle 319 of a held table commit joins that commit when it lands."""

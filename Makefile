@@ -125,6 +125,7 @@ FORMAT_FLAGS := rtl/verible.flags
 # Verible takes several files only with --inplace, which --verify keeps from writing
 lint: tables
 	$(PYTHON) sw/gen_chb_regs.py --check
+	$(PYTHON) dv/gate/gate_settings.py --check
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILELIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint.vlt -f $(FILELIST)
 	slang --quiet --top $(TOP) -f $(FILELIST)
@@ -226,6 +227,7 @@ CELLS      := $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 GATE_TEST  ?= dv/tests/test_fast_path.py
 GATE_CASE  ?= EmergencyEveryChannel
 GATE_DIR   := $(BUILD)/gate/$(basename $(notdir $(NETLIST)))
+GATE_PLAN  := dv/tests/cases/gate_settings.txt
 
 gate: gate-x gate-test
 
@@ -235,9 +237,12 @@ gate-x: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(CELLS)
-	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_check.log 2>&1; status=$$?; \
-	  cat $(GATE_DIR)/x_check.log; \
-	  test $$status -eq 0 && grep -q "^chb_gate_tb: PASS" $(GATE_DIR)/x_check.log
+	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_reset.log 2>&1; reset=$$?; \
+	  cat $(GATE_DIR)/x_reset.log; \
+	  vvp -n $(GATE_DIR)/x_check.vvp +settings=$(GATE_PLAN) > $(GATE_DIR)/x_programmed.log 2>&1; \
+	  programmed=$$?; cat $(GATE_DIR)/x_programmed.log; \
+	  test $$reset -eq 0 && grep -q "^chb_gate_tb: PASS" $(GATE_DIR)/x_reset.log && \
+	  test $$programmed -eq 0 && grep -q "^chb_gate_tb: PASS" $(GATE_DIR)/x_programmed.log
 
 # Zero-delay functional run of one top-level test, with every flop starting at X
 gate-test: $(NETLIST)

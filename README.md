@@ -77,8 +77,12 @@ the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `m
 `make pnr` (the stock OpenROAD flow to a routed block, then `syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of
 `make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models, zero-delay and with every flop
-starting at X. It checks that every output is known after reset and runs one top-level test.
-`NETLIST=` selects another netlist, such as the routed one.
+starting at X. It checks that every output is known after reset, once with the reset settings and
+once while it replays the APB writes of `dv/tests/cases/gate_settings.txt` under traffic on every
+input, and then runs one top-level test. The programmed run takes 10 to 12 minutes.
+`dv/gate/gate_settings.py` writes that schedule from the register, power and limit models, and
+`make lint` fails when the file is out of date. `NETLIST=` selects another netlist, such as the
+routed one.
 
 ## Coverage
 
@@ -132,13 +136,14 @@ table). Each names the make target that printed it.
 | Whole block, cells (flops) | 40,000 | 42,848 (11,026) | `make synth` |
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 639.2 ps, 959.7 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
-| Synthesized netlist started from X, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
+| Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
+| Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
 | Routed block, standard cells, cell area, utilization | | 53,283, 8,489 um^2, 46.2% | `make pnr` |
 | Router DRC violations, wire length | 0 | 0, 319,551 um | `make pnr` |
 | Worst setup slack after routing, slow and fast corner | 0 ps | 193.7 ps, 760.3 ps | `make pnr` |
 | Worst hold slack after routing, slow and fast corner | 0 ps | 35.1 ps, 14.1 ps | `make pnr` |
-| Routed netlist of the same run, X check and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
+| Routed netlist of the same run, X check with reset settings and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
 clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
@@ -237,5 +242,7 @@ Each line below is a missed target or a known weakness.
   empty.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
-- The X check of `make gate` runs with reset settings only, and its testbench repeats the port
+- The programmed X check of `make gate` replays one write schedule with one traffic seed
+  (`gate_traffic`), and it checks that the outputs are known, not that they are right. The routed
+  netlist has been through the X check with reset settings only. The testbench repeats the port
   widths because Icarus Verilog 13 cannot parse `rtl/chb_pkg.sv`.

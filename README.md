@@ -53,9 +53,9 @@ flow.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file list `chb.f`, lint waivers `lint.vlt`, formatter flags `verible.flags`, table generators in `rtl/gen/` |
-| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/`, coverage report and exclusions in `dv/coverage.py` and `dv/coverage_waivers.txt` |
-| `doc/` | `interface.rst` (ports, registers and behaviour) and `design_review.rst` |
-| `syn/` | OpenROAD flow configuration, constraints and elaboration checks |
+| `dv/` | cocotb and pyuvm testbench: unit benches in `dv/unit/`, top-level tests in `dv/tests/`, environment in `dv/tb/`, reference and plant models in `dv/model/`, test inputs in `dv/tests/cases/`, proofs in `dv/formal/`, mutant table in `dv/mutants/`, gate-level testbench in `dv/gate/`, coverage report and exclusions in `dv/coverage.py` and `dv/coverage_waivers.txt` |
+| `doc/` | `interface.rst` with its unit sections in `doc/interface/` (ports, registers and behaviour), and `design_review.rst` |
+| `syn/` | OpenROAD flow configuration, constraints, timing and report scripts, and elaboration checks |
 | `sw/` | C register header `chb_regs.h` and its generator |
 
 ## Running
@@ -73,8 +73,8 @@ directed test each, `make top-edges` runs the block with its settings at the end
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 600 epochs at two named seeds with every checker on. `make top-review` runs the cases found in a
 review of the RTL.
-Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on
-the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
+Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, the yices and
+bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
 `make pnr` (the stock OpenROAD flow to a routed block, then `syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of
@@ -126,7 +126,7 @@ table). Each names the make target that printed it.
 | Limit stage finish cycle | before 319 | 266 | `make top-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
-| Average against a constant power at alpha 1/32 | 0.3% | 0.063% | `make top-epoch` |
+| Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
@@ -135,8 +135,8 @@ table). Each names the make target that printed it.
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
 | Cover points hit | all | 9 of 9 | `make coverage` |
 | Deliberate one-line faults of the mutant table (37 rows) killed, proved equivalent or waived | at most 2 waived | 32 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| Whole block, cells (flops) | 40,000 | 42,848 (11,026) | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 639.2 ps, 959.7 ps | `make synth` |
+| Whole block, cells (flops) | 40,000 | 42,355 (11,026) | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 648.9 ps, 967.7 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
@@ -177,7 +177,7 @@ than the flat run of record.
 
 Each line below is a missed target or a known weakness.
 
-- The block is 42,848 cells in `make synth` against the specification's limit of 40,000, so
+- The block is 42,355 cells in `make synth` against the specification's limit of 40,000, so
   `make synth` ends with an error. This is the best figure after two rounds of area work on every
   unit over its guidance. The first held less state (the power sequencer keeps per-cluster values
   only and no core powers, the limit controller one per-cluster bank with the budgets recomputed,
@@ -187,7 +187,8 @@ Each line below is a missed target or a known weakness.
   was not kept. Seven units remain over their guidance (table above). Writing the accumulator's
   adders as plain RTL instead of hand-placed full adder cells costs 2,185 cells, so the cells stay.
   The window exponent and the zero dividends of the limit item list (RV-24, RV-25, RV-29) then
-  moved the count from 42,460 to 42,848.
+  moved the count from 42,460 to 42,848, and the run on the final tree, whose last changes (RV-34,
+  RV-35) add a few gates only, gave 42,355, a change within the spread of flat counts given below.
 - `make pnr` passed on this tree before the window exponent and zero dividend fixes (RV-24, RV-25
   and RV-29 in `doc/design_review.rst`), which add six flops and two operand selects, and has not
   run on this tree. This tree is therefore not called a release. It passes `make synth` timing
@@ -239,6 +240,14 @@ Each line below is a missed target or a known weakness.
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
   the antilog converter, and the overrun and abort rules of the power and limit stages.
+- The fast-path scoreboard has no model of the limit source of the external throttle output, so
+  every test that runs the limit stage with that output checked leaves the limit bit of
+  `EXT_OUT_SELECT` clear.
+- With a large positive `LIMIT_GAIN` (coefficient 127) a downward frequency step underflows to the
+  zero word and leaves `log_f` unchanged, while an upward step saturates, so the limit loop can
+  only raise the frequency. This follows the specification's step rule, and firmware must keep
+  the gain within the range where both steps are representable
+  (`test_spec_edges.EdgesMeetInOneRun`, `make top-edges`).
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The programmed X check of `make gate` replays one write schedule with one traffic seed

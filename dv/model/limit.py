@@ -95,6 +95,60 @@ class LimitSettings:
         return words
 
 
+WORD_REGISTERS = ("LIMIT_SHORT", "LIMIT_LONG", "ALPHA_SHORT", "ALPHA_LONG", "KEEP_SHORT",
+                  "KEEP_LONG", "CURRENT_MAX", *[f"WEIGHT{c}" for c in range(NUM_CLUSTERS)])
+LOG_REGISTERS  = ("LOG_F_MIN", "LOG_F_MAX", "LOG_F_HOT", "LOG_F_EXT", "LOG_F_SAFE")
+
+
+class WordSettings(LimitSettings):
+    """Limit settings held as the register words the controller reads."""
+
+    def __init__(self, words: dict, logs: dict, enable: bool, gain_coef: int, gain_shift: int):
+        super().__init__(enable=enable, limit=(words["LIMIT_SHORT"].value(),
+                                               words["LIMIT_LONG"].value()),
+                         current_max=words["CURRENT_MAX"].value(), gain_coef=gain_coef,
+                         gain_shift=gain_shift)
+        self.words = words
+        self.logs = logs
+
+    def log_keep(self, window):
+        return self.words[("KEEP_SHORT", "KEEP_LONG")[window]]
+
+    def log_alpha(self, window):
+        return self.words[("ALPHA_SHORT", "ALPHA_LONG")[window]]
+
+    def limit_word(self, window):
+        return self.words[("LIMIT_SHORT", "LIMIT_LONG")[window]]
+
+    def weight_word(self, cluster):
+        return self.words[f"WEIGHT{cluster}"]
+
+    def current_word(self):
+        return self.words["CURRENT_MAX"]
+
+    def low(self):
+        return self.logs["LOG_F_MIN"]
+
+    def high(self, hot=False, ext=False, safe=False):
+        value = self.logs["LOG_F_MAX"]
+        if hot:
+            value = min(value, self.logs["LOG_F_HOT"])
+        if ext:
+            value = min(value, self.logs["LOG_F_EXT"])
+        if safe:
+            value = min(value, self.logs["LOG_F_SAFE"])
+        return value
+
+
+def limit_settings_from(regs) -> WordSettings:
+    """Active limit settings of the register model."""
+    words = {name: Lns.unpack(regs.active[regs.lookup(name).address]) for name in WORD_REGISTERS}
+    logs = {name: regs.active_field(name, "LOG") for name in LOG_REGISTERS}
+    return WordSettings(words, logs, bool(regs.active_field("LIMIT_CTRL", "ENABLE")),
+                        regs.active_field("LIMIT_GAIN", "COEF"),
+                        regs.active_field("LIMIT_GAIN", "SHIFT"))
+
+
 @dataclass
 class LimitState:
     average: list = field(default_factory=lambda: [lns.ZERO, lns.ZERO])
@@ -122,6 +176,7 @@ class LimitResult:
     boosted: Lns     = lns.ZERO
     overflow: bool   = False
     underflow: bool  = False
+    lns_flags: list  = field(default_factory=list)
 
 
 # ============================================================================
@@ -176,11 +231,16 @@ class _Stages:
 # Controller
 # ============================================================================
 class LimitModel:
-    """One run of the limit stage from the published powers."""
+    """One run of the limit stage from the published powers.
 
-    def __init__(self, settings: LimitSettings, state: LimitState = None):
+    With a band set, every item whose flags could change with its operands
+    moved by that many ulp is listed in `lns_flags` as not settled.
+    """
+
+    def __init__(self, settings: LimitSettings, state: LimitState = None, band: int = 0):
         self.settings = settings
         self.state = state or LimitState()
+        self.band = band
 
     def step(self, die_power: Lns, cluster_power: list, cluster_log_v: list,
              hot=None, critical=None, fault=None, ext=False, manual=False) -> LimitResult:
@@ -190,24 +250,31 @@ class LimitModel:
         critical = critical or [False] * NUM_CLUSTERS
         fault = fault or [False] * NUM_CLUSTERS
         flags = [False, False]
+        trace = []
 
-        def op(function, *args, **kwargs):
+        def op(function, *args, item=None, **kwargs):
             word, overflow, underflow = function(*args, **kwargs)
             flags[0] |= overflow
             flags[1] |= underflow
+            settled = not self.band or lns.flags_settled(function, args, self.band, **kwargs)
+            if item is not None and (overflow or underflow or not settled):
+                trace.append((item, overflow, underflow, settled))
             return word
 
-        def add(a, b):
-            return op(lns.add, a, b)
+        # Term and weight sums alternate, so each tree takes every other item
+        def tree(words, first):
+            items = iter(range(first, first + 14, 2))
+            return _sum(words, lambda a, b: op(lns.add, a, b, item=next(items)))
 
         # Averages
         stages = _Stages()
         averages = []
         for window in (WIN_SHORT, WIN_LONG):
-            kept = op(lns.mul, state.average[window], settings.log_keep(window), extended=True)
-            fresh = op(lns.mul, settings.log_alpha(window), die_power)
+            kept = op(lns.mul, state.average[window], settings.log_keep(window), extended=True,
+                      item=1 + 2 * window)
+            fresh = op(lns.mul, settings.log_alpha(window), die_power, item=2 + 2 * window)
             with stages.stage("average"):
-                average = op(lns.add, kept, fresh, extended=True)
+                average = op(lns.add, kept, fresh, extended=True, item=13 + window)
             if not state.loaded:
                 average = Lns(die_power.zero, die_power.sign, die_power.log, 0)
                 stages.inexact.discard("average")
@@ -219,61 +286,73 @@ class LimitModel:
         errors, headroom, exceeded = [], [], []
         for window in (WIN_SHORT, WIN_LONG):
             limit = settings.limit_word(window)
-            errors.append(op(lns.div, limit, rounded(averages[window])))
+            errors.append(op(lns.div, limit, rounded(averages[window]), item=15 + window))
             with stages.stage("headroom"):
-                room = op(lns.sub, limit, rounded(averages[window]))
+                room = op(lns.sub, limit, rounded(averages[window]), item=17 + window)
             headroom.append(room)
             exceeded.append(not room.zero and room.sign == 1)
         if errors[0].zero or errors[1].zero:
             binding = errors[0] if errors[0].zero else errors[1]
         else:
             binding = errors[0] if errors[0].log <= errors[1].log else errors[1]
-        budget_die = op(lns.mul, die_power, binding)
+        budget_die = op(lns.mul, die_power, binding, item=19)
 
         # Shares, clamps and the pool
-        caps = [op(lns.mul, settings.current_word(), cluster_log_v[c]) for c in range(NUM_CLUSTERS)]
+        caps = [op(lns.mul, settings.current_word(), cluster_log_v[c], item=5 + c)
+                for c in range(NUM_CLUSTERS)]
         current_limited = [greater(cluster_power[c], caps[c]) for c in range(NUM_CLUSTERS)]
         low = [settings.low()] * NUM_CLUSTERS
         high = [settings.high(hot[c], ext, critical[c] or fault[c]) for c in range(NUM_CLUSTERS)]
-        share = [op(lns.mul, settings.weight_word(c), budget_die) for c in range(NUM_CLUSTERS)]
+        share = [op(lns.mul, settings.weight_word(c), budget_die, item=20 + c)
+                 for c in range(NUM_CLUSTERS)]
         over = binding.zero or binding.log < 0
         clamped = [manual or current_limited[c] or (state.log_f[c] >= high[c] and not over)
                    or (state.log_f[c] <= low[c] and greater(cluster_power[c], share[c]))
                    for c in range(NUM_CLUSTERS)]
+        # Every term is requested, and an unclamped cluster stores the zero word
+        terms = []
+        for c in range(NUM_CLUSTERS):
+            if clamped[c]:
+                with stages.stage("pool"):
+                    terms.append(op(lns.sub, share[c], cluster_power[c], item=28 + c))
+            else:
+                op(lns.sub, share[c], cluster_power[c], item=28 + c)
+                terms.append(lns.ZERO)
         with stages.stage("pool"):
-            terms = [op(lns.sub, share[c], cluster_power[c]) if clamped[c] else lns.ZERO
-                     for c in range(NUM_CLUSTERS)]
-            pool = _sum(terms, add)
+            pool = tree(terms, 36)
         with stages.stage("weight"):
-            free_weight = _sum([lns.ZERO if clamped[c] else settings.weight_word(c)
-                                for c in range(NUM_CLUSTERS)], add)
+            free_weight = tree([lns.ZERO if clamped[c] else settings.weight_word(c)
+                                for c in range(NUM_CLUSTERS)], 37)
 
         # An empty unclamped weight divides the zero word, so r is zero with no flag
         dividend = lns.ZERO if free_weight.zero else pool
-        per_weight = op(lns.div, dividend, free_weight)
+        per_weight = op(lns.div, dividend, free_weight, item=50)
         with stages.stage("shifted"):
-            shifted = op(lns.add, budget_die, per_weight)
+            shifted = op(lns.add, budget_die, per_weight, item=51)
         # B' is unused with every cluster clamped and equals B with a zero pool
         if all(clamped) or pool.zero:
             stages.inexact -= {"pool", "weight", "shifted"}
         budget = []
         for c in range(NUM_CLUSTERS):
-            value = op(lns.mul, settings.weight_word(c), budget_die if clamped[c] else shifted)
+            value = op(lns.mul, settings.weight_word(c), budget_die if clamped[c] else shifted,
+                       item=52 + c)
             if greater(value, caps[c]):
                 value = caps[c]
                 clamped[c] = True
             budget.append(value)
 
-        # Frequency law
+        # Frequency law. Every ratio and step is requested, also where the law ignores it.
         for c in range(NUM_CLUSTERS):
             clamp = lambda x: min(max(x, low[c]), high[c])
+            dividend = lns.ZERO if cluster_power[c].zero else budget[c]
+            ratio = op(lns.div, dividend, cluster_power[c], item=60 + c)
+            step = op(lns.scale, ratio, coef=settings.gain_coef, shift=settings.gain_shift,
+                      item=68 + c)
             if manual or cluster_power[c].zero:
                 state.log_f[c] = clamp(state.log_f[c])
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])
             else:
-                ratio = op(lns.div, budget[c], cluster_power[c])
-                step = op(lns.scale, ratio, settings.gain_coef, settings.gain_shift)
                 moved = state.log_f[c] + (0 if step.zero else step.log)
                 state.log_f[c] = clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
 
@@ -281,4 +360,4 @@ class LimitModel:
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
                            current_limited, list(state.log_f), list(state.ratio), exact,
-                           stages.inexact, per_weight, shifted, flags[0], flags[1])
+                           stages.inexact, per_weight, shifted, flags[0], flags[1], trace)

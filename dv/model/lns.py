@@ -189,3 +189,29 @@ def scale(a: Lns, coef: int, shift: int):
     if shift:
         product += 1 << (shift - 1)
     return _saturate((product >> shift) << EXT_BITS, 0, False)
+
+
+# ============================================================================
+# Flags of a result known only to within a band
+# ============================================================================
+def shifted(word: Lns, delta: int) -> Lns:
+    if word.zero:
+        return word
+    return Lns(False, word.sign, min(max(word.log + delta, LOG_MIN), LOG_MAX), word.ext)
+
+
+def flags_settled(function, words, band: int, **options) -> bool:
+    """True when the flags of `function` stay the same with every word moved by +-band ulp."""
+    global inexact_sums
+    recorded, inexact_sums = inexact_sums, None
+    try:
+        _, overflow, underflow = function(*words, **options)
+        for signs in range(1 << len(words)):
+            moved = [shifted(word, band if signs >> index & 1 else -band)
+                     for index, word in enumerate(words)]
+            _, moved_over, moved_under = function(*moved, **options)
+            if (moved_over, moved_under) != (overflow, underflow):
+                return False
+        return True
+    finally:
+        inexact_sums = recorded

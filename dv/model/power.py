@@ -64,6 +64,25 @@ class PowerSettings:
         }
 
 
+def power_settings_from(regs) -> PowerSettings:
+    """Active activity and power settings of the register model."""
+    def field(name, item):
+        return regs.active_field(name, item)
+
+    def word(name):
+        return Lns.unpack(regs.active[regs.lookup(name).address])
+
+    return PowerSettings(
+        mantissa=[field("ACT_MANTISSA", f"MANTISSA_{e}") for e in range(NUM_EVENTS)],
+        shift=[field("ACT_SHIFT", f"SHIFT_{e}") for e in range(NUM_EVENTS)],
+        act_exponent=field("POWER_SCALE", "ACT_EXPONENT"),
+        volt_exponent=field("POWER_SCALE", "VOLT_EXPONENT"),
+        volt_offset=field("POWER_SCALE", "VOLT_OFFSET"),
+        leak_b_coef=field("POWER_LEAK", "B_COEF"), leak_b_shift=field("POWER_LEAK", "B_SHIFT"),
+        leak_c_coef=field("POWER_LEAK", "C_COEF"), leak_c_shift=field("POWER_LEAK", "C_SHIFT"),
+        log_c=word("POWER_LOG_C"), leak_a=word("POWER_LEAK_A"))
+
+
 # ============================================================================
 # Activity accumulator
 # ============================================================================
@@ -143,3 +162,83 @@ def ulp_error(word: int, expected: float) -> float:
     if got.zero or got.sign:
         return np.inf
     return abs(got.log - np.log2(expected) * 1024)
+
+
+# ============================================================================
+# Power sequencer run, one LNS request at a time
+# ============================================================================
+@dataclass
+class PowerRun:
+    cluster: list
+    die: Lns
+    log_v: list
+    flags: list
+
+
+def converted(value: int, exponent: int) -> Lns:
+    """Log converter result, within one ulp of the design's."""
+    if value <= 0:
+        return lns.ZERO
+    return Lns.from_log2(float(np.log2(value)) + exponent)
+
+
+def raw(code: int) -> Lns:
+    return Lns(False, 0, int(code))
+
+
+def run(sums, vcode: list, temperature: list, settings: PowerSettings,
+        window_settings: PowerSettings = None, band: int = 0) -> PowerRun:
+    """Words of one run in request order, with the flags of every request.
+
+    `flags` lists (request cycle after the run start, overflow, underflow,
+    settled) for every request that flags, and with a band set for every
+    request whose flags could change with its operands moved by that many ulp.
+    """
+    window_settings = window_settings or settings
+    flags = []
+
+    def op(cycle, function, *words, exact=False, **options):
+        word, overflow, underflow = function(*words, **options)
+        settled = exact or not band or lns.flags_settled(function, words, band, **options)
+        if overflow or underflow or not settled:
+            flags.append((cycle, overflow, underflow, settled))
+        return word
+
+    # Conversions
+    log_a = [converted(int(value), window_settings.act_exponent) for value in sums]
+    log_v = [converted(int(vcode[c]) + settings.volt_offset, settings.volt_exponent)
+             for c in range(NUM_CLUSTERS)]
+
+    # Factors
+    scale_t, square = [], []
+    for c in range(NUM_CLUSTERS):
+        scale_t.append(op(2 * c, lns.scale, raw(temperature[c]), coef=settings.leak_b_coef,
+                          shift=settings.leak_b_shift, exact=True))
+        square.append(op(2 * c + 1, lns.mul, log_v[c], log_v[c]))
+    leak, factor, scale_v = [], [], []
+    for c in range(NUM_CLUSTERS):
+        leak.append(op(16 + 3 * c, lns.mul, settings.leak_a, scale_t[c]))
+        factor.append(op(17 + 3 * c, lns.mul, settings.log_c, square[c]))
+        scale_v.append(op(18 + 3 * c, lns.scale, raw(vcode[c]), coef=settings.leak_c_coef,
+                          shift=settings.leak_c_shift, exact=True))
+
+    # Core powers and pair sums
+    core = [None] * NUM_CORES
+    leakage, first = [], []
+    for c in range(NUM_CLUSTERS):
+        leakage.append(op(40 + 3 * c, lns.mul, leak[c], scale_v[c]))
+        for i in (0, 1):
+            core[4 * c + i] = op(41 + 3 * c + i, lns.mul, log_a[4 * c + i], factor[c])
+    for c in range(NUM_CLUSTERS):
+        first.append(op(64 + 3 * c, lns.add, core[4 * c], core[4 * c + 1]))
+        for i in (2, 3):
+            core[4 * c + i] = op(63 + 3 * c + i, lns.mul, log_a[4 * c + i], factor[c])
+
+    # Cluster and die trees
+    second = [op(90 + c, lns.add, core[4 * c + 2], core[4 * c + 3]) for c in range(NUM_CLUSTERS)]
+    dynamic = [op(100 + c, lns.add, first[c], second[c]) for c in range(NUM_CLUSTERS)]
+    cluster = [op(110 + c, lns.add, dynamic[c], leakage[c]) for c in range(NUM_CLUSTERS)]
+    pairs = [op(127 + j, lns.add, cluster[2 * j], cluster[2 * j + 1]) for j in range(4)]
+    halves = [op(139 + j, lns.add, pairs[2 * j], pairs[2 * j + 1]) for j in range(2)]
+    die = op(150, lns.add, halves[0], halves[1])
+    return PowerRun(cluster, die, log_v, flags)

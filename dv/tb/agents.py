@@ -84,6 +84,11 @@ class CoreAgent(uvm_component):
         self.event_pattern = None
         self.event_source = source
 
+    @property
+    def driven_events(self):
+        """Packed increments on the port in this cycle."""
+        return self._event_driven or 0
+
     @staticmethod
     def pack_events(increments):
         return pack([pack(row, EVENT_INC_W) for row in increments], NUM_EVENTS * EVENT_INC_W)

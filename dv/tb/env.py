@@ -14,10 +14,11 @@ from .apb import ApbAgent
 from .clocking import EPOCH_CYCLES, ClockReset
 from .monitors import PortMonitor
 from .responders import PllResponder, RegulatorResponder
-from .scoreboards import IRQ_MODELED, DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
 from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
+IRQ_WORDS = ("IRQ_ENABLE", "DVFS_TIMEOUT_COUNT", "POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT")
 
 
 class ChbEnv(uvm_env):
@@ -198,11 +199,12 @@ class Tb:
         for name in names:
             value = await self.read(name)
             setup = self.apb.last.cycle - 1
-            if name == "IRQ_STATUS":
-                expected = self.irq.status_at(setup)[name]
-                value &= IRQ_MODELED
-                expected &= IRQ_MODELED
-            elif name in ("DVFS_TIMEOUT_COUNT", "IRQ_ENABLE") or name.startswith("DROOP_COUNT"):
+            if name in ("IRQ_STATUS", "LNS_STATUS"):
+                words = self.irq.status_at(setup)
+                known = ~words[f"{name}_OPEN"]
+                expected = words[name] & known
+                value &= known
+            elif name in IRQ_WORDS or name.startswith("DROOP_COUNT"):
                 expected = self.irq.status_at(setup)[name]
             elif name.startswith("DVFS_"):
                 expected = self.dvfs.status_at(setup)[name]

@@ -6,9 +6,10 @@ from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
 from model.dvfs import (FREQ, TICK_SHIFT, TIMER_MAX, VOLT, DvfsModel, OrderingChecker,
                         dvfs_settings_from)
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
-from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
+from model.regs import IRQ_ALL, IRQ_LNS_OVERFLOW, IRQ_LOG_DROP, IRQ_LOG_LEVEL, IRQ_SOURCES
 
 from .monitors import Scoreboard
+from .stages import EpochStages
 
 # Register fields that feed the fast-path settings
 FAST_PATH_FIELDS = {
@@ -460,36 +461,45 @@ class DvfsScoreboard(Scoreboard):
         super().final_check()
 
 
-# IRQ_STATUS bits whose sources the fast-path, DVFS and telemetry models provide
-IRQ_MODELED = 0x331F
-STATUS_MASK = IRQ_ALL
-COUNT_MAX   = 0xFFFF
+STATUS_MASK  = IRQ_ALL
+LNS_MASK     = 0x3
+COUNT_MAX    = 0xFFFF
+STATUS_READS = {0x010: "IRQ_STATUS", 0x018: "LNS_STATUS"}
 
 
 class IrqScoreboard(Scoreboard):
-    """IRQ_STATUS, the irq pin and the droop and DVFS timeout counters.
+    """IRQ_STATUS, LNS_STATUS, the irq pin and the event counters.
 
-    Sources come from the fast-path, DVFS and telemetry models of the same cycle. The
-    power and limit sources are not modelled here, so the irq pin is only
-    compared in a cycle that follows one in which IRQ_ENABLE selected
-    modelled sources alone, and status reads are compared on the modelled bits.
+    Sources come from the fast-path, DVFS and telemetry models of the same
+    cycle and from the power and limit runs of `EpochStages`. Neither stage
+    can overrun with its fixed request list, so POWER_OVERRUN, LIMIT_OVERRUN
+    and their counters stay 0. A stage source whose value the model cannot
+    tell leaves its bit open, and an open bit is not compared until a clear
+    or a status read settles it. Every status read is compared on its known
+    bits, and the pin in every cycle in which no open bit is enabled.
     """
 
     def attach(self, tb):
         self.tb = tb
         self.enabled = True
         self.history = []
+        self.stages = EpochStages(tb)
+        self.pin_open = 0
         self._reset_state()
         tb.clock.checkers.append(self._check)
 
     def _reset_state(self):
         self.status = 0
+        self.open = 0
+        self.lns_status = 0
+        self.lns_open = 0
+        self.opened = {}
         self.enable = 0
         self.irq = 0
-        self.irq_modeled = True
         self.previous_emergency = [0] * NUM_CLUSTERS
         self.droop_count = [0] * NUM_CLUSTERS
         self.timeout_count = 0
+        self.stages.reset()
         self.apb_seen = len(self.tb.apb.transfers)
 
     def start(self):
@@ -498,8 +508,13 @@ class IrqScoreboard(Scoreboard):
     def words(self):
         result = {
             "IRQ_STATUS": self.status,
+            "IRQ_STATUS_OPEN": self.open,
             "IRQ_ENABLE": self.enable,
+            "LNS_STATUS": self.lns_status,
+            "LNS_STATUS_OPEN": self.lns_open,
             "DVFS_TIMEOUT_COUNT": self.timeout_count,
+            "POWER_OVERRUN_COUNT": 0,
+            "LIMIT_OVERRUN_COUNT": 0,
         }
         for cluster in range(NUM_CLUSTERS):
             result[f"DROOP_COUNT{cluster}"] = self.droop_count[cluster]
@@ -511,6 +526,50 @@ class IrqScoreboard(Scoreboard):
                 return words
         raise KeyError(f"no interrupt model state for cycle {cycle}")
 
+    def settle(self, name, setup, value):
+        """Take the open bits of a status read, either value being allowed.
+
+        A bit is settled only when no open source has fired since the setup
+        phase, so the read shows everything that can set it.
+        """
+        shift = IRQ_LNS_OVERFLOW if name == "LNS_STATUS" else 0
+        now = self.lns_open if name == "LNS_STATUS" else self.open
+        bits = self.status_at(setup)[f"{name}_OPEN"] & now
+        for bit in range(IRQ_SOURCES):
+            if not bits >> bit & 1 or self.opened.get(bit + shift, setup) >= setup:
+                continue
+            if name == "LNS_STATUS":
+                self.lns_open &= ~(1 << bit)
+                self.lns_status |= value & 1 << bit
+            else:
+                self.open &= ~(1 << bit)
+                self.status |= value & 1 << bit
+
+    def _compare_read(self, name, transfer):
+        setup = transfer.cycle - 1
+        words = next((words for when, words in self.history if when == setup), None)
+        if words is None:
+            return
+        known = ~words[f"{name}_OPEN"]
+        self.compare(f"{name} read in cycle {transfer.cycle}", f"0x{transfer.rdata & known:04x}",
+                     f"0x{words[name] & known:04x}")
+        self.settle(name, setup, transfer.rdata)
+
+    def summary(self):
+        stages = self.stages
+        certain, unknown = stages.posted
+        self.logger.info(f"{stages.limit_runs} limit runs modelled, {certain} stage sources "
+                         f"certain and {unknown} open, irq open in {self.pin_open} cycles")
+
+    def check(self):
+        self.summary()
+        super().check()
+
+    def final_check(self):
+        if self.enabled:
+            self.summary()
+        super().final_check()
+
     def _check(self, cycle):
         tb = self.tb
         if not self.enabled:
@@ -520,7 +579,9 @@ class IrqScoreboard(Scoreboard):
             return
 
         # Pin and register state of this cycle
-        if self.irq_modeled:
+        if self.irq is None:
+            self.pin_open += 1
+        else:
             self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq)
         self.history.append((cycle, self.words()))
         if len(self.history) > 64:
@@ -537,30 +598,47 @@ class IrqScoreboard(Scoreboard):
         sources |= (dvfs >> 25 & 1) << 8 | (dvfs >> 24 & 1) << 9
         log_level, log_drop = tb.telemetry.sources if tb.telemetry.enabled else (0, 0)
         sources |= log_level << IRQ_LOG_LEVEL | log_drop << IRQ_LOG_DROP
+        stage_sources, stage_open = self.stages.step(cycle)
+        sources |= stage_sources
+        for bit in range(IRQ_SOURCES):
+            if stage_open >> bit & 1:
+                self.opened[bit] = cycle
         self.previous_emergency = fast["emergency"]
 
         # Writes accepted in this cycle
-        clear_status = 0
+        clear_status = clear_lns = 0
         enable = self.enable
         clear_counts = set()
         transfers = tb.apb.transfers
         while self.apb_seen < len(transfers):
             transfer = transfers[self.apb_seen]
             self.apb_seen += 1
-            if not transfer.write or not transfer.effective:
+            if not transfer.effective:
+                continue
+            if not transfer.write:
+                if transfer.addr in STATUS_READS:
+                    self._compare_read(STATUS_READS[transfer.addr], transfer)
                 continue
             if transfer.addr == 0x010:
                 clear_status = transfer.wdata & STATUS_MASK
             elif transfer.addr == 0x014:
                 enable = transfer.wdata & STATUS_MASK
+            elif transfer.addr == 0x018:
+                clear_lns = transfer.wdata & LNS_MASK
             elif 0x040 <= transfer.addr <= 0x05C or transfer.addr == 0x060:
                 clear_counts.add(transfer.addr)
 
-        # Next cycle. The pin then follows the enable of this cycle, so after a
-        # write that drops an unmodelled source it is compared one cycle later.
-        self.irq = int(bool(self.status & self.enable))
-        self.irq_modeled = not self.enable & ~IRQ_MODELED
+        # Next cycle. The pin follows the status and enable of this cycle.
+        if self.status & self.enable:
+            self.irq = 1
+        else:
+            self.irq = None if self.open & self.enable else 0
         self.status = (self.status & ~clear_status) | sources
+        self.open = ((self.open & ~clear_status) | stage_open) & ~self.status
+        lns_sources = sources >> IRQ_LNS_OVERFLOW & LNS_MASK
+        lns_open = stage_open >> IRQ_LNS_OVERFLOW & LNS_MASK
+        self.lns_status = (self.lns_status & ~clear_lns) | lns_sources
+        self.lns_open = ((self.lns_open & ~clear_lns) | lns_open) & ~self.lns_status
         self.enable = enable
         for cluster in range(NUM_CLUSTERS):
             if 0x040 + 4 * cluster in clear_counts:

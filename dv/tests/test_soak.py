@@ -17,12 +17,11 @@ from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
 from model.power import NUM_CORES, NUM_EVENTS, PowerSettings
-from model.regs import IRQ_LIMIT_EXCEEDED
+from model.regs import IRQ_ALL, IRQ_LIMIT_EXCEEDED
 from power_bench import (TARGET_POWER_FINISH, EventDriver, LimitChecker, LimitRun,
                          loop_settings, plant_settings, read_limit)
 from tb import (LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest, test)
 from tb.ordering import NUM_OP_POINTS, OrderingProbe
-from tb.scoreboards import IRQ_MODELED
 
 SEED_SOAK_LIGHT = "soak_light"
 SEED_SOAK_STORM = "soak_storm"
@@ -716,9 +715,8 @@ class Firmware:
         rng = self.rng
         choice = rng.random()
         if choice < 0.3:
-            enable = rng.getrandbits(14) & IRQ_MODELED
-            # No model follows LIMIT_EXCEEDED cycle by cycle, so while it is
-            # enabled the irq pin goes unchecked
+            # LIMIT_EXCEEDED is enabled more often, because the closed loop raises it
+            enable = rng.getrandbits(14)
             if rng.random() < 0.2:
                 enable |= 1 << IRQ_LIMIT_EXCEEDED
             await tb.write("IRQ_ENABLE", enable)
@@ -991,7 +989,7 @@ async def soak(test, tb, profile):
     await tb.write("DROOP_LEVEL", (4 << 8) | (5 << 4) | 3)
     await tb.write("DROOP_TIMING", (3 << 16) | 8)
     await tb.write("DROOP_SLOT", 2)
-    await tb.write("IRQ_ENABLE", IRQ_MODELED)
+    await tb.write("IRQ_ENABLE", IRQ_ALL)
     await firmware.write_group(table_words(firmware.table))
     await firmware.write_group(firmware.first_groups())
     await tb.write("CTRL", 1)

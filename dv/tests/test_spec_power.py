@@ -9,12 +9,14 @@ from pathlib import Path
 import numpy as np
 
 from model import lns
+from model import power as power_model
 from model.limit import LimitModel, LimitSettings, LimitState, positive
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
                          read_limit)
 from tb import NEVER, ChbTest, test
+from tb.stages import LNS_LATENCY, RUN_START, item_cycles
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_power.json").read_text())
 
@@ -29,6 +31,10 @@ LNS_UNDERFLOW     = 2
 IRQ_EXCEEDED      = 1 << 7
 IRQ_LNS_OVERFLOW  = 1 << 10
 IRQ_LNS_UNDERFLOW = 1 << 11
+IRQ_LNS_FLAGS     = IRQ_LNS_OVERFLOW | IRQ_LNS_UNDERFLOW
+
+# A source in cycle t is in IRQ_STATUS from t + 1 and drives irq in t + 2
+IRQ_DELAY         = 2
 
 # Read cycles of a limit run
 POWER_READ_CYCLE  = 8
@@ -942,3 +948,68 @@ class LimitVoltageLogTest(ChbTest):
         crossing = [epoch for epoch, _, _ in limited
                     if checker.vcodes.get(epoch - 1) == high and checker.vcodes.get(epoch) == low]
         assert crossing, "no run read the powers of the high rails after they lowered"
+
+
+# ============================================================================
+# Interrupt cycle of the LNS flags
+# ============================================================================
+@test()
+class LnsFlagCycleTest(ChbTest):
+    """irq rises two cycles after the LNS response that overflows, in the limit and power runs."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["leakage"]
+        temperatures = case["temperatures"]
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        for c in range(NUM_CLUSTERS):
+            tb.sensors.set_code(c, temperatures[c])
+        EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
+        await tb.write("IRQ_ENABLE", IRQ_LNS_FLAGS)
+        errors = []
+
+        async def first_rise(epoch):
+            """Clear the flags at the start of `epoch` and return its first irq rise."""
+            await tb.until(tb.clock.cycle_of(epoch, 1))
+            await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+            await tb.write("IRQ_STATUS", IRQ_LNS_FLAGS)
+            cleared = tb.cycle
+            await tb.until(tb.clock.cycle_of(epoch + 1, 0))
+            return next((cycle for cycle, level in tb.ports.irq_log if level and cycle > cleared),
+                        None)
+
+        # Limit run on a die with no power: items 15 and 16 divide by a zero average
+        limit = LimitSettings(limit=(64.0, 64.0), alpha=(1.0, 1.0))
+        await program(tb, limit.registers())
+        run = max(await commit(tb), 2) + 1
+        rise = await first_rise(run)
+        expected = tb.clock.cycle_of(run, item_cycles(True)[15] + LNS_LATENCY + IRQ_DELAY)
+        self.logger.info(f"limit run: irq rose in cycle {rise}, expected {expected}")
+        if rise != expected:
+            errors.append(f"limit run of epoch {run}: irq rose in cycle {rise}, expected {expected} "
+                          f"(epoch cycle {tb.clock.epoch_cycle(expected)})")
+
+        # Power run with a leakage product over LNS_LOG_MAX
+        phase = next(item for item in case["phases"] if item["name"] == "overflow")
+        settings = PowerSettings(
+            mantissa=[0] * NUM_EVENTS, act_exponent=0, log_c=word_of(case["log_c"]),
+            leak_a=word_of(phase["leak_a"]), leak_b_coef=phase["b_coef"],
+            leak_b_shift=phase["b_shift"], leak_c_coef=phase["c_coef"],
+            leak_c_shift=phase["c_shift"])
+        await program(tb, {**settings.registers(), "LIMIT_CTRL": 0})
+        run = await commit(tb)
+        model = power_model.run(np.zeros(NUM_CORES), list(tb.regulators.vcode), temperatures,
+                                settings)
+        first = min(offset for offset, overflow, _, _ in model.flags if overflow)
+        rise = await first_rise(run)
+        expected = tb.clock.cycle_of(run, RUN_START + first + LNS_LATENCY + IRQ_DELAY)
+        self.logger.info(f"power run: irq rose in cycle {rise}, expected {expected}")
+        if rise != expected:
+            errors.append(f"power run of epoch {run}: irq rose in cycle {rise}, expected {expected} "
+                          f"(epoch cycle {tb.clock.epoch_cycle(expected)})")
+
+        for line in errors:
+            self.logger.error(line)
+        tb.irq.check()
+        assert not errors, f"{len(errors)} interrupt cycles differ from the specification"

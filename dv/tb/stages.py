@@ -1,0 +1,207 @@
+# ============================================================================
+# stages.py : power and limit stage interrupt sources
+# ============================================================================
+
+import numpy as np
+
+from model import power as power_model
+from model.limit import LimitModel, LimitState, limit_settings_from, rounded
+from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
+from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
+
+EVENT_INC_W   = 3
+EPOCH_LAST    = 319
+CLOSE_CYCLE   = 288
+RUN_START     = 24
+LNS_LATENCY   = 5
+FIRST_ITEM    = 2
+LAST_ITEM     = 75
+
+# Modelled words are within 9 ulp of the design's (the die power bound), so a
+# flag or compare this close to its edge is left open
+WORD_BAND     = 10
+
+LNS_FLAGS     = (1 << IRQ_LNS_OVERFLOW) | (1 << IRQ_LNS_UNDERFLOW)
+EXCEEDED      = 1 << IRQ_LIMIT_EXCEEDED
+
+# Power requests, in cycles after the run start
+POWER_REQUESTS = frozenset(
+    [2 * c + i for c in range(NUM_CLUSTERS) for i in range(2)]
+    + [16 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
+    + [40 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
+    + [64 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
+    + [90 + c for c in range(NUM_CLUSTERS)] + [100 + c for c in range(NUM_CLUSTERS)]
+    + [110 + c for c in range(NUM_CLUSTERS)] + [127 + j for j in range(4)] + [139, 140, 150])
+
+# Limit items that wait before their request
+ITEM_GAPS = {15: 8, 19: 7, 20: 9, 28: 9, 36: 3, 44: 6, 48: 8, 50: 9, 51: 9, 52: 10, 60: 2, 68: 2}
+
+
+def item_cycles(power_run):
+    """Epoch cycle in which each limit item is accepted on the low-priority port."""
+    busy = {RUN_START + offset for offset in POWER_REQUESTS} if power_run else set()
+    cycles = {}
+    begin = FIRST_ITEM
+    for item in range(1, LAST_ITEM + 1):
+        cycle = begin + ITEM_GAPS.get(item, 0)
+        while cycle in busy:
+            cycle += 1
+        cycles[item] = cycle
+        begin = cycle + 1
+    return cycles
+
+
+def increments(word):
+    fields = [word >> (EVENT_INC_W * index) & 7 for index in range(NUM_CORES * NUM_EVENTS)]
+    return np.array(fields, dtype=np.int64).reshape(NUM_CORES, NUM_EVENTS)
+
+
+def average_band(settings, window):
+    """Ulp between a modelled and a design average: the die bound, plus 16 / alpha units of 2^-16."""
+    alpha = settings.log_alpha(window)
+    drift = 0 if alpha.zero else int(np.ceil(0.25 / 2.0 ** alpha.log2))
+    return WORD_BAND + drift
+
+
+class EpochStages:
+    """Power and limit runs of every epoch, for the sources they raise.
+
+    Activity is counted from the increments driven on the ports, the power
+    run is stepped request by request and the limit run item by item, so each
+    flag falls in the cycle its LNS response arrives. `step` returns the
+    sources of a cycle as (certain, open) bit masks of IRQ_STATUS.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.limit_runs = 0
+        self.posted = [0, 0]
+        self.reset()
+
+    def reset(self):
+        self.total = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        self.mark = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        self.window = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        self.word = 0
+        self.counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        self.closed = None
+        self.running = None
+        self.state = LimitState()
+        self.exceeded = [False, False]
+        self.events = {}
+
+    def step(self, cycle):
+        clock = self.tb.clock
+        epoch, epoch_cycle = clock.epoch(cycle), clock.epoch_cycle(cycle)
+        if epoch_cycle == 0 and epoch > 0:
+            self._boundary(cycle)
+        self._count(epoch_cycle)
+        if epoch_cycle == EPOCH_LAST:
+            self._close(cycle)
+        certain, unknown = self.events.pop(cycle, (0, 0))
+        return certain, unknown & ~certain
+
+    # ========================================================================
+    # Activity windows
+    # ========================================================================
+    def _count(self, epoch_cycle):
+        # The closing visit counts up to the cycle before it
+        if epoch_cycle >= CLOSE_CYCLE:
+            core = epoch_cycle - CLOSE_CYCLE
+            self.window[core] = self.total[core] - self.mark[core]
+            self.mark[core] = self.total[core]
+        word = self.tb.cores.driven_events
+        if word != self.word:
+            self.word = word
+            self.counts = increments(word)
+        if word:
+            self.total += self.counts
+
+    def _close(self, cycle):
+        """Cycle 319: the window is closed and the boundary samples the codes."""
+        tb = self.tb
+        settings = power_model.power_settings_from(tb.regs)
+        sums = power_model.activity(self.window, settings)
+        temperature = list(tb.fast_path.history[-1][1]["temperature"])
+        self.closed = (sums, settings, self._vcodes(cycle), temperature)
+
+    def _vcodes(self, cycle):
+        dvfs = self.tb.dvfs
+        if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == cycle:
+            state = dvfs.history[-1][1]
+            word = state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32
+            return [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+        return list(self.tb.regulators.vcode)
+
+    # ========================================================================
+    # Runs started at a boundary
+    # ========================================================================
+    def _boundary(self, cycle):
+        tb = self.tb
+        published, self.running = self.running, None
+        if self.closed is not None:
+            sums, window_settings, vcode, temperature = self.closed
+            self.running = power_model.run(sums, vcode, temperature,
+                                           power_model.power_settings_from(tb.regs),
+                                           window_settings, band=WORD_BAND)
+            for offset, overflow, underflow, settled in self.running.flags:
+                self._flags(cycle + RUN_START + offset + LNS_LATENCY, overflow, underflow, settled)
+            self.closed = None
+
+        settings = limit_settings_from(tb.regs)
+        if not settings.enable:
+            self.state.loaded = False
+            return
+        if published is None:
+            return
+        self._limit_run(cycle, settings, published)
+
+    def _limit_run(self, cycle, settings, published):
+        tb = self.tb
+        fast = tb.fast_path.history[-1][1]
+        dvfs = tb.dvfs.history[-1][1]["DVFS_STATE"] if tb.dvfs.enabled and tb.dvfs.history else 0
+        manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
+        model = LimitModel(settings, self.state, band=WORD_BAND)
+        result = model.step(published.die, published.cluster, published.log_v,
+                            hot=[bool(bit) for bit in fast["hot"]],
+                            critical=[bool(bit) for bit in fast["critical"]],
+                            fault=[bool(dvfs >> (8 + c) & 1) for c in range(NUM_CLUSTERS)],
+                            ext=bool(fast["ext_active"]), manual=manual)
+        self.limit_runs += 1
+
+        accepted = item_cycles(self.running is not None)
+        for item, overflow, underflow, settled in result.lns_flags:
+            self._flags(cycle + accepted[item] + LNS_LATENCY, overflow, underflow, settled)
+
+        # The headroom sets exceeded as it arrives, and the rise pulse follows a cycle later
+        for window in range(2):
+            now = self._exceeded(result, settings, window)
+            before = self.exceeded[window]
+            self.exceeded[window] = now
+            if now is False or before is True:
+                continue
+            rise = cycle + accepted[17 + window] + LNS_LATENCY + 2
+            self._post(rise, EXCEEDED, now is True and before is False)
+
+    def _exceeded(self, result, settings, window):
+        """exceeded[w] after the run, or None where the model cannot tell."""
+        room = result.headroom[window]
+        exceeded = not room.zero and room.sign == 1
+        limit = settings.limit_word(window)
+        average = rounded(result.average[window])
+        if limit.zero or average.zero:
+            return exceeded
+        if abs(average.log - limit.log) <= average_band(settings, window):
+            return None
+        return exceeded
+
+    def _flags(self, cycle, overflow, underflow, settled):
+        if settled:
+            self._post(cycle, overflow << IRQ_LNS_OVERFLOW | underflow << IRQ_LNS_UNDERFLOW, True)
+        else:
+            self._post(cycle, LNS_FLAGS, False)
+
+    def _post(self, cycle, bits, certain):
+        entry = self.events.setdefault(cycle, [0, 0])
+        entry[0 if certain else 1] |= bits
+        self.posted[0 if certain else 1] += 1

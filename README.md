@@ -225,9 +225,11 @@ Each line below is a missed target or a known weakness.
   of a faulted cluster to the safe ratio under any committed table is tested, not proved.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
-- The interrupt scoreboard models the fast-path, DVFS and telemetry sources only. The power and
-  limit sources (`LNS_OVERFLOW`, `LIMIT_EXCEEDED` and the overrun bits) are checked by directed
-  tests, and the soak compares the `irq` pin only while every enabled source is modelled.
+- The interrupt scoreboard runs its own power and limit models from the increments on the ports,
+  and its powers are within 9 ulp of the design's. An LNS flag or a window average that falls this
+  close to its edge leaves its `IRQ_STATUS` or `LNS_STATUS` bit open, and an open bit is compared
+  again only after a clear or a status read. The `irq` pin is not compared while an open bit is
+  enabled.
 - Some rules are checked in the unit benches only, because a top-level test cannot reach them in
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds

@@ -180,7 +180,8 @@ class FastPathModel:
         margin, thermal_code, thermal_valid and ext_pin are the port values of
         this cycle, fault the DVFS stuck flags, limit_exceeded and dvfs_fault
         the other sources of the external output, sensor_clear the clear
-        pulses of this cycle.
+        pulses of this cycle. A limit_exceeded of None leaves ext_out None
+        when no other selected source is high.
         """
         cfg = self.settings
         fault = fault or [0] * NUM_CLUSTERS
@@ -252,11 +253,16 @@ class FastPathModel:
 
         # External pins
         select = cfg["ext_out_select"]
-        self.ext_out = int(bool(
-            (select >> EXT_OUT_CRIT & 1 and any(critical_now))
-            or (select >> EXT_OUT_EMERG & 1 and any(emergency))
-            or (select >> EXT_OUT_LIMIT & 1 and limit_exceeded)
-            or (select >> EXT_OUT_FAULT & 1 and dvfs_fault)))
+        others = ((select >> EXT_OUT_CRIT & 1 and any(critical_now))
+                  or (select >> EXT_OUT_EMERG & 1 and any(emergency))
+                  or (select >> EXT_OUT_FAULT & 1 and dvfs_fault))
+        limit = select >> EXT_OUT_LIMIT & 1 and limit_exceeded
+        if others:
+            self.ext_out = 1
+        elif limit is None:
+            self.ext_out = None
+        else:
+            self.ext_out = int(bool(limit))
         self.ext_active = self.ext_sync[1] & cfg["ext_in_enable"]
         self.ext_sync = [ext_pin, self.ext_sync[0]]
 

@@ -68,6 +68,7 @@ class Tb:
         self.telemetry.attach(self)
         self.irq.attach(self)
         self.fast_path.fault_source = self.dvfs.stuck_flags
+        self.fast_path.limit_source = self.irq.limit_exceeded
         self.fast_path.dvfs_fault_source = self.dvfs.fault_flag
 
     def _on_cycle(self, cycle):

@@ -30,7 +30,9 @@ class FastPathScoreboard(Scoreboard):
 
     Compared per cycle: the issue-throttle code of every core, clock stretch
     and the external throttle output. Settings follow the APB writes the
-    design accepted, from the cycle after the access phase.
+    design accepted, from the cycle after the access phase. The limit source
+    of the external output comes from the stage model of the interrupt
+    scoreboard.
     """
 
     def attach(self, tb):
@@ -42,6 +44,7 @@ class FastPathScoreboard(Scoreboard):
         self.fault_source = None
         self.limit_source = None
         self.dvfs_fault_source = None
+        self.ext_out_open = 0
         self.history = []
         tb.clock.checkers.append(self._check)
 
@@ -66,8 +69,12 @@ class FastPathScoreboard(Scoreboard):
         expected_throttle = model.throttle_codes()
         expected_stretch = sum(bit << cluster for cluster, bit in enumerate(model.stretch))
         self.compared += 1
+        # The external output is not compared in a cycle whose limit source the stage model
+        # leaves open, because that window average is too close to its limit to call.
+        if model.ext_out is None:
+            self.ext_out_open += 1
         if (ports.throttle != expected_throttle or ports.stretch != expected_stretch
-                or ports.ext_out != model.ext_out):
+                or model.ext_out not in (None, ports.ext_out)):
             if len(self.errors) < 40:
                 self.errors.append(
                     f"cycle {cycle} (epoch cycle {tb.epoch_cycle(cycle)}): throttle "
@@ -505,6 +512,10 @@ class IrqScoreboard(Scoreboard):
     def start(self):
         self.enabled = True
 
+    def limit_exceeded(self, cycle):
+        """Limit source of the external output, open while the stages are not followed."""
+        return self.stages.limit_exceeded(cycle) if self.enabled else None
+
     def words(self):
         result = {
             "IRQ_STATUS": self.status,
@@ -559,7 +570,8 @@ class IrqScoreboard(Scoreboard):
         stages = self.stages
         certain, unknown = stages.posted
         self.logger.info(f"{stages.limit_runs} limit runs modelled, {certain} stage sources "
-                         f"certain and {unknown} open, irq open in {self.pin_open} cycles")
+                         f"certain and {unknown} open, irq open in {self.pin_open} cycles, "
+                         f"ext_throttle_out open in {self.tb.fast_path.ext_out_open} cycles")
 
     def check(self):
         self.summary()

@@ -1,5 +1,5 @@
 # ============================================================================
-# stages.py : power and limit stage interrupt sources
+# stages.py : power and limit stage sources
 # ============================================================================
 
 import numpy as np
@@ -69,7 +69,8 @@ class EpochStages:
     Activity is counted from the increments driven on the ports, the power
     run is stepped request by request and the limit run item by item, so each
     flag falls in the cycle its LNS response arrives. `step` returns the
-    sources of a cycle as (certain, open) bit masks of IRQ_STATUS.
+    sources of a cycle as (certain, open) bit masks of IRQ_STATUS, and
+    `limit_exceeded` the limit source of the external throttle output.
     """
 
     def __init__(self, tb):
@@ -88,6 +89,8 @@ class EpochStages:
         self.running = None
         self.state = LimitState()
         self.exceeded = [False, False]
+        self.exceeded_now = [False, False]
+        self.exceeded_due = [[], []]
         self.events = {}
 
     def step(self, cycle):
@@ -100,6 +103,16 @@ class EpochStages:
             self._close(cycle)
         certain, unknown = self.events.pop(cycle, (0, 0))
         return certain, unknown & ~certain
+
+    def limit_exceeded(self, cycle):
+        """Either exceeded flag as seen in `cycle`, or None where the model cannot tell."""
+        for window in range(2):
+            due = self.exceeded_due[window]
+            while due and due[0][0] <= cycle:
+                self.exceeded_now[window] = due.pop(0)[1]
+        if True in self.exceeded_now:
+            return True
+        return None if None in self.exceeded_now else False
 
     # ========================================================================
     # Activity windows
@@ -178,10 +191,11 @@ class EpochStages:
             now = self._exceeded(result, settings, window)
             before = self.exceeded[window]
             self.exceeded[window] = now
+            arrival = cycle + accepted[17 + window] + LNS_LATENCY
+            self.exceeded_due[window].append((arrival + 1, now))
             if now is False or before is True:
                 continue
-            rise = cycle + accepted[17 + window] + LNS_LATENCY + 2
-            self._post(rise, EXCEEDED, now is True and before is False)
+            self._post(arrival + 2, EXCEEDED, now is True and before is False)
 
     def _exceeded(self, result, settings, window):
         """exceeded[w] after the run, or None where the model cannot tell."""

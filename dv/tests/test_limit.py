@@ -626,11 +626,6 @@ class LimitExtOutTest(ChbTest):
     WATCHDOG_CYCLES = (2 * EPOCHS_EACH + 24) * 320
 
     async def body(self, tb):
-        # The fast-path model has no limit source, and the telemetry and interrupt
-        # scoreboards take their sources from it, so all three are off here.
-        for board in (tb.fast_path, tb.telemetry, tb.irq):
-            board.enabled = False
-
         # Limits far under and then far over the die power at one fixed ratio
         under = loop_settings(limit=(4.0, 3.0), ratio_min=self.PINNED_RATIO,
                               ratio_max=self.PINNED_RATIO)

@@ -16,7 +16,7 @@ from model.dvfs import UNCERTAIN_STEP, need
 from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from model.regs import RW, RWS
+from model.regs import IRQ_ALL, RW, RWS
 from model.telemetry import antilog_results
 from power_bench import (LIMIT_POST_CYCLE, POWER_FINISH_CYCLE, EventDriver, commit, program,
                          read_limit)
@@ -29,7 +29,6 @@ from test_spec_dvfs import (DVFS_STATUS, commit_field, expiry_visit, finish, fix
 from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
                              leakage_word, limit_power_settings, settled_powers)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
-from tb.scoreboards import IRQ_MODELED
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_text())
 
@@ -49,7 +48,6 @@ TIMESTAMP_MASK     = (1 << 32) - 1
 MARGIN_CLEAN       = 63
 BOOT_LOG_F         = 4096
 THERMAL_RESET      = 0x03FE_03FE
-EXT_OUT_MODELLED   = 0xB
 EXTENDED_ADD_UNITS = 16
 
 # Heartbeat reads fall after the energy updates of cycles 3 to 10
@@ -1061,9 +1059,8 @@ class EdgesMeetInOneRun(ChbTest):
         tables = [table_of(rows) for rows in case["tables"]]
         await program(tb, {f"OP_POINT{i}": (v << 8) | r for i, (r, v) in enumerate(tables[0])})
         await program(tb, {"DVFS_TIMEOUT": 0, "DVFS_DRAIN": 0})
-        # Smallest fast-path counts, with the thermal thresholds left above every sensor. The
-        # fast-path model has no source for EXT_OUT_LIMIT, so that source is left out.
-        fast = {**fast_words(CASES["fast_edges"]["smallest"], EXT_OUT_MODELLED), "IRQ_ENABLE": 0x1F}
+        # Smallest fast-path counts, with the thermal thresholds left above every sensor
+        fast = {**fast_words(CASES["fast_edges"]["smallest"]), "IRQ_ENABLE": 0x1F}
         fast.update(THERMAL_HOT=THERMAL_RESET, THERMAL_CRIT=THERMAL_RESET)
         await program(tb, fast)
         words = {name: int(word, 16) for name, word in case["limit_words"].items()}
@@ -1272,7 +1269,7 @@ class EverySettingAllOnes(ChbTest):
         case = CASES["all_ones"]
         errors = []
         rng = random.Random(SEED_ALL_ONES)
-        await write_every_setting(tb, 0xFFFF_FFFF, {"IRQ_ENABLE": IRQ_MODELED})
+        await write_every_setting(tb, 0xFFFF_FFFF, {"IRQ_ENABLE": IRQ_ALL})
         await margin_traffic(tb, rng, [0, 40, MARGIN_CLEAN], case["margin_changes"])
         await wait_quiet(tb, errors, limit=case["settle_cycles"])
         table = table_settings([(255, 255)] * 16)

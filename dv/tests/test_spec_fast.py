@@ -863,15 +863,14 @@ class ExtOutLimitSource(ChbTest):
 
     async def body(self, tb):
         errors = []
-
-        # The fast-path and interrupt models have no limit source, so the checks are explicit
-        for scoreboard in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
-            scoreboard.enabled = False
         await tb.write("THERMAL_CTRL", thermal_ctrl(ext_out_select=EXT_OUT_LIMIT))
         await tb.write("IRQ_ENABLE", 1 << IRQ_LIMIT_EXCEEDED)
         activity = cluster_activity([PLANT_ACTIVITY] * NUM_CLUSTERS)
         settings = loop_settings(limit=(LOW_LIMIT_W, LOW_LIMIT_W))
         _, driver, _ = await start_plant(tb, activity, SEED_LIMIT_PLANT, settings)
+
+        # DVFS ordering only, because the model cannot follow the limit targets
+        tb.dvfs.start(compare_model=False)
         await tb.epochs(6)
         state = await tb.read("LIMIT_STATE")
         die = driver.results[tb.epoch() - 2]["die"]
@@ -901,7 +900,7 @@ class ExtOutLimitSource(ChbTest):
             if changes != wanted:
                 errors.append(f"EXT_OUT_SELECT 0x{select:x} written in cycle {access}: "
                               f"ext_throttle_out changes {changes}, expected {wanted}")
-        report(self, errors)
+        finish(self, tb, errors)
 
 
 # ============================================================================

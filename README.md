@@ -242,9 +242,11 @@ Each line below is a missed target or a known weakness.
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
   the antilog converter, and the overrun and abort rules of the power and limit stages.
-- The fast-path scoreboard has no model of the limit source of the external throttle output, so
-  every test that runs the limit stage with that output checked leaves the limit bit of
-  `EXT_OUT_SELECT` clear.
+- The fast-path scoreboard takes the limit source of the external throttle output from the stage
+  model of the interrupt scoreboard. Where that model leaves an `exceeded` flag open, and while the
+  interrupt scoreboard is switched off, `ext_throttle_out` is compared only in cycles in which
+  another selected source holds it high. The soak test still draws `EXT_OUT_SELECT` without the
+  limit bit.
 - With a large positive `LIMIT_GAIN` (coefficient 127) a downward frequency step underflows to the
   zero word and leaves `log_f` unchanged, while an upward step saturates, so the limit loop can
   only raise the frequency. This follows the specification's step rule, and firmware must keep

@@ -98,8 +98,12 @@ top-commit:
 top-spec:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SPEC) --build $(TEST_DIR)/top_spec
 
+# SOAK_SEED and SOAK_EPOCHS run the soak away from its two named seeds
+SOAK_ARGS = $(strip $(if $(SOAK_SEED),+soak_seed=$(SOAK_SEED)) $(if $(SOAK_EPOCHS),+soak_epochs=$(SOAK_EPOCHS)))
+
 top-soak:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak \
+	  $(if $(SOAK_ARGS),--plusargs $(SOAK_ARGS))
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

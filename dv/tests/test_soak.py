@@ -6,7 +6,7 @@ import bisect
 import random
 import time
 import zlib
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import cocotb
 import numpy as np
@@ -80,6 +80,14 @@ LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=600, manual=True, margin_gap=(20, 4
 STORM = Profile(seed=SEED_SOAK_STORM, epochs=600, manual=False, margin_gap=(2, 60),
                 droop_length=(1, 40), thermal_gap=(20, 200), ext_gap=(100, 1200),
                 fault_rate=0.2, stuck_episodes=2, phase_jitter=True, idle_gap=(0, 12))
+
+
+def chosen(profile):
+    """The profile at the seed name and epoch count of +soak_seed and +soak_epochs, if given."""
+    seed = cocotb.plusargs.get("soak_seed")
+    epochs = cocotb.plusargs.get("soak_epochs")
+    return replace(profile, seed=str(seed) if seed else profile.seed,
+                   epochs=int(epochs) if epochs else profile.epochs)
 
 
 def seeded(profile, part):
@@ -1094,17 +1102,19 @@ async def soak(test, tb, profile):
 class SoakLight(ChbTest):
     """Manual ratios with the DVFS model in step, light droops and slow sensors."""
 
-    WATCHDOG_CYCLES = (LIGHT.epochs + 40) * 320
+    PROFILE = chosen(LIGHT)
+    WATCHDOG_CYCLES = (PROFILE.epochs + 40) * 320
 
     async def body(self, tb):
-        await soak(self, tb, LIGHT)
+        await soak(self, tb, self.PROFILE)
 
 
 @test()
 class SoakStorm(ChbTest):
     """Limit controller in charge, droop storms, sensor crossings and failing platforms."""
 
-    WATCHDOG_CYCLES = (STORM.epochs + 40) * 320
+    PROFILE = chosen(STORM)
+    WATCHDOG_CYCLES = (PROFILE.epochs + 40) * 320
 
     async def body(self, tb):
-        await soak(self, tb, STORM)
+        await soak(self, tb, self.PROFILE)

@@ -70,7 +70,8 @@ tests run at simulator seed 1, and the reset and register tests run again at see
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, and `make top-soak` runs every feature at once for 600 epochs at two named
-seeds with every checker on.
+seeds with every checker on. `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the soak at another seed
+name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of its two profiles.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, and Verible must be on
 the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),

@@ -118,6 +118,7 @@ class LimitResult:
     ratio: list
     ratio_exact: list
     inexact: set     = field(default_factory=set)
+    cap_tie: list    = field(default_factory=lambda: [False] * NUM_CLUSTERS)
     per_weight: Lns  = lns.ZERO
     boosted: Lns     = lns.ZERO
     overflow: bool   = False
@@ -152,6 +153,50 @@ def _sum(words, add=lambda a, b: lns.add(a, b)[0]):
     while len(level) > 1:
         level = [add(level[2 * j], level[2 * j + 1]) for j in range(len(level) // 2)]
     return level[0]
+
+
+# ============================================================================
+# Bounds of the pool split
+# ============================================================================
+ADD_SPREAD = 2.0 ** lns.ULP
+
+
+def _widen(low, high):
+    """A value range grown by the one ulp an ADD or SUB result may be off by."""
+    return (low * ADD_SPREAD if low < 0 else low / ADD_SPREAD,
+            high * ADD_SPREAD if high > 0 else high / ADD_SPREAD)
+
+
+def _add_range(a, b):
+    if a == (0.0, 0.0):
+        return b
+    if b == (0.0, 0.0):
+        return a
+    return _widen(a[0] + b[0], a[1] + b[1])
+
+
+def _sub_range(a: Lns, b: Lns):
+    exact = a.value() - b.value()
+    if a.zero or b.zero or exact == 0.0:
+        return exact, exact
+    return _widen(exact, exact)
+
+
+def shifted_range(budget_die: Lns, share: list, power: list, clamped: list, weights: list):
+    """Range of B' over every ADD and SUB result of items 28 to 51 within one ulp.
+
+    A pool close to -B cancels in item 51, so a one-ulp step in R or W_u can
+    move B' by many ulp and turn the cap test of an unclamped cluster.
+    """
+    pool = _sum([_sub_range(share[c], power[c]) if clamped[c] else (0.0, 0.0)
+                 for c in range(NUM_CLUSTERS)], _add_range)
+    free = _sum([(0.0, 0.0) if clamped[c] else (weights[c].value(), weights[c].value())
+                 for c in range(NUM_CLUSTERS)], _add_range)
+    if free == (0.0, 0.0):
+        return budget_die.value(), budget_die.value()
+    quotients = [p / w for p in pool for w in free]
+    per_weight = (min(quotients), max(quotients))
+    return _add_range((budget_die.value(), budget_die.value()), per_weight)
 
 
 class _Stages:
@@ -256,8 +301,16 @@ class LimitModel:
         # B' is unused with every cluster clamped and equals B with a zero pool
         if all(clamped) or pool.zero:
             stages.inexact -= {"pool", "weight", "shifted"}
+        # Cap tests of unclamped clusters that the ADD error of the split can turn
+        low_shifted, high_shifted = shifted_range(
+            budget_die, share, cluster_power, clamped,
+            [settings.weight_word(c) for c in range(NUM_CLUSTERS)])
+        cap_tie = [False] * NUM_CLUSTERS
         budget = []
         for c in range(NUM_CLUSTERS):
+            if not clamped[c] and not free_weight.zero:
+                weight, cap = settings.weight_word(c).value(), caps[c].value()
+                cap_tie[c] = weight * low_shifted <= cap < weight * high_shifted
             value = op(lns.mul, settings.weight_word(c), budget_die if clamped[c] else shifted)
             if greater(value, caps[c]):
                 value = caps[c]
@@ -281,4 +334,4 @@ class LimitModel:
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
                            current_limited, list(state.log_f), list(state.ratio), exact,
-                           stages.inexact, per_weight, shifted, flags[0], flags[1])
+                           stages.inexact, cap_tie, per_weight, shifted, flags[0], flags[1])

@@ -290,6 +290,7 @@ class LimitChecker:
         self.finish = []
         self.runs = 0
         self.holds = 0
+        self.cap_ties = 0
         self.vcode = {}
         self.flags = {}
         tb.clock.listeners.append(self._boundary)
@@ -394,7 +395,9 @@ class LimitChecker:
             tie = abs(cluster[c].log - log_current_max - log_v[c].log) <= 1
             if not tie and bool(readout.current_limited >> c & 1) != model.current_limited[c]:
                 problems.append(f"current_limited[{c}] {readout.current_limited >> c & 1}")
-            if not tie and bool(readout.clamped >> c & 1) != model.clamped[c]:
+            settled = not tie and not model.cap_tie[c]
+            self.cap_ties += model.cap_tie[c]
+            if settled and bool(readout.clamped >> c & 1) != model.clamped[c]:
                 problems.append(f"clamped[{c}] {readout.clamped >> c & 1}")
 
         for problem in problems:

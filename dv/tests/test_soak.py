@@ -856,6 +856,7 @@ class EpochChecker:
         self.runs = 0
         self.power_epochs = 0
         self.holds = 0
+        self.cap_ties = 0
         self.loaded = False
         self.previous = None
         self.powers = None
@@ -1047,7 +1048,8 @@ async def soak(test, tb, profile):
                      f"stuck episodes {platform.stuck_log}, "
                      f"adopted requests {tb.dvfs.adopted}")
     test.logger.info(f"power epochs checked {checker.power_epochs}, limit runs checked {checker.runs}, "
-                     f"epochs without a run {checker.holds}, "
+                     f"epochs without a run {checker.holds}, cap tests within the ADD error "
+                     f"{checker.cap_ties}, "
                      f"max power finish {max(checker.power_finish, default=None)}, max limit finish "
                      f"{max(checker.finish, default=None)}, late limit reads {checker.late_reads}, "
                      f"last limit read done in cycle {checker.read_end}")

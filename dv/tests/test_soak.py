@@ -410,12 +410,20 @@ class Platform:
     # ========================================================================
     # Regulator and PLL episodes, once per epoch
     # ========================================================================
+    def stuck_flagged(self, cluster):
+        state = self.tb.dvfs.status_at(self.tb.cycle - 1)["DVFS_STATE"]
+        return bool(state >> 16 >> cluster & 1)
+
     def epoch(self, epoch):
         rng = self.timing_rng
         for key, until in list(self.restore.items()):
             if epoch >= until:
                 responders, cluster = key
                 if responders.mode[cluster] == STUCK:
+                    # A stuck acknowledge is held until the cluster is flagged stuck, because
+                    # one released inside the drain wait of its request leaves no trace
+                    if not self.stuck_flagged(cluster):
+                        continue
                     responders.release_stuck(cluster)
                 else:
                     responders.set_mode(cluster, NORMAL)

@@ -104,8 +104,12 @@ top-spec:
 top-edges:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EDGES) --build $(TEST_DIR)/top_edges
 
+# SOAK_SEED and SOAK_EPOCHS run the soak away from its two named seeds
+SOAK_ARGS = $(strip $(if $(SOAK_SEED),+soak_seed=$(SOAK_SEED)) $(if $(SOAK_EPOCHS),+soak_epochs=$(SOAK_EPOCHS)))
+
 top-soak:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak \
+	  $(if $(SOAK_ARGS),--plusargs $(SOAK_ARGS))
 
 top-review:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_REVIEW) --build $(TEST_DIR)/top_review

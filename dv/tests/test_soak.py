@@ -6,7 +6,7 @@ import bisect
 import random
 import time
 import zlib
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import cocotb
 import numpy as np
@@ -79,6 +79,14 @@ LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=600, manual=True, margin_gap=(20, 4
 STORM = Profile(seed=SEED_SOAK_STORM, epochs=600, manual=False, margin_gap=(2, 60),
                 droop_length=(1, 40), thermal_gap=(20, 200), ext_gap=(100, 1200),
                 fault_rate=0.2, stuck_episodes=2, phase_jitter=True, idle_gap=(0, 12))
+
+
+def chosen(profile):
+    """The profile at the seed name and epoch count of +soak_seed and +soak_epochs, if given."""
+    seed = cocotb.plusargs.get("soak_seed")
+    epochs = cocotb.plusargs.get("soak_epochs")
+    return replace(profile, seed=str(seed) if seed else profile.seed,
+                   epochs=int(epochs) if epochs else profile.epochs)
 
 
 def seeded(profile, part):
@@ -401,12 +409,20 @@ class Platform:
     # ========================================================================
     # Regulator and PLL episodes, once per epoch
     # ========================================================================
+    def stuck_flagged(self, cluster):
+        state = self.tb.dvfs.status_at(self.tb.cycle - 1)["DVFS_STATE"]
+        return bool(state >> 16 >> cluster & 1)
+
     def epoch(self, epoch):
         rng = self.timing_rng
         for key, until in list(self.restore.items()):
             if epoch >= until:
                 responders, cluster = key
                 if responders.mode[cluster] == STUCK:
+                    # A stuck acknowledge is held until the cluster is flagged stuck, because
+                    # one released inside the drain wait of its request leaves no trace
+                    if not self.stuck_flagged(cluster):
+                        continue
                     responders.release_stuck(cluster)
                 else:
                     responders.set_mode(cluster, NORMAL)
@@ -846,6 +862,7 @@ class EpochChecker:
         self.runs = 0
         self.power_epochs = 0
         self.holds = 0
+        self.cap_ties = 0
         self.loaded = False
         self.previous = None
         self.powers = None
@@ -1037,7 +1054,8 @@ async def soak(test, tb, profile):
                      f"stuck episodes {platform.stuck_log}, "
                      f"adopted requests {tb.dvfs.adopted}")
     test.logger.info(f"power epochs checked {checker.power_epochs}, limit runs checked {checker.runs}, "
-                     f"epochs without a run {checker.holds}, "
+                     f"epochs without a run {checker.holds}, cap tests within the ADD error "
+                     f"{checker.cap_ties}, "
                      f"max power finish {max(checker.power_finish, default=None)}, max limit finish "
                      f"{max(checker.finish, default=None)}, late limit reads {checker.late_reads}, "
                      f"last limit read done in cycle {checker.read_end}")
@@ -1092,17 +1110,19 @@ async def soak(test, tb, profile):
 class SoakLight(ChbTest):
     """Manual ratios with the DVFS model in step, light droops and slow sensors."""
 
-    WATCHDOG_CYCLES = (LIGHT.epochs + 40) * 320
+    PROFILE = chosen(LIGHT)
+    WATCHDOG_CYCLES = (PROFILE.epochs + 40) * 320
 
     async def body(self, tb):
-        await soak(self, tb, LIGHT)
+        await soak(self, tb, self.PROFILE)
 
 
 @test()
 class SoakStorm(ChbTest):
     """Limit controller in charge, droop storms, sensor crossings and failing platforms."""
 
-    WATCHDOG_CYCLES = (STORM.epochs + 40) * 320
+    PROFILE = chosen(STORM)
+    WATCHDOG_CYCLES = (PROFILE.epochs + 40) * 320
 
     async def body(self, tb):
-        await soak(self, tb, STORM)
+        await soak(self, tb, self.PROFILE)

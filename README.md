@@ -71,10 +71,12 @@ tests run at simulator seed 1, and the reset and register tests run again at see
 `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
-600 epochs at two named seeds with every checker on. `make top-review` runs the cases found in a
-review of the RTL.
+600 epochs at two named seeds with every checker on. `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
+soak at another seed name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of
+its two profiles. `make top-review` runs the cases found in a review of the RTL.
 Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, the yices and
-bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with `rtl/verible.flags`), `make tables`
+bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with
+`rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
 `make pnr` (the stock OpenROAD flow to a routed block, then `syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of

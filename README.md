@@ -95,7 +95,12 @@ routed one.
 keeps the points of `rtl/` only, and reports lines and branches per file (Verilator counts one line
 point per block of statements). It fails when a file is under 90% of its lines or branches, when a
 cover point was never hit, or when a bench left no data. Every exclusion is listed with its reason
-in `dv/coverage_waivers.txt`. The mutant runs build without coverage.
+in `dv/coverage_waivers.txt`.
+
+`make mutants` first runs each catching bench of the mutant table once on an unchanged copy of the
+tree, and a bench that fails there fails the run and kills none of its mutants. Each mutant is
+then applied to its own copy and run against its bench, without coverage. The table holds
+deliberate test bugs only.
 
 The cover points below are written as `cover property` in the assertion section of each module.
 
@@ -233,6 +238,13 @@ Each line below is a missed target or a known weakness.
   during which the table changed, because the unit bench writes tables freely. At the top level
   the register block keeps the table under the hold, so they check every request there. The fall
   of a faulted cluster to the safe ratio under any committed table is tested, not proved.
+- Where the returned pool nearly cancels the die budget, the 1 ulp allowed for every ADD and SUB
+  result moves the split budget by tens of ulp, which the float64 limit model does not bound
+  except at a cluster's cap. The checkers skip `clamped[c]` of a cluster whose cap test lies in
+  that range (5 of about 11,000 runs at the probe seeds), and compare `log_f` with a 9-unit
+  tolerance. A variant of the storm soak with a different firmware stream, not kept in the
+  suite, once showed `log_f` of two clusters 86 units from the model, most likely from this
+  cancellation, which was not confirmed.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
 - The interrupt scoreboard runs its own power and limit models from the increments on the ports,

@@ -254,6 +254,81 @@ def shifted_range(budget_die: Lns, share: list, power: list, clamped: list, weig
     return _add_range((budget_die.value(), budget_die.value()), per_weight)
 
 
+def _positive_logs(low, high):
+    """Logs of the positive words that a value range holds, or None."""
+    if high <= 0.0:
+        return None
+    first = lns.LOG_MIN if low <= 0.0 else int(np.ceil(np.log2(low) / lns.ULP - 1e-6))
+    last = int(np.floor(np.log2(high) / lns.ULP + 1e-6))
+    return (max(first, lns.LOG_MIN), min(last, lns.LOG_MAX)) if first <= last else None
+
+
+def log_f_bounds(settings: LimitSettings, log_f: list, averages: list, die_power: Lns,
+                 cluster_power: list, cluster_log_v: list, hot=None, critical=None, fault=None,
+                 ext=False, manual=False) -> list:
+    """Lowest and highest new log_f of every cluster over the ADD and SUB errors of the split.
+
+    The run is taken from the averages the design stored, so B and the shares are
+    exact, and every result of items 28 to 51 may be off by one ulp. Returns one
+    (low, high) pair per cluster.
+    """
+    hot = hot or [False] * NUM_CLUSTERS
+    critical = critical or [False] * NUM_CLUSTERS
+    fault = fault or [False] * NUM_CLUSTERS
+    word = lambda result: result[0]
+
+    # Errors, binding window and die budget
+    errors = [word(lns.div(settings.limit_word(window), rounded(averages[window])))
+              for window in (WIN_SHORT, WIN_LONG)]
+    if errors[0].zero or errors[1].zero:
+        binding = errors[0] if errors[0].zero else errors[1]
+    else:
+        binding = errors[0] if errors[0].log <= errors[1].log else errors[1]
+    budget_die = word(lns.mul(die_power, binding))
+    over = binding.zero or binding.log < 0
+
+    # Clamps before the split
+    weights = [settings.weight_word(c) for c in range(NUM_CLUSTERS)]
+    caps = [word(lns.mul(settings.current_word(), cluster_log_v[c])) for c in range(NUM_CLUSTERS)]
+    share = [word(lns.mul(weights[c], budget_die)) for c in range(NUM_CLUSTERS)]
+    low = settings.low()
+    high = [settings.high(hot[c], ext, critical[c] or fault[c]) for c in range(NUM_CLUSTERS)]
+    clamped = [manual or greater(cluster_power[c], caps[c]) or (log_f[c] >= high[c] and not over)
+               or (log_f[c] <= low and greater(cluster_power[c], share[c]))
+               for c in range(NUM_CLUSTERS)]
+    free = [weights[c] for c in range(NUM_CLUSTERS) if not clamped[c]]
+    empty = all(weight.zero for weight in free)
+    shifted_low, shifted_high = shifted_range(budget_die, share, cluster_power, clamped, weights)
+
+    def law(c, budget):
+        clamp = lambda x: min(max(x, low), high[c])
+        if manual or cluster_power[c].zero:
+            return clamp(log_f[c])
+        if greater(budget, caps[c]):
+            budget = caps[c]
+        if not positive(budget):
+            return clamp(low)
+        step = word(lns.scale(word(lns.div(budget, cluster_power[c])), settings.gain_coef,
+                              settings.gain_shift))
+        moved = log_f[c] + (0 if step.zero else step.log)
+        return clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
+
+    bounds = []
+    for c in range(NUM_CLUSTERS):
+        if clamped[c] or empty:
+            value = law(c, word(lns.mul(weights[c], budget_die)))
+            bounds.append((value, value))
+            continue
+        ends = []
+        if shifted_low <= 0.0:
+            ends.append(law(c, lns.ZERO))
+        logs = _positive_logs(shifted_low, shifted_high)
+        if logs is not None:
+            ends += [law(c, word(lns.mul(weights[c], Lns(False, 0, log)))) for log in logs]
+        bounds.append((min(ends), max(ends)))
+    return bounds
+
+
 class _Stages:
     """Stages of a run with a sum whose exact value falls between two words."""
 

@@ -2,13 +2,14 @@
 # power_bench.py : event drive, plant hookup and power readout
 # ============================================================================
 
+import json
 from dataclasses import dataclass
 
 import numpy as np
 
 from model import lns
 from model.dvfs import dvfs_settings_from, need
-from model.limit import LimitModel, LimitResult, LimitSettings, LimitState
+from model.limit import LimitModel, LimitResult, LimitSettings, LimitState, log_f_bounds
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
 from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, PowerSettings
@@ -267,6 +268,42 @@ class LimitRun:
     cluster: list
     log_v: list
     settings: LimitSettings
+    start: object = None
+    flags: dict = None
+
+
+def run_words(run: LimitRun, readout) -> str:
+    """Inputs and readout of one run as words, for a run to be redone by hand."""
+    settings, flags = run.settings, run.flags or {}
+    hot = flags.get("hot") or [False] * NUM_CLUSTERS
+    critical = flags.get("critical") or [False] * NUM_CLUSTERS
+    fault = flags.get("fault") or [False] * NUM_CLUSTERS
+    words = {
+        "epoch": run.epoch,
+        "die": run.die.pack(),
+        "cluster": [word.pack() for word in run.cluster],
+        "log_v": [word.pack() for word in run.log_v],
+        "limit": [settings.limit_word(w).pack() for w in range(2)],
+        "keep": [settings.log_keep(w).pack() for w in range(2)],
+        "alpha": [settings.log_alpha(w).pack() for w in range(2)],
+        "current_max": settings.current_word().pack(),
+        "weight": [settings.weight_word(c).pack() for c in range(NUM_CLUSTERS)],
+        "gain": [settings.gain_coef, settings.gain_shift],
+        "low": settings.low(),
+        "high": [settings.high(hot[c], flags.get("ext", False), critical[c] or fault[c])
+                 for c in range(NUM_CLUSTERS)],
+        "manual": bool(flags.get("manual", False)),
+        "start_average": [word.pack_ext() for word in run.start.average] if run.start else None,
+        "start_log_f": list(run.start.log_f) if run.start else None,
+        "average": [word.pack_ext() for word in readout.average],
+        "headroom": [word.pack() for word in readout.headroom],
+        "clamped": readout.clamped,
+        "current_limited": readout.current_limited,
+        "log_f": list(readout.log_f),
+        "model_log_f": list(run.model.log_f),
+        "model_clamped": sum(int(bit) << c for c, bit in enumerate(run.model.clamped)),
+    }
+    return json.dumps(words)
 
 
 class LimitChecker:
@@ -291,6 +328,7 @@ class LimitChecker:
         self.runs = 0
         self.holds = 0
         self.cap_ties = 0
+        self.split_runs = set()
         self.vcode = {}
         self.flags = {}
         tb.clock.listeners.append(self._boundary)
@@ -339,7 +377,8 @@ class LimitChecker:
             vcode = self.vcode[epoch - 1]
             log_v = [voltage_word(vcode[c]) for c in range(NUM_CLUSTERS)]
             result = model.step(die, cluster, log_v, **self.flags.get(epoch, {}))
-            pending = LimitRun(epoch, result, die, cluster, log_v, settings)
+            pending = LimitRun(epoch, result, die, cluster, log_v, settings, self.previous,
+                               self.flags.get(epoch, {}))
             self.loaded = True
 
         await tb.until(tb.clock.cycle_of(epoch, self.STATUS_READ_CYCLE))
@@ -388,10 +427,23 @@ class LimitChecker:
         gain = abs(settings.gain_coef) / 2.0 ** settings.gain_shift
         tolerance = 2 + int(np.ceil(16 * gain))
         log_current_max = Lns.from_value(settings.current_max).log
+        bounds = None
         for c in range(NUM_CLUSTERS):
             if abs(readout.log_f[c] - model.log_f[c]) > tolerance:
+                # An average near a rounding edge moves B by an ulp, and a pool that nearly
+                # cancels B turns that and the split errors into many ulp of B'. The run is
+                # redone from the stored averages over every ADD and SUB error of the split.
+                if bounds is None and run.start is not None:
+                    bounds = log_f_bounds(settings, run.start.log_f, readout.average, run.die,
+                                          cluster, log_v, **(run.flags or {}))
+                    self.log.info(f"limit run words {run_words(run, readout)}")
+                    self.log.info(f"run of epoch {run.epoch}: log_f bounds over the split {bounds}")
+                if bounds is not None and bounds[c][0] <= readout.log_f[c] <= bounds[c][1]:
+                    self.split_runs.add(run.epoch)
+                    continue
+                within = "" if bounds is None else f", split {bounds[c][0]} to {bounds[c][1]}"
                 problems.append(f"log_f[{c}] {readout.log_f[c]} against {model.log_f[c]} "
-                                f"(tolerance {tolerance})")
+                                f"(tolerance {tolerance}{within})")
             tie = abs(cluster[c].log - log_current_max - log_v[c].log) <= 1
             if not tie and bool(readout.current_limited >> c & 1) != model.current_limited[c]:
                 problems.append(f"current_limited[{c}] {readout.current_limited >> c & 1}")

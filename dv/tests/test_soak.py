@@ -863,6 +863,7 @@ class EpochChecker:
         self.power_epochs = 0
         self.holds = 0
         self.cap_ties = 0
+        self.split_runs = set()
         self.loaded = False
         self.previous = None
         self.powers = None
@@ -946,7 +947,8 @@ class EpochChecker:
         log_v = [voltage_word(code, power_settings) for code in self.record.vcode[epoch - 1]]
         flags = self.record.flags[epoch]
         result = LimitModel(settings, state).step(die, cluster, log_v, **flags)
-        LimitChecker.compare(self, LimitRun(epoch, result, die, cluster, log_v, settings), readout)
+        LimitChecker.compare(self, LimitRun(epoch, result, die, cluster, log_v, settings, previous,
+                                            flags), readout)
 
 
 # ============================================================================
@@ -1055,7 +1057,8 @@ async def soak(test, tb, profile):
                      f"adopted requests {tb.dvfs.adopted}")
     test.logger.info(f"power epochs checked {checker.power_epochs}, limit runs checked {checker.runs}, "
                      f"epochs without a run {checker.holds}, cap tests within the ADD error "
-                     f"{checker.cap_ties}, "
+                     f"{checker.cap_ties}, runs within the split bounds only "
+                     f"{sorted(checker.split_runs)}, "
                      f"max power finish {max(checker.power_finish, default=None)}, max limit finish "
                      f"{max(checker.finish, default=None)}, late limit reads {checker.late_reads}, "
                      f"last limit read done in cycle {checker.read_end}")

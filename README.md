@@ -239,12 +239,18 @@ Each line below is a missed target or a known weakness.
   the register block keeps the table under the hold, so they check every request there. The fall
   of a faulted cluster to the safe ratio under any committed table is tested, not proved.
 - Where the returned pool nearly cancels the die budget, the 1 ulp allowed for every ADD and SUB
-  result moves the split budget by tens of ulp, which the float64 limit model does not bound
-  except at a cluster's cap. The checkers skip `clamped[c]` of a cluster whose cap test lies in
-  that range (5 of about 11,000 runs at the probe seeds), and compare `log_f` with a 9-unit
-  tolerance. A variant of the storm soak with a different firmware stream, not kept in the
-  suite, once showed `log_f` of two clusters 86 units from the model, most likely from this
-  cancellation, which was not confirmed.
+  result moves the split budget by tens of ulp or more, and so does an average whose extended sum
+  lies within its error of 2^-12 of a rounding edge, because it moves `B` by one ulp. The float64
+  limit model bounds neither except at a cluster's cap. The checkers skip `clamped[c]` of a
+  cluster whose cap test lies in that range (5 of about 11,000 runs at the probe seeds). A
+  `log_f` further from the model than its tolerance (2 plus 16 times the gain) is accepted only
+  within the range of the run redone from the stored averages over every ADD and SUB error of
+  items 28 to 51, and the words of such a run are logged. A variant of the storm soak with a
+  different firmware stream, not kept in the suite, shows this at epoch 51. Its stored long
+  average is 4 units of 2^-16 above the model's and rounds one ulp higher, and with `B'` at 0.9%
+  of `B` the design's `log_f[0]` and `log_f[3]` are 86 units below the model (3669 against 3755,
+  3852 against 3938). Redone from the stored averages, the model gives exactly the design's
+  values, which lie within the allowed ranges of 3438 to 3863 and 3621 to 4047.
 - Flat cell counts of logically identical RTL differ by up to a few hundred cells between
   synthesis runs, so unit savings below about 200 cells are within that spread.
 - The interrupt scoreboard runs its own power and limit models from the increments on the ports,

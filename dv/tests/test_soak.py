@@ -13,7 +13,7 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
-from model.limit import LimitModel, LimitSettings, LimitState
+from model.limit import LimitModel, LimitState, limit_settings_from
 from model.lns import Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
 from model.power import NUM_CORES, NUM_EVENTS, PowerSettings
@@ -93,79 +93,6 @@ def seeded(profile, part):
     return random.Random(f"{profile.seed}/{part}")
 
 
-# ============================================================================
-# Active settings from the register model
-# ============================================================================
-class ActiveLimitSettings(LimitSettings):
-    """Limit settings taken word for word from the active register copies."""
-
-    def __init__(self, regs):
-        def word(name):
-            return regs.active[regs.lookup(name).address]
-
-        def log(name):
-            return regs.active_field(name, "LOG")
-
-        self.words = {name: Lns.unpack(word(name)) for name in (
-            "LIMIT_SHORT", "LIMIT_LONG", "ALPHA_SHORT", "ALPHA_LONG", "KEEP_SHORT", "KEEP_LONG",
-            "CURRENT_MAX", *[f"WEIGHT{c}" for c in range(NUM_CLUSTERS)])}
-        self.logs = {name: log(name) for name in ("LOG_F_MIN", "LOG_F_MAX", "LOG_F_HOT",
-                                                   "LOG_F_EXT", "LOG_F_SAFE")}
-        super().__init__(
-            enable=bool(regs.active_field("LIMIT_CTRL", "ENABLE")),
-            limit=(self.words["LIMIT_SHORT"].value(), self.words["LIMIT_LONG"].value()),
-            current_max=self.words["CURRENT_MAX"].value(),
-            gain_coef=regs.active_field("LIMIT_GAIN", "COEF"),
-            gain_shift=regs.active_field("LIMIT_GAIN", "SHIFT"))
-        self.manual = bool(regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
-
-    def log_keep(self, window):
-        return self.words[("KEEP_SHORT", "KEEP_LONG")[window]]
-
-    def log_alpha(self, window):
-        return self.words[("ALPHA_SHORT", "ALPHA_LONG")[window]]
-
-    def limit_word(self, window):
-        return self.words[("LIMIT_SHORT", "LIMIT_LONG")[window]]
-
-    def weight_word(self, cluster):
-        return self.words[f"WEIGHT{cluster}"]
-
-    def current_word(self):
-        return self.words["CURRENT_MAX"]
-
-    def low(self):
-        return self.logs["LOG_F_MIN"]
-
-    def high(self, hot=False, ext=False, safe=False):
-        value = self.logs["LOG_F_MAX"]
-        if hot:
-            value = min(value, self.logs["LOG_F_HOT"])
-        if ext:
-            value = min(value, self.logs["LOG_F_EXT"])
-        if safe:
-            value = min(value, self.logs["LOG_F_SAFE"])
-        return value
-
-
-def active_power_settings(regs):
-    def field(name, item):
-        return regs.active_field(name, item)
-
-    def word(name):
-        return Lns.unpack(regs.active[regs.lookup(name).address])
-
-    return PowerSettings(
-        mantissa=[field("ACT_MANTISSA", f"MANTISSA_{e}") for e in range(NUM_EVENTS)],
-        shift=[field("ACT_SHIFT", f"SHIFT_{e}") for e in range(NUM_EVENTS)],
-        act_exponent=field("POWER_SCALE", "ACT_EXPONENT"),
-        volt_exponent=field("POWER_SCALE", "VOLT_EXPONENT"),
-        volt_offset=field("POWER_SCALE", "VOLT_OFFSET"),
-        leak_b_coef=field("POWER_LEAK", "B_COEF"), leak_b_shift=field("POWER_LEAK", "B_SHIFT"),
-        leak_c_coef=field("POWER_LEAK", "C_COEF"), leak_c_shift=field("POWER_LEAK", "C_SHIFT"),
-        log_c=word("POWER_LOG_C"), leak_a=word("POWER_LEAK_A"))
-
-
 def voltage_word(vcode, settings: PowerSettings) -> Lns:
     volts = (vcode + settings.volt_offset) * 2.0 ** settings.volt_exponent
     return Lns.from_log2(float(np.log2(volts))) if volts > 0 else lns.ZERO
@@ -223,8 +150,9 @@ class EpochRecord:
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)
-        self.power[epoch] = active_power_settings(tb.regs)
-        self.limit[epoch] = ActiveLimitSettings(tb.regs)
+        self.power[epoch] = power_model.power_settings_from(tb.regs)
+        self.limit[epoch] = limit_settings_from(tb.regs)
+        manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
 
         # Codes sampled on the boundary edge are those of cycle 319
         if epoch == 0:
@@ -243,7 +171,7 @@ class EpochRecord:
         self.flags[epoch] = dict(hot=[bool(bit) for bit in fast["hot"]],
                                  critical=[bool(bit) for bit in fast["critical"]],
                                  fault=[bool(fault >> c & 1) for c in range(NUM_CLUSTERS)],
-                                 ext=bool(fast["ext_active"]), manual=self.limit[epoch].manual)
+                                 ext=bool(fast["ext_active"]), manual=manual)
 
 
 # ============================================================================

@@ -299,6 +299,16 @@ def die_word(cluster):
     return level[0], flags
 
 
+async def start_leakage_case(tb):
+    """Sensor codes of the leakage case and no activity on any core."""
+    case = CASES["leakage"]
+    await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+    for c in range(NUM_CLUSTERS):
+        tb.sensors.set_code(c, case["temperatures"][c])
+    EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
+    return case
+
+
 @test()
 class PowerLeakageExactTest(ChbTest):
     """Leakage terms with zero activity: SCALE rounding, raw codes, saturation and LNS flags."""
@@ -306,12 +316,8 @@ class PowerLeakageExactTest(ChbTest):
     WATCHDOG_CYCLES = 60 * 320
 
     async def body(self, tb):
-        case = CASES["leakage"]
+        case = await start_leakage_case(tb)
         temperatures = case["temperatures"]
-        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
-        for c in range(NUM_CLUSTERS):
-            tb.sensors.set_code(c, temperatures[c])
-        EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
 
         errors = []
         for phase in case["phases"]:
@@ -960,12 +966,8 @@ class LnsFlagCycleTest(ChbTest):
     WATCHDOG_CYCLES = 30 * 320
 
     async def body(self, tb):
-        case = CASES["leakage"]
+        case = await start_leakage_case(tb)
         temperatures = case["temperatures"]
-        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
-        for c in range(NUM_CLUSTERS):
-            tb.sensors.set_code(c, temperatures[c])
-        EventDriver(tb, lambda epoch: np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64))
         await tb.write("IRQ_ENABLE", IRQ_LNS_FLAGS)
         errors = []
 

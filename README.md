@@ -63,10 +63,10 @@ flow.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. On a clean clone with an empty home folder it took 19 minutes on an 8-core machine (lint
-12 s, test 641 s, elab 4 s, coverage 1 s, formal 268 s, mutants 212 s, the rest installing the
-Python packages). The top-level
-tests run at simulator seed 1, and the reset and register tests run again at seed 5
+target. On a clean clone with an empty home folder it took 31 minutes on an 8-core machine that
+was also routing the block (lint 10 s, test 1,045 s, elab 7 s, coverage 1 s, formal 323 s,
+mutants 430 s, the rest installing the Python packages), with 297 tests passing. An earlier run of
+a smaller suite on the idle machine took 19 minutes. The top-level tests run at simulator seed 1, and the reset and register tests run again at seed 5
 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges

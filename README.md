@@ -162,7 +162,9 @@ count includes 2,354 hold buffers and the tap cells.
 
 The cells and flops per unit from the hierarchical run of `make synth-units` are listed below
 against the unit guidance. This run keeps the unit boundaries, so it counts about 3,700 cells more
-than the flat run of record.
+than the flat run of record. It was made before the last two fixes (RV-34 and RV-35), which add a
+few gates to the DVFS sequencer and a reset to two flops of the activity accumulator, and has not
+been repeated since.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|

@@ -8,6 +8,10 @@ cluster's frequency and voltage in a safe order, and keeps energy counters and a
 firmware. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
+This is release 1.0. Every feature below is built and tested, and the whole block, flat and at
+full size, passes `make pnr` at 320 MHz. The missed area target and the other known weaknesses are
+listed at the end.
+
 ## Block diagram
 
 ```
@@ -78,7 +82,8 @@ Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, the
 bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with
 `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
-`make pnr` (the stock OpenROAD flow to a routed block, then `syn/pnr_report.py` with the cells,
+`make pnr` (the stock OpenROAD flow to a routed block, whole and flat at full size, then
+`syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of
 `make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models, zero-delay and with every flop
 starting at X. It checks that every output is known after reset, once with the reset settings and
@@ -118,8 +123,7 @@ The cover points below are written as `cover property` in the assertion section 
 
 ## Measured results
 
-The figures below were measured on this tree, except the layout rows at the end (see below the
-table). Each names the make target that printed it.
+The figures below were measured on this tree. Each names the make target that printed it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -148,17 +152,18 @@ table). Each names the make target that printed it.
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
-| Routed block, standard cells, cell area, utilization | | 53,283, 8,489 um^2, 46.2% | `make pnr` |
-| Router DRC violations, wire length | 0 | 0, 319,551 um | `make pnr` |
-| Worst setup slack after routing, slow and fast corner | 0 ps | 193.7 ps, 760.3 ps | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | 0 ps | 35.1 ps, 14.1 ps | `make pnr` |
+| Routed block, standard cells, cell area, utilization | | 52,461, 8,420 um^2, 45.9% | `make pnr` |
+| Router DRC violations, wire length | 0 | 0, 318,359 um | `make pnr` |
+| Worst setup slack after routing, slow and fast corner | 0 ps | 204.2 ps, 734.6 ps | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | 0 ps | 23.1 ps, 13.5 ps | `make pnr` |
 | Routed netlist of the same run, X check with reset settings and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
 clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
-figures come from `make pnr` on this tree before the window exponent and zero dividend fixes (see
-known issues). Its slack is timed with the extracted wires and the built clock tree, and its cell
-count includes 2,354 hold buffers and the tap cells.
+figures come from `make pnr`, with the extracted wires and the built clock tree. Its cell count
+includes 1,576 hold buffers and the tap cells. The run took 3.1 hours, 2.4 of them in detailed
+routing (18,668, 3,205, 2,432, 67, 24, 10, 10 and 0 violations after successive passes), on a
+machine also running tests.
 
 The cells and flops per unit from the hierarchical run of `make synth-units` are listed below
 against the unit guidance. This run keeps the unit boundaries, so it counts about 3,700 cells more
@@ -198,14 +203,9 @@ Each line below is a missed target or a known weakness.
   The window exponent and the zero dividends of the limit item list (RV-24, RV-25, RV-29) then
   moved the count from 42,460 to 42,848, and the run on the final tree, whose last changes (RV-34,
   RV-35) add a few gates only, gave 42,355, a change within the spread of flat counts given below.
-- `make pnr` passed on this tree before the window exponent and zero dividend fixes (RV-24, RV-25
-  and RV-29 in `doc/design_review.rst`), which add six flops and two operand selects, and has not
-  run on this tree. This tree is therefore not called a release. It passes `make synth` timing
-  with 639 ps of setup slack and `make gate` on its synthesized netlist. The routed run took 2.6
-  hours, 1.8 of them in detailed routing (19,205 violations after the first pass and 0 after
-  the last), on a machine also running tests. It skips hold repair after clock tree synthesis (next
-  item), leaves room for the hold buffers (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) and
-  overfixes hold by 15 ps.
+- `syn/config.mk` leaves room for the hold buffers (`CORE_UTILIZATION` 40, `PLACE_DENSITY`
+  0.55) and overfixes hold by 15 ps, because hold is repaired only after global routing (next
+  item).
 - Hold repair after clock tree synthesis aborts on the hand-placed full adder cells (OpenROAD
   ODB-1200 on the second output pin of a two-output cell), so `syn/config.mk` skips it and hold is
   repaired after global routing only.

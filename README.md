@@ -156,7 +156,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Router DRC violations, wire length | 0 | 0, 318,359 um | `make pnr` |
 | Worst setup slack after routing, slow and fast corner | 0 ps | 204.2 ps, 734.6 ps | `make pnr` |
 | Worst hold slack after routing, slow and fast corner | 0 ps | 23.1 ps, 13.5 ps | `make pnr` |
-| Routed netlist of the same run, X check with reset settings and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
+| Routed netlist of the same run, X check with reset and with programmed settings and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
 clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
@@ -277,6 +277,5 @@ Each line below is a missed target or a known weakness.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The programmed X check of `make gate` replays one write schedule with one traffic seed
-  (`gate_traffic`), and it checks that the outputs are known, not that they are right. The routed
-  netlist has been through the X check with reset settings only. The testbench repeats the port
+  (`gate_traffic`), and it checks that the outputs are known, not that they are right. The testbench repeats the port
   widths because Icarus Verilog 13 cannot parse `rtl/chb_pkg.sv`.

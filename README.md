@@ -277,5 +277,5 @@ Each line below is a missed target or a known weakness.
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The programmed X check of `make gate` replays one write schedule with one traffic seed
-  (`gate_traffic`), and it checks that the outputs are known, not that they are right. The testbench repeats the port
-  widths because Icarus Verilog 13 cannot parse `rtl/chb_pkg.sv`.
+  (`gate_traffic`), and it checks that the outputs are known, not that they are right. The
+  testbench repeats the port widths because Icarus Verilog 13 cannot parse `rtl/chb_pkg.sv`.

@@ -323,3 +323,4 @@ through which firmware reaches all of them.
 .. include:: interface/limit.rst
 .. include:: interface/dvfs.rst
 .. include:: interface/telemetry.rst
+.. include:: interface/storage.rst

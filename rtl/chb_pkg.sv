@@ -226,6 +226,32 @@ package chb_pkg;
     logic [LNS_LOG_W-1:0]               log_f_safe;
   } chb_limit_cfg_t;
 
+  // ==========================================================================
+  // Settings register files
+  // ==========================================================================
+  // Settings that one unit reads one word at a time sit in a two-slot register
+  // file of the register block. A reader names a word with its read enable and
+  // gets the active slot on the next cycle.
+  localparam int unsigned SET_SLOT_W = 23;
+  localparam int unsigned SET_ADDR_W = 5;
+
+  typedef logic [SET_ADDR_W-1:0] chb_set_addr_t;
+  typedef logic [SET_SLOT_W-1:0] chb_set_data_t;
+
+  // Power model file
+  localparam chb_set_addr_t PSET_LOG_C = 5'd0;
+  localparam chb_set_addr_t PSET_LEAK_A = 5'd1;
+  localparam int unsigned NUM_POWER_SET = 2;
+
+  // Limit controller file, windows in WIN_SHORT, WIN_LONG order
+  localparam chb_set_addr_t LSET_LIMIT = 5'd0;
+  localparam chb_set_addr_t LSET_ALPHA = 5'd2;
+  localparam chb_set_addr_t LSET_KEEP = 5'd4;
+  localparam chb_set_addr_t LSET_CURRENT_MAX = 5'd6;
+  localparam chb_set_addr_t LSET_GAIN = 5'd7;
+  localparam chb_set_addr_t LSET_WEIGHT = 5'd8;
+  localparam int unsigned NUM_LIMIT_SET = 16;
+
   // Window index into limit, log_alpha and log_keep
   localparam int unsigned WIN_SHORT = 0;
   localparam int unsigned WIN_LONG = 1;

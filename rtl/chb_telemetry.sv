@@ -300,7 +300,9 @@ module chb_telemetry
     .clk         (clk),
     .write_en_i  (log_write),
     .write_addr_i(tail[PTR_W-1:0]),
+    .write_mask_i('1),
     .write_data_i(rec_i),
+    .read_en_i   (1'b1),
     .read_addr_i (head[PTR_W-1:0]),
     .read_data_o (head_entry)
   );

@@ -1,0 +1,120 @@
+Register-file storage
+---------------------
+
+Arrays that are written at most one word per cycle and read at most one word per cycle are held in
+one-write one-read register files, and so are the computation settings that one unit reads one word
+at a time. Each register file sits behind ``chb_ram_1r1w``. In the ASAP7 build the wrapper is the
+platform's ``fakeregfile_32x46`` macro (32 words of 46 bits), and elsewhere it is the project's own
+model of that macro. The unit sections describe how each pipeline is timed around the read latency.
+
+Register file wrapper
+~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper has one clock for both ports. Its ports are listed in the following table.
+
+==================== ======= ==================================================================
+Port                 Dir     Description
+==================== ======= ==================================================================
+``write_en_i``       in      Write the bits of ``write_mask_i`` on the clock edge
+``write_addr_i``     in      Word written
+``write_mask_i``     in      Bit write mask, 1 writes the bit
+``write_data_i``     in      Write data
+``read_en_i``        in      Read the word at ``read_addr_i``
+``read_addr_i``      in      Word read
+``read_data_o``      out     Word read in the previous cycle, registered
+==================== ======= ==================================================================
+
+A write changes the masked bits of one word on the clock edge that ends the cycle of the write. A
+read registers the word on the clock edge that ends the cycle of the read, so the data is on
+``read_data_o`` in the next cycle and is valid for that cycle only. The model gives X for a bit that
+has not been written since power-up and for every bit in a cycle after one without a read, because
+the macro has no reset and does not hold its read data. A word must never be read in the cycle in
+which it is written, because the macro gives no defined data for it. The model asserts this rule,
+and every user below states how it keeps it.
+
+The wrapper instantiates the macro when ``CHB_RAM_MACRO`` is defined, which the flow configuration
+does, and the model otherwise. An array wider than 46 bits or deeper than 32 words is an elaboration
+error in the macro build. The gate-level testbench has its own model of the macro cell with the same
+behaviour, because the platform's simulation model merges written data into the word.
+
+Arrays in register files
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table lists every register file of the block, its size, its ports and how a word that
+has not been written since reset is read.
+
+=========================== ============= ======================================= ===================================
+Array                       Words x bits  Written and read                        Word not written since reset
+=========================== ============= ======================================= ===================================
+Droop log entries           32 x 32       Record at the tail, oldest after the    Read only while the count says it
+                                          head register at the head               holds an entry
+Energy counters             16 x 32       Low half then high half of the visited  Read as 0 through a written flag
+                                          counter, once per epoch each            per half-word in reset flops
+Activity partial sums       32 x 24       Written back one visit behind, read one Never read, the first visit of a
+                                          visit ahead of the weighting engine     window starts from zero
+Power model log activities  32 x 16       One window sum per cycle, read by the   Read only after the stage has
+                                          operand schedule                        written it in the same run
+Power model stores          see power     Per-cluster factors and partial sums    Read only after the stage has
+                                                                                  written it in the same run
+Limit controller bank       see limit     Per-cluster values beside ``log f``     See the limit controller
+Power model settings        2 x 46        Two slots of one setting per word       Reset value of the setting
+Limit controller settings   16 x 46       Two slots of one setting per word       Reset value of the setting
+Settings read by APB        18 x 23       Last written value of each setting      Reset value of the setting
+=========================== ============= ======================================= ===================================
+
+Settings in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The computation settings that the power model sequencer and the limit controller read one at a time
+are held in two register files of the register block, one per reader. The following table lists the
+words. Every other computation setting keeps its programming and active copies in flops, and so do
+the fast-path settings, the activity weights and the operating-point table, because their units read
+them in parallel.
+
+================= ======= ================================ =========================================
+File              Word    Setting                          Slot bits
+================= ======= ================================ =========================================
+Power model       0       ``LOG_C``                        16:0
+Power model       1       ``LEAK_A``                       16:0
+Limit controller  0, 1    ``LIMIT_SHORT``, ``LIMIT_LONG``  16:0
+Limit controller  2, 3    ``ALPHA_SHORT``, ``ALPHA_LONG``  16:0
+Limit controller  4, 5    ``KEEP_SHORT``, ``KEEP_LONG``    16:0
+Limit controller  6       ``CURRENT_MAX``                  16:0
+Limit controller  7       ``LIMIT_GAIN``                   11:0 (``COEF`` in 7:0, ``SHIFT`` in 11:8)
+Limit controller  8-15    ``WEIGHT0-7``                    16:0
+================= ======= ================================ =========================================
+
+Each word holds two 23-bit slots of one setting, the active copy and the programming copy. Reset
+flops hold, per word, a slot select that names the active slot, a written flag that marks a
+programming write since the last commit, and a valid flag that says the active slot has been loaded
+since reset. An APB write of the setting writes the slot that the select does not name and sets the
+written flag. A main commit flips the select of every word whose written flag is set, sets its valid
+flag and clears its written flag, all on the boundary edge, so a commit copies nothing and is atomic
+for the whole group. A write accepted in cycle 319 is not part of a commit on that edge. It is
+written to the slot that is not active after that edge, and its written flag stays set for the next
+commit. A read by the unit returns the active slot, or the reset value of the setting while the
+valid flag is clear. The settings keep the reset values and the register map of the register block
+section.
+
+A unit reads a settings file through a read port of ``chb_regs``. It raises the read strobe with a
+word number in cycle ``t`` and takes the 23-bit slot in cycle ``t + 1``. The slot is the value
+active in cycle ``t``, so a read in cycle 319 returns the setting of the ending epoch. A unit may
+read any word in any cycle, including a word that firmware writes in the same cycle. The register
+block never writes a word in the cycle in which the unit reads it, and it delays such a write to a
+later cycle without changing its outcome. Its ports are listed in the following table.
+
+========================== ====== ====== ============================================================
+Port                       Width  Dir    Description
+========================== ====== ====== ============================================================
+``power_set_read_i``       1      in     Power model sequencer reads a word of its file
+``power_set_addr_i``       5      in     Word number
+``power_set_data_o``       23     out    Active slot of the word read in the previous cycle
+``limit_set_read_i``       1      in     Limit controller reads a word of its file
+``limit_set_addr_i``       5      in     Word number
+``limit_set_data_o``       23     out    Active slot of the word read in the previous cycle
+========================== ====== ====== ============================================================
+
+Firmware reads the programming copy of a setting, which is the last value written since reset, or
+the reset value. These reads are served by a third register file that every write of these settings
+also updates, read in the setup phase of the transfer, so APB transfers keep zero wait states and
+the units' read ports are never blocked.

@@ -36,6 +36,13 @@ module chb_regs
   output logic             [ CFG.num_sensors-1:0] sensor_clear_o,
   output logic             [CFG.num_clusters-1:0] fault_clear_o,
 
+  input  logic          power_set_read_i,
+  input  chb_set_addr_t power_set_addr_i,
+  output chb_set_data_t power_set_data_o,
+  input  logic          limit_set_read_i,
+  input  chb_set_addr_t limit_set_addr_i,
+  output chb_set_data_t limit_set_data_o,
+
   input chb_margin_status_t  margin_status_i,
   input chb_droop_status_t   droop_status_i,
   input chb_thermal_status_t thermal_status_i,
@@ -201,6 +208,50 @@ module chb_regs
     .limit_cfg_o     (limit_cfg_o),
     .dvfs_cfg_o      (dvfs_cfg_o)
   );
+
+  // ==========================================================================
+  // Settings read ports
+  // ==========================================================================
+  // One-cycle read of the active settings, with the timing of the settings files
+  chb_set_data_t power_set_word;
+  chb_set_data_t limit_set_word;
+
+  always_comb begin
+    power_set_word = '0;
+    unique case (power_set_addr_i)
+      PSET_LOG_C:  power_set_word = SET_SLOT_W'(power_cfg_o.log_c);
+      PSET_LEAK_A: power_set_word = SET_SLOT_W'(power_cfg_o.leak_a);
+      default:     ;
+    endcase
+  end
+
+  always_comb begin
+    limit_set_word = '0;
+    unique case (limit_set_addr_i)
+      LSET_LIMIT + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.limit[WIN_SHORT]);
+      LSET_LIMIT + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.limit[WIN_LONG]);
+      LSET_ALPHA + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_alpha[WIN_SHORT]);
+      LSET_ALPHA + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_alpha[WIN_LONG]);
+      LSET_KEEP + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_keep[WIN_SHORT]);
+      LSET_KEEP + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_keep[WIN_LONG]);
+      LSET_CURRENT_MAX: limit_set_word = SET_SLOT_W'(limit_cfg_o.current_max);
+      LSET_GAIN: limit_set_word = SET_SLOT_W'({limit_cfg_o.gain_shift, limit_cfg_o.gain_coef});
+      default: begin
+        if (limit_set_addr_i >= LSET_WEIGHT) begin
+          limit_set_word = SET_SLOT_W'(limit_cfg_o.weight[limit_set_addr_i[2:0]]);
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_set_read_i) begin
+      power_set_data_o <= power_set_word;
+    end
+    if (limit_set_read_i) begin
+      limit_set_data_o <= limit_set_word;
+    end
+  end
 
   // ==========================================================================
   // Interrupts, counters and clear pulses

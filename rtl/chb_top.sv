@@ -180,6 +180,24 @@ module chb_top
   logic                                   log_level;
   logic                                   log_drop;
 
+  logic                                   power_set_read;
+  chb_set_addr_t                          power_set_addr;
+  chb_set_data_t                          power_set_data;
+  logic                                   limit_set_read;
+  chb_set_addr_t                          limit_set_addr;
+  chb_set_data_t                          limit_set_data;
+
+  // Settings read ports not yet used by their units
+  assign power_set_read = 1'b0;
+  assign power_set_addr = '0;
+  assign limit_set_read = 1'b0;
+  assign limit_set_addr = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  chb_set_data_t unused_set_data;
+  assign unused_set_data = power_set_data ^ limit_set_data;
+  // verilator lint_on UNUSEDSIGNAL
+
   chb_apb_slave u_apb_slave (
     .clk        (clk),
     .rst_n      (rst_sync_n),
@@ -229,6 +247,12 @@ module chb_top
     .dvfs_cfg_o       (dvfs_cfg),
     .sensor_clear_o   (sensor_clear),
     .fault_clear_o    (fault_clear),
+    .power_set_read_i (power_set_read),
+    .power_set_addr_i (power_set_addr),
+    .power_set_data_o (power_set_data),
+    .limit_set_read_i (limit_set_read),
+    .limit_set_addr_i (limit_set_addr),
+    .limit_set_data_o (limit_set_data),
     .margin_status_i  (margin_status),
     .droop_status_i   (droop_status),
     .thermal_status_i (thermal_status),

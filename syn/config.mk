@@ -7,7 +7,7 @@ export DESIGN_NAME         = chb_top
 export DESIGN_NICKNAME     = chambal
 
 export VERILOG_FILES       = $(addprefix $(CHB_ROOT)/,$(shell grep -v '^\s*$$' $(CHB_ROOT)/rtl/chb.f))
-export VERILOG_DEFINES     = -D CHB_CLOCK_GATE_CELL -D CHB_ADDER_CELL -D OPENROAD_CLKGATE
+export VERILOG_DEFINES     = -D CHB_CLOCK_GATE_CELL -D CHB_ADDER_CELL -D OPENROAD_CLKGATE -D CHB_RAM_MACRO
 export SDC_FILE            = $(CHB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
@@ -19,6 +19,12 @@ export SYNTH_MINIMUM_KEEP_SIZE = 100
 # Plain adders instead of the flow's default parallel-prefix map, because the
 # block is far from its clock and cell count is the figure of merit
 export SYNTH_OPERATIONS_ARGS = -booth
+
+# Register files of chb_ram_1r1w
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS     = $(LIB_DIR)/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
 
 export CORNER              = WC
 export CORNERS             = WC BC

@@ -52,8 +52,8 @@ Energy counters             16 x 32       Low half then high half of the visited
                                           counter, once per epoch each            per half-word in reset flops
 Activity partial sums       32 x 24       Written back one visit behind, read one Never read, the first visit of a
                                           visit ahead of the weighting engine     window starts from zero
-Power model log activities  32 x 16       One window sum per cycle, read by the   Read only after the stage has
-                                          operand schedule                        written it in the same run
+Power model log activities  32 x 16       One window sum per cycle, read by the   Read only after it has been written
+                                          operand schedule                        for the run that reads it
 Power model stores          see power     Per-cluster factors and partial sums    Read only after the stage has
                                                                                   written it in the same run
 Limit controller bank       see limit     Per-cluster values beside ``log f``     See the limit controller
@@ -87,21 +87,24 @@ Limit controller  8-15    ``WEIGHT0-7``                    16:0
 Each word holds two 23-bit slots of one setting, the active copy and the programming copy. Reset
 flops hold, per word, a slot select that names the active slot, a written flag that marks a
 programming write since the last commit, and a valid flag that says the active slot has been loaded
-since reset. An APB write of the setting writes the slot that the select does not name and sets the
-written flag. A main commit flips the select of every word whose written flag is set, sets its valid
-flag and clears its written flag, all on the boundary edge, so a commit copies nothing and is atomic
-for the whole group. A write accepted in cycle 319 is not part of a commit on that edge. It is
-written to the slot that is not active after that edge, and its written flag stays set for the next
-commit. A read by the unit returns the active slot, or the reset value of the setting while the
-valid flag is clear. The settings keep the reset values and the register map of the register block
-section.
+since reset. An APB write of the setting is given the slot that the select does not name, and its
+written flag is set, in the cycle in which the write is accepted. A main commit flips the select of
+every word whose written flag is set, sets its valid flag and clears its written flag, all on the
+boundary edge, so a commit copies nothing and is atomic for the whole group. A write accepted in
+cycle 319 is not part of a commit on that edge. It is given the slot that is not active after that
+edge, and its written flag stays set for the next commit. A read by the unit returns the active
+slot, or the reset value of the setting while the valid flag is clear. The settings keep the reset
+values and the register map of the register block section.
 
 A unit reads a settings file through a read port of ``chb_regs``. It raises the read strobe with a
 word number in cycle ``t`` and takes the 23-bit slot in cycle ``t + 1``. The slot is the value
 active in cycle ``t``, so a read in cycle 319 returns the setting of the ending epoch. A unit may
-read any word in any cycle, including a word that firmware writes in the same cycle. The register
-block never writes a word in the cycle in which the unit reads it, and it delays such a write to a
-later cycle without changing its outcome. Its ports are listed in the following table.
+read a defined word in any cycle, including a word that firmware writes in the same cycle. The power
+model sequencer reads only words 0 and 1 and the limit controller only words 0 to 15, which the
+register block asserts. The register block never writes a word of a file in the cycle in which the
+unit reads it. A write that meets a read of its word waits in a buffer until a cycle without such a
+read, and a read of the buffered word and slot returns the buffered value, so the wait never changes
+what the unit or firmware reads. Its ports are listed in the following table.
 
 ========================== ====== ====== ============================================================
 Port                       Width  Dir    Description
@@ -115,6 +118,7 @@ Port                       Width  Dir    Description
 ========================== ====== ====== ============================================================
 
 Firmware reads the programming copy of a setting, which is the last value written since reset, or
-the reset value. These reads are served by a third register file that every write of these settings
-also updates, read in the setup phase of the transfer, so APB transfers keep zero wait states and
-the units' read ports are never blocked.
+the reset value. These reads are served by a third register file that every accepted write of these
+settings also updates, so the units' read ports are never blocked. The file is read in the setup
+phase of the transfer, and its data reaches ``prdata`` in the access phase, with the contents of the
+register in the setup phase as for every register. APB transfers keep zero wait states.

@@ -25,6 +25,8 @@ GUIDANCE = [
 TOTAL_LIMIT = 40000
 CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", flags=re.M)
 FLOPS = re.compile(r"^\s+(\d+)\s+\S+\s+(DFF\w+|DHL\w+|DLL\w+|SDF\w+)$", flags=re.M)
+MACROS = re.compile(r"^\s+(\d+)\s+\S+\s+(fakeregfile_\w+|fakeram\w*)$", flags=re.M)
+AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", flags=re.M)
 
 
 def blocks(work_home):
@@ -38,8 +40,10 @@ def blocks(work_home):
         if not match:
             raise SystemExit(f"synth_report.py: no cell count for {name}")
         flops = sum(int(count) for count, _ in FLOPS.findall(block))
+        macros = sum(int(count) for count, _ in MACROS.findall(block))
+        area = AREA.search(block)
         path = name.split("$", 1)[1] if "$" in name else name
-        found[path] = (int(match.group(1)), flops)
+        found[path] = (int(match.group(1)), flops, macros, float(area.group(2)) if area else None)
     if not found:
         raise SystemExit(f"synth_report.py: no module in {stat}")
     return found
@@ -49,9 +53,14 @@ def flat(work_home):
     found = blocks(work_home)
     if list(found) != ["chb_top"]:
         raise SystemExit(f"synth_report.py: flat run holds {sorted(found)}, not chb_top alone")
-    cells, flops = found["chb_top"]
+    cells, flops, macros, area = found["chb_top"]
+    if area is None:
+        raise SystemExit("synth_report.py: no chip area for chb_top")
     over = "  over" if cells >= TOTAL_LIMIT else ""
-    print(f"Whole block, flat: {cells} cells ({flops} flops), limit {TOTAL_LIMIT}{over}")
+    print(f"Whole block, flat: {cells - macros} standard cells ({flops} flops) and {macros} "
+          f"register-file macros")
+    print(f"Whole block, flat: {cells} cells with macros, limit {TOTAL_LIMIT}{over}")
+    print(f"Whole block, flat: {area:.1f} um^2 of standard cells and macros")
     return 1 if over else 0
 
 
@@ -61,7 +70,7 @@ def units(work_home):
     rows, total, total_flops = [], 0, 0
     for unit, instances, guidance in GUIDANCE:
         cells = flops = 0
-        for path, (count, flop_count) in found.items():
+        for path, (count, flop_count, _, _) in found.items():
             parts = path.split(".")
             owner = parts[1] if len(parts) > 1 else ""
             if owner in instances or (instances == ("",) and owner not in named):

@@ -327,7 +327,8 @@ table are stored or acted on as given, in the cycle their response arrives.
        the zero word, chosen from the zero flag of ``P_c`` when the item is formed, and ``k_c`` is
        the zero word as well.
    * - step ``k_c``
-     - Updates ``log_f_c`` by the frequency law below.
+     - Updates ``log_f_c`` by the frequency law below, which also reads the overflow and
+       underflow flags of the response.
    * - antilog of cluster c
      - ``target_ratio_o[c]`` takes ``min(255, floor(res / 2^16 + 1/2))`` from the 48-bit result.
 
@@ -345,12 +346,32 @@ The frequency law applies the first rule that matches, in the order of the follo
      - ``log_f_c`` clamped
    * - ``g_c`` zero or negative
      - ``lo_c`` clamped
+   * - ``k_c`` underflowed (``rsp.underflow`` set)
+     - ``lo_c`` clamped
+   * - ``k_c`` overflowed (``rsp.overflow`` set)
+     - ``hi_c``
    * - Otherwise
      - ``log_f_c + log k_c`` saturated to the Q5.10 range, then clamped
 
 The step ``log k_c`` is ``GAIN_COEF x (log g_c - log P_c) / 2^GAIN_SHIFT`` rounded as SCALE
 rounds, so ``log_f_c`` moves by k times the log error of the cluster. The gain is set by
-firmware, and a positive ``GAIN_COEF`` raises the frequency of a cluster under its budget.
+firmware, and a positive ``GAIN_COEF`` raises the frequency of a cluster under its budget. A
+negative ``GAIN_COEF`` reverses both directions.
+
+A step whose log lies outside the Q5.10 range acts as the largest step in its own direction.
+SCALE flushes a log below -16 to the zero word with underflow set, and such a step takes
+``log_f_c`` to ``lo_c``. SCALE saturates a log above ``LNS_LOG_MAX`` with overflow set, and
+such a step takes ``log_f_c`` to ``hi_c``. Neither rule depends on the present ``log_f_c``.
+For example, with
+``GAIN_COEF`` 127 and ``GAIN_SHIFT`` 0, a cluster 10% over its budget has a log error near -141
+units of 2^-10, and its step of 127 x -141 = -17907 units underflows, so the cluster goes to
+``lo_c``. A cluster 10% under its budget has a log error near 156 and a step of 19812, which
+overflows, so it goes to ``hi_c``. At that gain every log error larger than 129 units in
+magnitude takes the cluster to a clamp.
+
+Both steps set their flag in ``LNS_STATUS`` (``UNDERFLOW`` or ``OVERFLOW``) and raise the
+matching interrupt source, as every LNS result does. The flags then report a gain too large for
+the log error of a cluster, and the law has already acted on the step.
 
 Posting
 ~~~~~~~
@@ -432,7 +453,8 @@ a response that never comes. A run whose last antilog result arrives in cycle 31
 start in that cycle is skipped. Results that arrived up to cycle 319 keep their effect (averages,
 ``log_f_c`` and the ratios already taken, including an antilog result in cycle 319). No later
 result is used, ``target_valid_o`` does not pulse for the aborted run and ``finish_cycle`` keeps
-its value.
+its value. The published ``clamped`` and ``current_limited`` flags keep those of the last run
+that completed, as given under status.
 
 The abort is the one exception to holding a request until it is accepted. An LNS request still
 waiting for ready in cycle 319 is withdrawn on the boundary edge, and the antilog request due in
@@ -462,11 +484,20 @@ The status fields are listed in the following table.
    * - ``log_f[c]``
      - ``log_f_c``
    * - ``clamped[c]``, ``current_limited[c]``
-     - Flags of the latest run, reset 0
+     - Flags of the last completed run, reset 0
    * - ``finish_cycle``
      - Finish cycle of the latest run that posted, as given under posting, reset 0
    * - ``overrun``
      - One-cycle overrun pulse
+
+A run works on its own ``clamped`` and ``current_limited`` flags, which the split and the
+budgets use as given under result rules. Firmware sees a published copy instead. The published
+flags of every cluster take the working flags together on the clock edge that raises
+``target_valid_o``, so they change in the cycle in which the run completes, the cycle after the
+one recorded in ``finish_cycle``. They then hold until the next run completes.
+An aborted run, a skipped run and ``ENABLE`` low leave them unchanged, so after an abort they
+are still the flags of the last completed run. Reset clears them, and they read 0 until the
+first run completes.
 
 Flop inventory
 ~~~~~~~~~~~~~~
@@ -532,6 +563,10 @@ hold multiplexer per bit. The flops are listed in the following table.
      - 18
      - no
      - Sampled in cycle 0 for the whole run
+   * - Published ``clamped`` and ``current_limited``
+     - 16
+     - yes
+     - Status of the last completed run, read by firmware at any time
    * - ``log_f_c``, 8 x 15
      - 120
      - yes
@@ -549,7 +584,7 @@ hold multiplexer per bit. The flops are listed in the following table.
      - no
      - Posting and status
 
-The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
+The RTL holds 747 flop bits. Synthesis removes the constant ones (the request and antilog source
 bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
 ``make synth-units`` reports 736 flops for the unit.
 

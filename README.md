@@ -234,8 +234,6 @@ Each line below is a missed target or a known weakness.
 - The limit stage ends a run only when a step or antilog response is missing at the boundary. A
   lost response to an earlier item of the run would go unseen, and the run would post on time with
   a stale working word. The LNS unit has no drop path, so either needs a fault of that unit.
-- After an aborted limit run the `clamped` and `current_limited` status flags mix the aborted run
-  and the run before it.
 - The DVFS table invariants in simulation (`a_lower_sufficient`, `a_raise_supported`) skip a request
   during which the table changed, because the unit bench writes tables freely. At the top level
   the register block keeps the table under the hold, so they check every request there. The fall
@@ -269,11 +267,6 @@ Each line below is a missed target or a known weakness.
   interrupt scoreboard is switched off, `ext_throttle_out` is compared only in cycles in which
   another selected source holds it high. The soak test still draws `EXT_OUT_SELECT` without the
   limit bit.
-- With a large positive `LIMIT_GAIN` (coefficient 127) a downward frequency step underflows to the
-  zero word and leaves `log_f` unchanged, while an upward step saturates, so the limit loop can
-  only raise the frequency. This follows the specification's step rule, and firmware must keep
-  the gain within the range where both steps are representable
-  (`test_spec_edges.EdgesMeetInOneRun`, `make top-edges`).
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The programmed X check of `make gate` replays one write schedule with one traffic seed

@@ -205,6 +205,8 @@ module chb_limit_ctrl
     .cluster_i       (result_index),
     .step_valid_i    (step_valid),
     .step_i          (step),
+    .step_underflow_i(lns_rsp_i.underflow),
+    .step_overflow_i (lns_rsp_i.overflow),
     .power_zero_i    (power_read.zero),
     .budget_empty_i  (budget_empty),
     .manual_o        (manual_q),
@@ -225,6 +227,32 @@ module chb_limit_ctrl
   // ==========================================================================
   // Status
   // ==========================================================================
+  // Firmware sees the flags of completed runs only, so an aborted run never mixes with the last
+  // one. The split keeps reading the working flags.
+  logic           publish;
+  logic           flags_clk;
+  logic [NCL-1:0] clamped_published;
+  logic [NCL-1:0] current_limited_published;
+
+  assign publish = post && !abort;
+
+  chb_clock_gate u_gate_flags (
+    .clk      (clk),
+    .en_i     (publish || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (flags_clk)
+  );
+
+  always_ff @(posedge flags_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamped_published         <= '0;
+      current_limited_published <= '0;
+    end else begin
+      clamped_published         <= clamped;
+      current_limited_published <= current_limited;
+    end
+  end
+
   logic [1:0] exceeded;
   logic [1:0] exceeded_last;
   logic       exceeded_rise_q;
@@ -248,8 +276,8 @@ module chb_limit_ctrl
   assign status_o.headroom        = headroom;
   assign status_o.exceeded        = exceeded;
   assign status_o.log_f           = log_f;
-  assign status_o.clamped         = clamped;
-  assign status_o.current_limited = current_limited;
+  assign status_o.clamped         = clamped_published;
+  assign status_o.current_limited = current_limited_published;
   assign status_o.finish_cycle    = finish_cycle;
   assign status_o.overrun         = overrun_q;
   assign status_o.exceeded_rise   = exceeded_rise_q;
@@ -273,6 +301,13 @@ module chb_limit_ctrl
 
   a_overrun_skips_start :
   assert property (@(posedge clk) disable iff (!rst_n) overrun_q |-> !run_start);
+
+  a_flags_with_post :
+  assert property (@(posedge clk) disable iff (!rst_n) !publish |=> $stable(
+      clamped_published
+  ) && $stable(
+      current_limited_published
+  ));
 
   a_abort_without_post :
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> !target_valid_o);

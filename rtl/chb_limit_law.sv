@@ -33,6 +33,8 @@ module chb_limit_law
   /* verilator lint_off UNUSEDSIGNAL */
   input  chb_lns_t       step_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic           step_underflow_i,
+  input  logic           step_overflow_i,
   input  logic           power_zero_i,
   input  logic           budget_empty_i,
   output logic           manual_o,
@@ -167,9 +169,18 @@ module chb_limit_law
   assign law_lower = {lower[LNS_LOG_W-1], lower};
   assign law_upper = {upper[LNS_LOG_W-1], upper};
 
-  // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it
+  // A step beyond the Q5.10 range goes to the clamp in its direction, because SCALE returns a
+  // zero word for an underflowed step and the sum alone would leave log_f where it was.
+  // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it.
   always_comb begin
-    law_target = (budget_empty_i && !power_zero_i && !manual_q) ? law_lower : law_sum;
+    law_target = law_sum;
+    if (!power_zero_i && !manual_q) begin
+      if (budget_empty_i || step_underflow_i) begin
+        law_target = law_lower;
+      end else if (step_overflow_i) begin
+        law_target = law_upper;
+      end
+    end
     law_target = (law_target < law_lower) ? law_lower : law_target;
     law_target = (law_target > law_upper) ? law_upper : law_target;
   end
@@ -300,6 +311,17 @@ module chb_limit_law
 
   a_alog_request_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) alog_req_valid_o |-> active_i);
+
+  a_underflow_to_lower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid_i && step_underflow_i && !power_zero_i && !manual_q |-> log_f_next == min_log(
+      lower, upper
+  ));
+
+  a_overflow_to_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid_i && step_overflow_i && !budget_empty_i && !power_zero_i && !manual_q
+    |-> log_f_next == upper);
 
   a_manual_within_clamps :
   assert property (@(posedge clk) disable iff (!rst_n)

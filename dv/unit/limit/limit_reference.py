@@ -2,10 +2,11 @@
 # limit_reference.py : limit controller run model from its specification
 # ============================================================================
 
+import math
 from dataclasses import dataclass, field
 
-from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_SCALE, OP_SUB,
-                                  ZERO_WORD, antilog, lns_op, split, word)
+from unit.power.lns_float import (ESSENTIAL, EXT_SCALE, LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL,
+                                  OP_SCALE, OP_SUB, ZERO_WORD, antilog, lns_op, split, word)
 
 CLUSTERS = 8
 
@@ -55,6 +56,50 @@ def greater(lhs, rhs):
     return not lhs_zero and not lhs_sign and (rhs_zero or rhs_sign or lhs_log > rhs_log)
 
 
+def lns_flags(op, a, b, ext=0, a_ext=0, coef=0, shift=0):
+    """(overflow, underflow) of one LNS request, from its result log before saturation."""
+    a_zero, a_sign, a_log = split(a)
+    b_zero, b_sign, b_log = split(b)
+    if op in (OP_DIV, OP_SCALE):
+        ext = 0
+    top, bottom = LOG_MAX, LOG_MIN
+    if op == OP_SCALE:
+        if a_zero:
+            return 0, 0
+        log = a_log * coef
+        if shift:
+            log = (log + (1 << (shift - 1))) >> shift
+    elif op == OP_DIV:
+        if a_zero:
+            return 0, 0
+        if b_zero:
+            return 1, 0
+        log = a_log - b_log
+    elif op in (OP_MUL, OP_ADD, OP_SUB):
+        if a_zero or b_zero:
+            return 0, 0
+        la16 = a_log * EXT_SCALE + (a_ext if ext else 0)
+        lb16 = b_log * EXT_SCALE
+        top, bottom = LOG_MAX * EXT_SCALE + EXT_SCALE - 1, LOG_MIN * EXT_SCALE
+        if op == OP_MUL:
+            log = la16 + lb16
+        else:
+            # Only an effective sum near the top or a near cancellation leaves the range
+            subtract = a_sign != (b_sign ^ int(op == OP_SUB))
+            larger, r16 = max(la16, lb16), -abs(la16 - lb16)
+            if (subtract and r16 == 0) or r16 <= ESSENTIAL * EXT_SCALE:
+                return 0, 0
+            term = 1.0 - 2.0 ** (r16 / 65536) if subtract else 1.0 + 2.0 ** (r16 / 65536)
+            value = larger / 65536 + math.log2(term)
+            if ext:
+                log = math.floor(value * 65536 + 0.5)
+            else:
+                log = math.floor(value * 1024 + 0.5) * EXT_SCALE
+    else:
+        return 0, 0
+    return int(log > top), int(log < bottom)
+
+
 def round_average(average):
     value, ext = average
     zero, sign, log = split(value)
@@ -74,6 +119,8 @@ class LimitModel:
         self.exceeded = [0, 0]
         self.clamped = [0] * CLUSTERS
         self.current_limited = [0] * CLUSTERS
+        self.published_clamped = [0] * CLUSTERS
+        self.published_current_limited = [0] * CLUSTERS
         self.requests = []
         self.trace = {}
 
@@ -204,10 +251,16 @@ class LimitModel:
                 for c in range(CLUSTERS)]
         trace["ratio"] = list(step)
 
-        # Frequency law
+        # Frequency law, where a step beyond the range goes to the clamp in its direction
+        trace["gain"] = []
+        trace["gain_flags"] = []
         for c in range(CLUSTERS):
             gain = self.issue(OP_SCALE, step[c], ZERO_WORD, coef=cfg.gain_coef,
                               shift=cfg.gain_shift)[0]
+            overflow, underflow = lns_flags(OP_SCALE, step[c], ZERO_WORD, coef=cfg.gain_coef,
+                                            shift=cfg.gain_shift)
+            trace["gain"].append(gain)
+            trace["gain_flags"].append((overflow, underflow))
             if not took(68 + c):
                 continue
             lower, upper = self.clamps(cfg, inputs, c)
@@ -215,8 +268,10 @@ class LimitModel:
             gain_zero, _, gain_log = split(gain)
             if inputs.manual or split(power[c])[0]:
                 target = self.log_f[c]
-            elif grant_zero or grant_sign:
+            elif grant_zero or grant_sign or underflow:
                 target = lower
+            elif overflow:
+                target = upper
             else:
                 target = max(LOG_MIN, min(LOG_MAX, self.log_f[c] + (0 if gain_zero else gain_log)))
             self.log_f[c] = min(max(target, lower), upper)
@@ -227,6 +282,11 @@ class LimitModel:
                 continue
             value = antilog(word(0, 0, self.log_f[c]))
             self.ratio[c] = min(255, (value + (1 << 15)) >> 16)
+
+        # Firmware sees the flags of completed runs only
+        if arrived is None:
+            self.published_clamped = list(self.clamped)
+            self.published_current_limited = list(self.current_limited)
         return self.requests
 
 

@@ -9,7 +9,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from limit_reference import CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles
+from limit_reference import (CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles,
+                             lns_flags)
 from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, LNS_REQ_FIELDS,
                                   LNS_RSP_FIELDS, OP_DIV, ZERO_WORD, ConverterResponder,
                                   LnsResponder, antilog, from_float, lns_op, pack, pack_array,
@@ -25,6 +26,7 @@ SEED_STALLS      = 0x5EED_0804
 SEED_LOST        = 0x5EED_0805
 SEED_LATE        = 0x5EED_0806
 SEED_IDLE        = 0x5EED_0807
+SEED_FLAGS       = 0x5EED_0808
 
 # Item numbers of the pool per weight, the first ratio and the first step result
 POOL_ITEM  = 50
@@ -84,10 +86,16 @@ class TimedLnsResponder(LnsResponder):
                 res, res_ext = lns_op(request["op"], request["a"], request["b"], request["ext"],
                                       request["a_ext"], signed(request["coef"], 8),
                                       request["shift"])
+                overflow, underflow = lns_flags(request["op"], request["a"], request["b"],
+                                                request["ext"], request["a_ext"],
+                                                signed(request["coef"], 8), request["shift"])
+                request["flags"] = (overflow, underflow)
                 assert arrival not in self.pending, f"two LNS responses in cycle {arrival}"
                 self.pending[arrival] = pack(LNS_RSP_FIELDS, {"src": self.src,
                                                               "tag": request["tag"],
-                                                              "res": res, "res_ext": res_ext})
+                                                              "res": res, "res_ext": res_ext,
+                                                              "overflow": overflow,
+                                                              "underflow": underflow})
         response = self.pending.pop(cycle, None)
         dut.lns_rsp_valid_i.value = int(response is not None)
         dut.lns_rsp_i.value = response or 0
@@ -134,6 +142,8 @@ class LimitBench:
         self.overrun_cycles = []
         self.rise_cycles = []
         self.ratios_at_post = []
+        self.flags = None
+        self.flag_changes = []
 
     def ready(self, cycle):
         return not (self.power_busy and cycle % EPOCH in POWER_BUSY)
@@ -226,6 +236,10 @@ class LimitBench:
                 self.overrun_cycles.append(self.cycle)
             if status["exceeded_rise"]:
                 self.rise_cycles.append(self.cycle)
+            flags = (status["clamped"], status["current_limited"])
+            if self.flags is not None and flags != self.flags:
+                self.flag_changes.append((self.cycle, flags))
+            self.flags = flags
             await FallingEdge(dut.clk)
             self.cycle += 1
 
@@ -265,8 +279,8 @@ def check_state(bench, model, label):
     assert status["headroom"] == model.headroom, label
     assert status["exceeded"] == bits(model.exceeded), label
     assert status["log_f"] == model.log_f, f"{label}: log_f {status['log_f']} != {model.log_f}"
-    assert status["clamped"] == bits(model.clamped), label
-    assert status["current_limited"] == bits(model.current_limited), label
+    assert status["clamped"] == bits(model.published_clamped), label
+    assert status["current_limited"] == bits(model.published_current_limited), label
     ratios = unpack_array(int(bench.dut.target_ratio_o.value), CLUSTERS, 8)
     assert ratios == model.ratio, f"{label}: ratios {ratios} != {model.ratio}"
 
@@ -666,6 +680,118 @@ async def test_zero_cluster_power(dut):
         assert [log_f[c] for c in idle] == [4 * 1024] * len(idle), f"epoch {epoch}: {log_f}"
     assert model.clamped == [1] * CLUSTERS
     assert any(value != 4 * 1024 for value in bench.status()["log_f"])
+
+
+# Cluster powers around a 10 W share, from 10% over to 16% under, summing to the 80 W limit
+GAIN_POWERS = [11.0, 9.0, 10.1, 9.9, 12.0, 8.4, 10.0, 9.6]
+
+# (GAIN_COEF, GAIN_SHIFT) at both ends of the range and a few small gains
+GAINS = [(127, 0), (127, 15), (-128, 0), (-128, 15), (1, 0), (-1, 0), (1, 15), (3, 7), (-5, 9)]
+
+
+def expected_step(log_f, error, coef, shift, lower, upper):
+    """New log_f and the (overflow, underflow) flags of a step, in plain integer arithmetic."""
+    product = coef * error
+    if shift:
+        product = (product + (1 << (shift - 1))) // (1 << shift)
+    if product < -(1 << 14):
+        return min(lower, upper), (0, 1)
+    if product > (1 << 14) - 1:
+        return upper, (1, 0)
+    return min(max(log_f + product, lower), upper), (0, 0)
+
+
+@cocotb.test()
+async def test_gain_extremes(dut):
+    """Steps at the largest, smallest and small gains move log_f as plain arithmetic gives,
+    an underflowed downward step to LOG_F_MIN and an overflowed upward one to LOG_F_MAX."""
+    cfg = split_config(80.0, [from_float(1 / CLUSTERS)] * CLUSTERS)
+    cfg.log_f_min = 2 * 1024
+    cfg.log_f_max = 7 * 1024
+    inputs = LimitInputs(
+        die_power=from_float(sum(GAIN_POWERS)),
+        cluster_power=[from_float(value) for value in GAIN_POWERS],
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    bench = LimitBench(dut, cfg)
+    bench.inputs = {epoch: inputs for epoch in range(3)}
+    await bench.reset()
+    outcomes = set()
+    for coef, shift in GAINS:
+        label = f"gain {coef} / 2^{shift}"
+        cfg.gain_coef, cfg.gain_shift = coef, shift
+        bench.drive_cfg()
+        await bench.restart()
+        model = LimitModel()
+        await bench.run(EPOCH)
+        await run_epochs(bench, model, 1, label=label)
+
+        # Every cluster starts at the boot state, unclamped, so each one takes its own step
+        assert model.clamped == [0] * CLUSTERS, label
+        grants = bench.accepted_in(1)[RATIO_ITEM - 1:RATIO_ITEM - 1 + CLUSTERS]
+        steps = [request for request in bench.lns.accepted
+                 if EPOCH <= request["cycle"] < 2 * EPOCH][STEP_ITEM - 1:]
+        log_f = bench.status()["log_f"]
+        for c in range(CLUSTERS):
+            _, _, grant_log = split(grants[c]["a"])
+            _, _, power_log = split(grants[c]["b"])
+            error = grant_log - power_log
+            expected, flags = expected_step(4 * 1024, error, coef, shift, cfg.log_f_min,
+                                            cfg.log_f_max)
+            assert steps[c]["flags"] == flags, f"{label} cluster {c}: error {error}"
+            assert log_f[c] == expected, (
+                f"{label} cluster {c}: error {error}, log_f {log_f[c]} != {expected}")
+            outcomes.add((coef > 0, error > 0, flags))
+
+    # Both flags were reached from both signs of the gain and the error
+    for flags in ((0, 1), (1, 0)):
+        for positive in (True, False):
+            assert any(outcome[0] == positive and outcome[2] == flags for outcome in outcomes), (
+                f"flags {flags} never reached with a {'positive' if positive else 'negative'} gain")
+    assert (True, False, (0, 1)) in outcomes and (True, True, (1, 0)) in outcomes
+
+
+@cocotb.test()
+async def test_flags_after_abort(dut):
+    """An aborted run that changes the working flags leaves firmware the flags of the run
+    before it, and the next completed run changes them all in its posting cycle."""
+    rng = random.Random(SEED_FLAGS)
+    cfg = base_config(rng)
+    cfg.current_max = from_float(20.0)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+
+    # A low voltage puts a cluster over its current cap, clusters 0 and 1 in run 1 and the even
+    # clusters from run 2
+    first = random_inputs(rng)
+    first.cluster_log_v = [from_float(0.1)] * 2 + [from_float(1.0)] * (CLUSTERS - 2)
+    limited = LimitInputs(first.die_power, first.cluster_power,
+                          [from_float(0.1), from_float(1.0)] * (CLUSTERS // 2))
+    bench.inputs = {0: first, 1: first, 2: limited, 3: limited, 4: limited, 5: limited}
+
+    # Run 2 loses every step result, and so every antilog, to a port refused from its first step
+    accepted, last_alog = item_cycles(bench.ready, 0)
+    starve = set(range(2 * EPOCH + accepted[STEP_ITEM - 1], 3 * EPOCH))
+    bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label="first")
+    published = (bits(model.clamped), bits(model.current_limited))
+    assert published[1] == 0x03 and bench.flags == published
+
+    # The aborted run takes its cap and share results, so its working flags differ
+    await run_aborted(bench, model, 2, label="aborted")
+    working = (bits(model.clamped), bits(model.current_limited))
+    assert working[1] == 0x55 and working[0] & 0x55 == 0x55, f"working flags {working}"
+    assert bench.flags == published
+
+    await run_epochs(bench, model, 1, first_run_epoch=4, label="after the abort")
+    final = (bits(model.clamped), bits(model.current_limited))
+    assert final[1] == 0x55 and bench.flags == final
+    posts = [epoch * EPOCH + last_alog + 1 for epoch in (1, 4)]
+    assert bench.target_valid_cycles == posts
+    assert bench.overrun_cycles == [3 * EPOCH]
+    assert bench.flag_changes == [(posts[0], published), (posts[1], final)], bench.flag_changes
 
 
 @cocotb.test()

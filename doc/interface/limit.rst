@@ -619,3 +619,7 @@ The three cases are ``test_window_settings.ClampedLightLoadTest``, ``ClampedManu
 ``ClampedManualIdleClusterTest`` of ``make top-spec``. The unit testbench covers the same
 dividends in ``test_limit_ctrl.test_every_cluster_clamped`` and
 ``test_limit_ctrl.test_zero_cluster_power``.
+
+The unit testbench also checks the steps at ``GAIN_COEF`` 127 and -128 with ``GAIN_SHIFT`` 0
+and 15 and at small gains in ``test_limit_ctrl.test_gain_extremes``, and the published flags
+around an aborted run in ``test_limit_ctrl.test_flags_after_abort``.

@@ -22,7 +22,7 @@ PKG          := rtl/chb_pkg.sv
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
-                 top-soak top-review
+                 top-soak top-review top-storage
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
@@ -34,6 +34,7 @@ TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/
 TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 TOP_REVIEW    := dv/tests/test_review_cases.py
+TOP_STORAGE   := dv/tests/test_storage.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -113,6 +114,9 @@ top-soak:
 
 top-review:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_REVIEW) --build $(TEST_DIR)/top_review
+
+top-storage:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_STORAGE) --build $(TEST_DIR)/top_storage
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

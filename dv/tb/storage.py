@@ -232,15 +232,22 @@ class LimitRuns:
         self.loaded = False
         self.exact = 0
         self.loose = 0
+        self.powers = None
         tb.dvfs.start(compare_model=False)
 
     async def begin(self):
-        """Read the powers the run of this epoch uses, early in the epoch."""
+        """Read the powers the run of this epoch uses, early in the epoch.
+
+        With `powers` set the powers are known to hold, and the bus is left free.
+        """
         tb = self.tb
         self.run_epoch = tb.epoch()
         self.settings = limit_settings_from(tb.regs)
-        self.die = await tb.read("DIE_POWER")
-        self.cluster = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
+        if self.powers is not None:
+            self.die, self.cluster = self.powers
+        else:
+            self.die = await tb.read("DIE_POWER")
+            self.cluster = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
         self.vcode = list(tb.regulators.vcode)
         assert tb.epoch() == self.run_epoch, "power read crossed a boundary"
 

@@ -12,7 +12,7 @@ from model.power import power_settings_from
 from model.regs import RegisterMap
 from model.telemetry import LOG_DEPTH, UPDATE_DELAY, DroopLog, antilog_results
 from power_bench import EventDriver
-from tb import ChbTest, test
+from tb import EPOCH_CYCLES, ChbTest, test
 from tb.storage import (NUM_CLUSTERS, LimitRuns, PowerHistory, RecordWatch, cluster_counts,
                         droops_ending, exact_run, program_margins, reset_then_access,
                         start_scoreboards)
@@ -246,6 +246,11 @@ async def boundary_reads(tb, errors, name, setup_in_boundary=False):
         await read_in(tb, errors, name, boundary + 2)
 
 
+async def never_written(tb, errors, names):
+    for name in names:
+        await expect(tb, errors, name, tb.regs.lookup(name).reset, " before any write")
+
+
 class PowerExpectation:
     """Published words by the epoch in which they are read, from the settings history."""
 
@@ -337,6 +342,7 @@ class PowerSettingsFromFiles(ChbTest):
         errors = []
         counts = start_activity(tb)
         expectation = PowerExpectation(tb, counts)
+        await never_written(tb, errors, ("POWER_LOG_C", "POWER_LEAK_A"))
         for name, value in activity_words().items():
             await tb.write(name, value)
         await tb.commit_and_wait()
@@ -384,6 +390,8 @@ class PowerSettingsFromFiles(ChbTest):
 # Every limit run is predicted from the status before it. The words below keep
 # each sum of the run exact (a zero operand or two equal ones), except where
 # the last phase makes one cluster current-limited.
+LIMIT_WORDS = ("LIMIT_SHORT", "LIMIT_LONG", "ALPHA_SHORT", "ALPHA_LONG", "KEEP_SHORT", "KEEP_LONG",
+               "CURRENT_MAX", "LIMIT_GAIN", *[f"WEIGHT{c}" for c in range(NUM_CLUSTERS)])
 LOG_F_FLOOR = 3 << 10
 GAIN_FINAL  = 1 | (6 << 8)
 GAIN_FIRST  = 5
@@ -416,6 +424,7 @@ class LimitSettingsFromFiles(ChbTest):
         assert not die & ZERO_BIT, "die power not published"
         runs = LimitRuns(tb)
         power_settings = expectation.settings(tb.epoch())
+        await never_written(tb, errors, LIMIT_WORDS)
 
         async def enable():
             await tb.write("LOG_F_MIN", LOG_F_FLOOR)
@@ -496,6 +505,106 @@ class LimitSettingsFromFiles(ChbTest):
         report(self, errors)
 
 
+# Writes meeting the reads of the units: one write per epoch, each in a later
+# cycle, with a commit behind it, so every cycle of the sweep carries a write
+# that the next run must use
+POWER_SWEEP_CYCLES = range(30, 72)
+LIMIT_SWEEP_STEP   = 8
+LIMIT_SWEEP_LAST   = 264
+LIMIT_COMMIT_CYCLE = 306
+SWEEP_GAINS        = (1 | (6 << 8), 1 | (7 << 8))
+
+
+@test()
+class PowerWritesMeetReads(ChbTest):
+    """LOG_C and LEAK_A written in every cycle around the run's reads of them take effect at the commit."""
+
+    async def body(self, tb):
+        errors = []
+        counts = start_activity(tb)
+        expectation = PowerExpectation(tb, counts)
+        for name, value in {**activity_words(), "POWER_LOG_C": lns_word(-4)}.items():
+            await tb.write(name, value)
+        await tb.commit_and_wait()
+
+        first = tb.epoch() + 1
+        plan = [(cycle, name) for cycle in POWER_SWEEP_CYCLES for name in ("POWER_LOG_C", "POWER_LEAK_A")]
+        for index, (cycle, name) in enumerate(plan + [(None, None)] * 2):
+            epoch = first + index
+            await tb.until(tb.clock.cycle_of(epoch, 0))
+            await expectation.check(errors)
+            if name is None:
+                continue
+            step = index // 2 % 2
+            value = lns_word(-4 - step) if name == "POWER_LOG_C" else (lns_word(-2) if step else ZERO_BIT)
+            await write_in(tb, name, value, tb.clock.cycle_of(epoch, cycle))
+            await tb.commit()
+        self.logger.info(f"{len(plan)} writes swept over cycles {POWER_SWEEP_CYCLES.start} to "
+                         f"{POWER_SWEEP_CYCLES.stop - 1}, {expectation.exact} words exact")
+        report(self, errors)
+
+
+@test()
+class LimitWritesMeetReads(ChbTest):
+    """Bursts of limit words written across the run take effect exactly at the next commit."""
+
+    async def body(self, tb):
+        errors = []
+        counts = start_activity(tb)
+        expectation = PowerExpectation(tb, counts)
+        for name, value in activity_words().items():
+            await tb.write(name, value)
+        await tb.write("POWER_LOG_C", lns_word(-4))
+        await tb.commit_and_wait()
+        await tb.epochs(3)
+        cluster, die = await expectation.check(errors)
+        assert not die & ZERO_BIT, "die power not published"
+        power_settings = expectation.settings(tb.epoch())
+
+        # Short window at a quarter of the die power, long window held at the die power
+        base = {"LOG_F_MIN": LOG_F_FLOOR, "LIMIT_CTRL": 1, "CURRENT_MAX": lns_word(8),
+                "KEEP_SHORT": ZERO_BIT, "ALPHA_SHORT": lns_word(-2), "LIMIT_SHORT": relative(die, -1),
+                "LIMIT_LONG": die, "LIMIT_GAIN": SWEEP_GAINS[0]}
+        runs = LimitRuns(tb)
+        runs.powers = (die, cluster)
+
+        # The first epoch commits the base words, and every later one a burst
+        first = tb.epoch() + 1
+        starts = list(range(0, LIMIT_SWEEP_LAST + 1, LIMIT_SWEEP_STEP))
+        for index, start in enumerate([None] + starts + [None] * 2):
+            epoch = first + index
+            await tb.until(tb.clock.cycle_of(epoch, 0))
+            await runs.begin()
+            if index == 0:
+                for name, value in base.items():
+                    await tb.write(name, value)
+            elif start is not None:
+                step = index % 2
+                burst = [("ALPHA_SHORT", lns_word(-1 - step)), ("LIMIT_SHORT", relative(die, -step)),
+                         (f"WEIGHT{index % NUM_CLUSTERS}", lns_word(-(index // NUM_CLUSTERS % 2))),
+                         ("LIMIT_GAIN", SWEEP_GAINS[step])]
+                rotation = index % len(burst)
+                burst = burst[rotation:] + burst[:rotation]
+                await write_in(tb, burst[0][0], burst[0][1], tb.clock.cycle_of(epoch, start) + 2)
+                for name, value in burst[1:]:
+                    await tb.write(name, value)
+            run_errors, _ = await runs.finish(power_settings)
+            errors += run_errors
+            if index == 0 or start is not None:
+                await tb.until(tb.clock.cycle_of(epoch, LIMIT_COMMIT_CYCLE))
+                await tb.commit()
+
+        # The powers held through the sweep
+        await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 0))
+        if await expectation.check(errors) != (cluster, die):
+            errors.append("published powers moved during the sweep")
+        self.logger.info(f"{len(starts)} bursts from cycle 2 to {LIMIT_SWEEP_LAST + 2}, limit runs "
+                         f"{runs.exact} exact and {runs.loose} with an inexact sum")
+        if runs.loose or runs.exact < len(starts):
+            errors.append(f"{runs.exact} exact and {runs.loose} inexact runs for {len(starts)} bursts")
+        report(self, errors)
+
+
 # ============================================================================
 # Reset
 # ============================================================================
@@ -509,7 +618,8 @@ STALE_WORDS = {
 FIRST_ACCESSES = ("CLUSTER_POWER0", "DIE_POWER", "ENERGY_LO3", "ENERGY_HI3", "DROOP_LOG_POP",
                   "DROOP_LOG_COUNT", *STALE_WORDS)
 RESET_OFFSETS_PS = (400, 1300, 2500)
-TRAFFIC_CYCLES   = 150
+TRAFFIC_CYCLES   = 40
+RESET_STEP       = 53
 FIRST_EPOCHS     = 7
 POWER_AFTER      = {"POWER_LOG_C": lns_word(-4)}
 
@@ -545,9 +655,13 @@ async def stale_state(tb):
     await tb.epochs(2)
 
 
-async def reset_in_traffic(tb, names, offset_ps, droops=False):
-    """Assert reset in the middle of APB, activity and optionally droop traffic."""
-    await tb.until(tb.clock.cycle_of(tb.epoch(), 100))
+async def reset_in_traffic(tb, names, offset_ps, index, droops=False):
+    """Assert reset in the middle of APB, activity and optionally droop traffic.
+
+    The reset lands in a different part of the epoch for each index.
+    """
+    start = (index * RESET_STEP) % (EPOCH_CYCLES - TRAFFIC_CYCLES - 2 * LEAD_CYCLES)
+    await tb.until_epoch_cycle(start)
     if droops:
         end = tb.cycle + LEAD_CYCLES
         droops_ending(tb, range(NUM_CLUSTERS), end)
@@ -588,13 +702,14 @@ class ResetFirstAccessEveryFile(ChbTest):
         counts = start_activity(tb)
         for index, name in enumerate(FIRST_ACCESSES):
             await stale_state(tb)
-            await reset_in_traffic(tb, STALE_WORDS, RESET_OFFSETS_PS[index % len(RESET_OFFSETS_PS)])
+            offset_ps = RESET_OFFSETS_PS[index % len(RESET_OFFSETS_PS)]
+            await reset_in_traffic(tb, STALE_WORDS, offset_ps, index)
             await first_access(tb, errors, name)
             await reset_values(tb, errors, STALE_WORDS)
 
         # First epochs after the last reset, every stage from reset values
         await stale_state(tb)
-        await reset_in_traffic(tb, STALE_WORDS, RESET_OFFSETS_PS[0])
+        await reset_in_traffic(tb, STALE_WORDS, RESET_OFFSETS_PS[0], len(FIRST_ACCESSES))
         await first_access(tb, errors, "CLUSTER_POWER0")
         expectation = PowerExpectation(tb, counts)
         runs = LimitRuns(tb)
@@ -637,7 +752,7 @@ class ResetInDroopTraffic(ChbTest):
             await stale_state(tb)
             await program_margins(tb)
             await reset_in_traffic(tb, ("DROOP_LOG_POP", "ENERGY_LO5", "DROOP_LOG_COUNT", "WEIGHT7"),
-                                   RESET_OFFSETS_PS[index % len(RESET_OFFSETS_PS)], droops=True)
+                                   RESET_OFFSETS_PS[index % len(RESET_OFFSETS_PS)], index, droops=True)
             await first_access(tb, errors, name)
             await reset_values(tb, errors, ("DROOP_LOG_COUNT", "DROOP_LOG_DROPS", "DROOP_LOG_POP"))
 

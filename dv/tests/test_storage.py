@@ -377,7 +377,7 @@ class PowerSettingsFromFiles(ChbTest):
                    13: lone_boundary_write, 14: tb.commit}
         await run_epochs(tb, errors, expectation, actions, 18)
 
-        # Both slots of LOG_C were active at some point after the writes in cycle 319
+        # Each committed LOG_C was active in some epoch, also after the writes in cycle 319
         seen = {expectation.settings(epoch).log_c.pack() for epoch in expectation.history.settings}
         for log2 in (-4, -5, -6):
             if lns_word(log2) not in seen:
@@ -535,7 +535,7 @@ class PowerWritesMeetReads(ChbTest):
             await expectation.check(errors)
             if name is None:
                 continue
-            step = index // 2 % 2
+            step = (index // 2 + 1) % 2
             value = lns_word(-4 - step) if name == "POWER_LOG_C" else (lns_word(-2) if step else ZERO_BIT)
             await write_in(tb, name, value, tb.clock.cycle_of(epoch, cycle))
             await tb.commit()

@@ -690,7 +690,9 @@ async def reset_values(tb, errors, names):
 class ResetFirstAccessEveryFile(ChbTest):
     """A reset in APB and activity traffic, then a first-cycle access to every register-file user.
 
-    The files hold the settings and sums of before the reset. The first
+    Every user is read in the first cycle out of a reset, and every settings
+    word is also written in it. The files hold the settings and sums of
+    before the reset. The first
     epochs after the last reset must publish the powers of the model, with the
     first window weighted by the reset weights, and the limit stage must run
     on the reset values of every word that was not written again.
@@ -707,6 +709,17 @@ class ResetFirstAccessEveryFile(ChbTest):
             await first_access(tb, errors, name)
             await reset_values(tb, errors, STALE_WORDS)
 
+        # A write as the first access, and a neighbour that keeps its reset value
+        names = list(STALE_WORDS)
+        for index, name in enumerate(names):
+            await reset_in_traffic(tb, STALE_WORDS, RESET_OFFSETS_PS[index % len(RESET_OFFSETS_PS)], index)
+            value = 0x204 if name == "LIMIT_GAIN" else lns_word(1)
+            await reset_then_access(tb, name, value, reset_cycles=3, asserted=True)
+            await expect(tb, errors, name, value, " written in the first cycle out of reset")
+            neighbour = names[(index + 1) % len(names)]
+            await expect(tb, errors, neighbour, first_read_value(tb, neighbour),
+                         f" after a first-cycle write of {name}")
+
         # First epochs after the last reset, every stage from reset values
         await stale_state(tb)
         await reset_in_traffic(tb, STALE_WORDS, RESET_OFFSETS_PS[0], len(FIRST_ACCESSES))
@@ -716,6 +729,9 @@ class ResetFirstAccessEveryFile(ChbTest):
         for name, value in {**activity_words(), **POWER_AFTER, "LIMIT_CTRL": 1}.items():
             await tb.write(name, value)
         await tb.commit()
+        for name in STALE_WORDS:
+            await expect(tb, errors, name, tb.regs.program[tb.regs.lookup(name).address],
+                         " written after reset or never")
         assert tb.epoch() == 0, "settings after reset not committed in epoch 0"
         published = 0
         for epoch in range(1, FIRST_EPOCHS):

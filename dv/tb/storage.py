@@ -118,21 +118,14 @@ def power_of_two(value):
 
 
 def exact_run(sums, vcode, temperature, settings, window_settings=None):
-    """Words of one power run and the number of sums in it that are not exact.
+    """Words of one power run with every activity sum a power of two.
 
-    Conversions are exact only for powers of two, which the stimulus
-    must give, because the model's converter is only within one ulp.
+    The model's log converter is only within one ulp of the design's, so
+    the stimulus must give sums whose conversion is exact.
     """
     for value in sums:
         assert value == 0 or power_of_two(int(value)), f"activity sum {value} is not a power of two"
-    saved = lns.inexact_sums
-    lns.inexact_sums = []
-    try:
-        run = power_model.run(sums, vcode, temperature, settings, window_settings)
-        inexact = len(lns.inexact_sums)
-    finally:
-        lns.inexact_sums = saved
-    return run, inexact
+    return power_model.run(sums, vcode, temperature, settings, window_settings)
 
 
 class PowerHistory:

@@ -279,7 +279,7 @@ class PowerExpectation:
         sums = power_model.activity(self.counts, window)
         vcode = self.history.vcode.get(epoch - 1, [64] * NUM_CLUSTERS)
         temperature = [SENSOR_CODE] * NUM_CLUSTERS
-        run, _ = exact_run(sums, vcode, temperature, run_settings, window)
+        run = exact_run(sums, vcode, temperature, run_settings, window)
         ideal = power_model.power(sums, vcode, temperature, run_settings, window)
         slack = [0 if representable(value) else 1 for value in ideal.cluster]
         slack.append(0 if representable(ideal.die) else 3)
@@ -692,10 +692,10 @@ class ResetFirstAccessEveryFile(ChbTest):
 
     Every user is read in the first cycle out of a reset, and every settings
     word is also written in it. The files hold the settings and sums of
-    before the reset. The first
-    epochs after the last reset must publish the powers of the model, with the
-    first window weighted by the reset weights, and the limit stage must run
-    on the reset values of every word that was not written again.
+    before the reset. The first epochs after the last reset must publish the
+    powers of the model, with the first window weighted by the reset weights,
+    and the limit stage must run on the reset values of every word that was
+    not written again.
     """
 
     async def body(self, tb):

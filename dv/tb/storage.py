@@ -216,7 +216,8 @@ class LimitRuns:
     """Predicts every limit run from the status before it and the powers it used.
 
     The powers are read early in the epoch of the run, and the status late
-    in it, after the run has posted.
+    in it, after the run has posted. Observation must start while the
+    controller is off or has not yet run, so the load of the first run is known.
     """
 
     def __init__(self, tb):

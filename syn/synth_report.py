@@ -9,17 +9,17 @@ import sys
 from pathlib import Path
 
 GUIDANCE = [
-    ("Register block, APB4 slave", ("u_regs", "u_apb_slave"), 4900),
+    ("Register block, APB4 slave", ("u_regs", "u_apb_slave"), 3000),
     ("Margin aggregator", ("u_margin_agg",), 2400),
-    ("Droop response sequencer", ("u_droop_seq",), 1000),
-    ("Activity accumulator", ("u_activity_acc",), 12300),
-    ("Log and antilog converters", ("u_log_conv", "u_alog_conv"), 2400),
+    ("Droop response sequencer", ("u_droop_seq",), 950),
+    ("Activity accumulator", ("u_activity_acc",), 11600),
+    ("Log and antilog converters", ("u_log_conv", "u_alog_conv"), 2300),
     ("LNS arithmetic unit", ("u_lns_unit",), 4800),
-    ("Power model sequencer", ("u_power_seq",), 2800),
-    ("Limit controller", ("u_limit_ctrl",), 4200),
-    ("DVFS sequencer", ("u_dvfs_seq",), 3200),
+    ("Power model sequencer", ("u_power_seq",), 2600),
+    ("Limit controller", ("u_limit_ctrl",), 4500),
+    ("DVFS sequencer", ("u_dvfs_seq",), 2900),
     ("Thermal and external throttle", ("u_thermal",), 1500),
-    ("Telemetry", ("u_telemetry",), 3300),
+    ("Telemetry", ("u_telemetry",), 2100),
     ("Top and glue", ("",), 600),
 ]
 TOTAL_LIMIT = 40000

@@ -74,7 +74,7 @@ bench-conv:
 
 bench-activity:
 	$(SIM) --top activity_harness --sources $(PKG) rtl/chb_full_adder.sv rtl/chb_ripple_adder.sv \
-	  rtl/chb_activity_acc.sv dv/unit/activity/activity_harness.sv \
+	  rtl/chb_ram_1r1w.sv rtl/chb_activity_acc.sv dv/unit/activity/activity_harness.sv \
 	  --tests dv/unit/activity/test_activity.py \
 	  --build $(TEST_DIR)/activity
 

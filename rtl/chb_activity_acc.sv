@@ -266,25 +266,41 @@ module chb_activity_acc
   // ==========================================================================
   // Partial sums
   // ==========================================================================
-  logic [     ROUND-1:0][ACTIVITY_W-1:0] partial_q;
-  logic [ACTIVITY_W-1:0]                 partial_read;
-  logic [   TOTAL_W-1:0]                 total;
-  logic [ACTIVITY_W-1:0]                 saturated;
+  logic [    CORE_W-1:0] read_core;
+  logic                  read_en;
+  logic [ACTIVITY_W-1:0] stored_partial;
+  logic [ACTIVITY_W-1:0] partial;
+  logic [   TOTAL_W-1:0] total;
+  logic [ACTIVITY_W-1:0] saturated;
 
-  // The partial sums circulate in a ring of one entry per visit slot, so the
-  // entry at the head always belongs to the core in stage 2 and needs no
-  // select or write decode. The first visit of a window ignores the head.
-  always_ff @(posedge clk) begin
-    partial_q <= {saturated, partial_q[ROUND-1:1]};
-  end
+  // Read for the visit in stage 1, so the word is there when it reaches the update
+  assign read_core = visit_core - CORE_W'(1);
+  assign read_en   = !s1_first;
 
-  assign partial_read = s2_first ? '0 : partial_q[0];
+  // The output register doubles as the write-back register, so the word of
+  // the core in stage 2 is written one cycle after its update
+  chb_ram_1r1w #(
+    .WIDTH(ACTIVITY_W),
+    .DEPTH(ROUND)
+  ) u_partial_sums (
+    .clk         (clk),
+    .write_en_i  (1'b1),
+    .write_addr_i(sum_core_o),
+    .write_mask_i('1),
+    .write_data_i(sum_o),
+    .read_en_i   (read_en),
+    .read_addr_i (read_core),
+    .read_data_o (stored_partial)
+  );
+
+  // The first visit of a window reads nothing and starts from zero
+  assign partial = stored_partial & {ACTIVITY_W{!s2_first}};
 
   chb_ripple_adder #(
     .A_W(ACTIVITY_W),
     .B_W(WEIGHTED_W)
   ) u_total (
-    .a_i  (partial_read),
+    .a_i  (partial),
     .b_i  (s2_weighted),
     .sum_o(total)
   );
@@ -292,7 +308,7 @@ module chb_activity_acc
   assign saturated = total[ACTIVITY_W] ? SUM_MAX : total[ACTIVITY_W-1:0];
 
   // ==========================================================================
-  // Closed window output
+  // Closed window output and write-back
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sum_valid_o <= 1'b0;
@@ -303,10 +319,8 @@ module chb_activity_acc
   // less 2 modulo 32, because an epoch is a whole number of rounds.
   always_ff @(posedge clk) begin
     sum_core_o <= visit_core - CORE_W'(LATENCY - 1);
+    sum_o      <= saturated;
   end
-
-  // The tail of the ring holds the sum that stage 2 wrote in the cycle before
-  assign sum_o = partial_q[ROUND-1];
 
   // ==========================================================================
   // Assertions
@@ -322,6 +336,8 @@ module chb_activity_acc
   logic [EPOCH_CYCLE_W:0] next_slot;
   logic                   counts_in_range;
   logic [         NC-1:0] saturated_cores;
+  logic [            2:0] visit_after_reset;
+  logic [      ROUND-1:0] open_words;
 
   initial begin
     assert (CFG.epoch_cycles % ROUND == 0 && CFG.epoch_cycles >= 2 * ROUND)
@@ -347,6 +363,19 @@ module chb_activity_acc
     if (!rst_n) saturated_cores <= '0;
     else if (s2_close) begin
       saturated_cores[visit_core-CORE_W'(LATENCY-1)] <= total > TOTAL_W'(SUM_MAX);
+    end
+  end
+
+  // Words that hold the partial sum of an open window, written by a visit made
+  // after reset. Writes in the first three cycles come from stages filled
+  // during reset and do not count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_after_reset <= '0;
+      open_words        <= '0;
+    end else begin
+      visit_after_reset <= {visit_after_reset[1:0], 1'b1};
+      if (visit_after_reset[2]) open_words[sum_core_o] <= !sum_valid_o;
     end
   end
 
@@ -379,6 +408,13 @@ module chb_activity_acc
   a_close_every_core :
   assert property (@(posedge clk) disable iff (!rst_n)
     closing_started && 32'(next_slot) < NC |=> sum_valid_o);
+
+  a_read_open_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !starting |=> !read_en || open_words[read_core]);
+
+  a_first_visit_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !starting |=> !s2_first || partial == '0);
 
   a_saturate :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,7 +12,13 @@ module activity_harness
     output logic         [EPOCH_CYCLE_W-1:0]                                  epoch_cycle_o,
     output logic                                                              sum_valid_o,
     output logic         [              4:0]                                  sum_core_o,
-    output logic         [   ACTIVITY_W-1:0]                                  sum_o
+    output logic         [   ACTIVITY_W-1:0]                                  sum_o,
+    output logic                                                              partial_read_en_o,
+    output logic         [              4:0]                                  partial_read_addr_o,
+    output logic         [   ACTIVITY_W-1:0]                                  partial_read_data_o,
+    output logic                                                              partial_write_en_o,
+    output logic         [              4:0]                                  partial_write_addr_o,
+    output logic         [   ACTIVITY_W-1:0]                                  partial_write_data_o
 );
 
   localparam logic [EPOCH_CYCLE_W-1:0] EPOCH_LAST = EPOCH_CYCLE_W'(EPOCH_CYCLES - 1);
@@ -44,5 +50,13 @@ module activity_harness
       .sum_core_o   (sum_core_o),
       .sum_o        (sum_o)
   );
+
+  // Partial-sum register file ports, for the bench's storage checks
+  assign partial_read_en_o    = u_activity_acc.u_partial_sums.read_en_i;
+  assign partial_read_addr_o  = u_activity_acc.u_partial_sums.read_addr_i;
+  assign partial_read_data_o  = u_activity_acc.u_partial_sums.read_data_o;
+  assign partial_write_en_o   = u_activity_acc.u_partial_sums.write_en_i;
+  assign partial_write_addr_o = u_activity_acc.u_partial_sums.write_addr_i;
+  assign partial_write_data_o = u_activity_acc.u_partial_sums.write_data_i;
 
 endmodule

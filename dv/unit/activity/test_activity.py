@@ -7,7 +7,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from activity_model import (EPOCH_CYCLES, NUM_CORES, NUM_EVENTS, SUM_MAX, expected_sums,
+from activity_model import (EPOCH_CYCLES, NUM_CORES, NUM_EVENTS, READ_AHEAD, ROUND, SUM_MAX,
+                            WRITE_BEHIND, expected_partials, expected_sums, reads_partial,
                             weights_of)
 
 CLOCK_PERIOD_PS = 3126
@@ -16,6 +17,10 @@ SEED_RANDOM_WINDOWS = 0x5EED_AC01
 SEED_WEIGHT_EXTREMES = 0x5EED_AC02
 SEED_RESET_TRAFFIC = 0x5EED_AC03
 SEED_SATURATION = 0x5EED_AC04
+SEED_POWER_UP = 0x5EED_AC05
+SEED_STALE_WORDS = 0x5EED_AC06
+SEED_SATURATED_WORDS = 0x5EED_AC07
+SEED_COMMITS = 0x5EED_AC08
 
 # ============================================================================
 # Packing and driving
@@ -38,9 +43,19 @@ def pack_increments(increments):
     return [int.from_bytes(row.tobytes(), "little") for row in packed]
 
 
+PORT_NAMES = ("read_en", "read_addr", "read_data", "write_en", "write_addr", "write_data")
+
+
+def sample_ports(dut):
+    return dict(zip(PORT_NAMES, (int(getattr(dut, f"partial_{name}_o").value)
+                                 for name in PORT_NAMES)))
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
+        self.trace = []
+        self.reads_in_reset = 0
 
     async def start(self):
         self.dut.rst_n.value = 0
@@ -63,12 +78,15 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         seen = {}
+        self.trace = []
+        self.reads_in_reset = 0
         stop = len(ports) if reset_at is None else reset_at
         for cycle in range(stop):
             if cycle > 0:
                 await FallingEdge(dut.clk)
             epoch, epoch_cycle = divmod(cycle, EPOCH_CYCLES)
             assert int(dut.epoch_cycle_o.value) == epoch_cycle, "epoch counter out of step"
+            self.trace.append(sample_ports(dut))
             if int(dut.sum_valid_o.value):
                 seen[cycle] = (int(dut.sum_core_o.value), int(dut.sum_o.value))
             dut.event_inc_i.value = ports[cycle]
@@ -80,6 +98,7 @@ class Bench:
             for _ in range(reset_len):
                 await FallingEdge(dut.clk)
                 assert not int(dut.sum_valid_o.value), "sum valid during reset"
+                self.reads_in_reset += int(dut.partial_read_en_o.value)
         return seen
 
 
@@ -96,6 +115,50 @@ def compare(dut, seen, due, cycles):
     saturated = sum(1 for _, value in due.values() if value == SUM_MAX)
     dut._log.info(f"{len(due)} sums matched, {saturated} saturated")
     return len(due)
+
+
+def check_register_file(dut, bench, increments, settings):
+    """Check every access of the partial-sum register file in the last run.
+
+    Reads and writes must follow the visit schedule, a write must carry the
+    model's partial sum of its visit, and a read must find the word that the
+    previous visit of the same core wrote after reset.
+    """
+    trace = bench.trace
+    partials = expected_partials(increments[:len(trace)], epoch_weights(settings))
+    visit_writes = {}
+    errors = []
+    reads = 0
+    for cycle, port in enumerate(trace):
+        visit = cycle - READ_AHEAD
+        due = visit >= 0 and reads_partial(visit)
+        if port["read_en"] != due:
+            errors.append(f"cycle {cycle}: read enable {port['read_en']}, due {int(due)}")
+        if port["read_en"]:
+            reads += 1
+            word = port["read_addr"]
+            if word != visit % ROUND:
+                errors.append(f"cycle {cycle}: read of word {word} for core {visit % ROUND}")
+            if visit_writes.get(word) != visit - ROUND:
+                errors.append(f"cycle {cycle}: word {word} read, last written by the visit in "
+                              f"cycle {visit_writes.get(word)} after reset")
+            if port["write_en"] and port["write_addr"] == word:
+                errors.append(f"cycle {cycle}: word {word} read and written")
+        if cycle > 0 and trace[cycle - 1]["read_en"]:
+            stored = partials[cycle - 1 - READ_AHEAD - ROUND]
+            if port["read_data"] != stored:
+                errors.append(f"cycle {cycle}: read data {port['read_data']}, stored {stored}")
+        written = cycle - WRITE_BEHIND
+        if written >= 0:
+            due_write = (1, written % ROUND, int(partials[written]))
+            got = (port["write_en"], port["write_addr"], port["write_data"])
+            if got != due_write:
+                errors.append(f"cycle {cycle}: write (enable, word, data) {got}, due {due_write}")
+            visit_writes[port["write_addr"]] = written
+    assert not bench.reads_in_reset, f"{bench.reads_in_reset} register file reads during reset"
+    assert not errors, f"{len(errors)} register file errors, first {errors[:4]}"
+    dut._log.info(f"{len(trace)} cycles of register file accesses matched, {reads} reads")
+    return reads
 
 
 def random_settings(rng, epochs):
@@ -120,6 +183,23 @@ def epoch_weights(settings):
 
 
 @cocotb.test()
+async def test_first_window_after_power_up(dut):
+    """Register file never written: the first round reads nothing and later reads find written words."""
+    rng = np.random.default_rng(SEED_POWER_UP)
+    epochs = 2
+    cycles = epochs * EPOCH_CYCLES + 8
+    settings = random_settings(rng, epochs)
+    increments = random_increments(rng, cycles)
+    bench = Bench(dut)
+    await bench.start()
+    seen = await bench.run(increments, settings, [EPOCH_CYCLES - 1] * epochs)
+    compare(dut, seen, expected_sums(increments, epoch_weights(settings)), cycles)
+    check_register_file(dut, bench, increments, settings)
+    first_read = next(cycle for cycle, port in enumerate(bench.trace) if port["read_en"])
+    assert first_read == ROUND + READ_AHEAD, f"first read in cycle {first_read}"
+
+
+@cocotb.test()
 async def test_random_windows(dut):
     """Random increments and weights that change every epoch."""
     rng = np.random.default_rng(SEED_RANDOM_WINDOWS)
@@ -133,6 +213,7 @@ async def test_random_windows(dut):
     await bench.start()
     seen = await bench.run(increments, settings, writes)
     compare(dut, seen, expected_sums(increments, epoch_weights(settings)), cycles)
+    check_register_file(dut, bench, increments, settings)
 
 
 @cocotb.test()
@@ -157,6 +238,7 @@ async def test_weight_extremes(dut):
     await bench.start()
     seen = await bench.run(increments, settings, [EPOCH_CYCLES // 2] * epochs)
     compare(dut, seen, expected_sums(increments, epoch_weights(settings)), cycles)
+    check_register_file(dut, bench, increments, settings)
 
 
 @cocotb.test()
@@ -175,6 +257,7 @@ async def test_all_cores_saturate(dut):
     seen = await bench.run(increments, settings, [10] * epochs)
     due = expected_sums(increments, epoch_weights(settings))
     compare(dut, seen, due, cycles)
+    check_register_file(dut, bench, increments, settings)
     full = [cycle for cycle, (_, value) in due.items() if value == SUM_MAX]
     assert len(full) >= 3 * NUM_CORES - NUM_CORES // 8, "too few saturated windows to count"
 
@@ -210,6 +293,7 @@ async def test_exact_saturation_edge(dut):
     seen = await bench.run(increments, settings, [10] * epochs)
     due = expected_sums(increments, epoch_weights(settings))
     compare(dut, seen, due, cycles)
+    check_register_file(dut, bench, increments, settings)
     values = {value for _, value in due.values()}
     assert {SUM_MAX - 2, SUM_MAX - 1, SUM_MAX} <= values, "edge sums not all reached"
 
@@ -225,9 +309,110 @@ async def test_reset_in_traffic(dut):
     reset_at = EPOCH_CYCLES + 300
     seen = await bench.run(first, settings, [100, 100], reset_at=reset_at)
     compare(dut, seen, expected_sums(first[:reset_at], epoch_weights(settings)), reset_at)
+    check_register_file(dut, bench, first, settings)
 
     cycles = 3 * EPOCH_CYCLES + 4
     second = random_increments(rng, cycles)
     settings = random_settings(rng, 4)
     seen = await bench.run(second, settings, [200, 200, 200])
     compare(dut, seen, expected_sums(second, epoch_weights(settings)), cycles)
+    check_register_file(dut, bench, second, settings)
+
+
+@cocotb.test()
+async def test_reset_over_stale_words(dut):
+    """Resets in mid-window and with closing sums in flight, over words left at the ceiling."""
+    rng = np.random.default_rng(SEED_STALE_WORDS)
+    bench = Bench(dut)
+    await bench.start()
+    heavy = [([15] * 8, [7] * 8)] * 2
+    busy = np.full((2 * EPOCH_CYCLES, NUM_CORES, NUM_EVENTS), 7)
+    reset_at = EPOCH_CYCLES + 160
+    seen = await bench.run(busy, heavy, [100], reset_at=reset_at)
+    compare(dut, seen, expected_sums(busy[:reset_at], epoch_weights(heavy)), reset_at)
+    check_register_file(dut, bench, busy, heavy)
+    last_written = {port["write_addr"]: port["write_data"] for port in bench.trace}
+    full = sum(1 for value in last_written.values() if value == SUM_MAX)
+    assert full >= NUM_CORES - 4, f"only {full} words left at the ceiling"
+
+    # A word read too early after reset would now push a light window to the ceiling
+    light = random_settings(rng, 3)
+    sparse = np.where(rng.random((3 * EPOCH_CYCLES, NUM_CORES, NUM_EVENTS)) < 0.05,
+                      rng.integers(1, 4, (3 * EPOCH_CYCLES, NUM_CORES, NUM_EVENTS)), 0)
+    reset_at = EPOCH_CYCLES + 1
+    seen = await bench.run(sparse, light, [EPOCH_CYCLES - 1, 0], reset_at=reset_at, reset_len=1)
+    due = expected_sums(sparse[:reset_at], epoch_weights(light))
+    compare(dut, seen, due, reset_at)
+    check_register_file(dut, bench, sparse, light)
+    assert all(value < SUM_MAX for _, value in due.values()), "light windows reached the ceiling"
+
+    # The reset in epoch cycle 1 cuts off the sums of cores 30 and 31
+    cycles = EPOCH_CYCLES + 40
+    seen = await bench.run(sparse[:cycles], light, [EPOCH_CYCLES - 1, 0])
+    compare(dut, seen, expected_sums(sparse[:cycles], epoch_weights(light)), cycles)
+    check_register_file(dut, bench, sparse[:cycles], light)
+
+
+@cocotb.test()
+async def test_saturated_words_restart(dut):
+    """All 32 cores saturate at different visits, stay at the ceiling, then restart from zero."""
+    rng = np.random.default_rng(SEED_SATURATED_WORDS)
+    epochs = 4
+    cycles = epochs * EPOCH_CYCLES + 8
+    settings = [([15] * 8, [7] * 8)] * 2 + [([15] * 8, [3] * 8)] * 2
+    increments = rng.integers(0, 2, (cycles, NUM_CORES, NUM_EVENTS))
+    # Core c turns busy before visit c mod 5 + 1 of window 0, so the cores reach
+    # the ceiling in different visits, and all of them stay busy through window 1
+    for core in range(NUM_CORES):
+        start = core + ROUND * (core % 5)
+        increments[start:2 * EPOCH_CYCLES, core] = 7
+    bench = Bench(dut)
+    await bench.start()
+    seen = await bench.run(increments, settings, [200] * epochs)
+    due = expected_sums(increments, epoch_weights(settings))
+    compare(dut, seen, due, cycles)
+    check_register_file(dut, bench, increments, settings)
+    for epoch, expect_full in ((0, True), (1, True), (2, False), (3, False)):
+        closed = [value for cycle, (_, value) in due.items()
+                  if (cycle - 3) // EPOCH_CYCLES == epoch]
+        full = sum(1 for value in closed if value == SUM_MAX)
+        assert len(closed) == NUM_CORES, f"window {epoch}: {len(closed)} sums"
+        assert full == (NUM_CORES if expect_full else 0), f"window {epoch}: {full} saturated"
+    partials = expected_partials(increments, epoch_weights(settings))
+    visits_per_window = EPOCH_CYCLES // ROUND
+    first_full = set()
+    for core in range(NUM_CORES):
+        window = partials[core:EPOCH_CYCLES:ROUND]
+        first_full.add(int(np.argmax(window == SUM_MAX)))
+        assert len(window) == visits_per_window and window[-1] == SUM_MAX, f"core {core} below the ceiling"
+    dut._log.info(f"window 0 reaches the ceiling in visits {sorted(first_full)}")
+    assert len(first_full) >= 3, "the cores reach the ceiling in too few distinct visits"
+
+
+@cocotb.test()
+async def test_windows_across_commits(dut):
+    """Weights that swing between heavy and light at every boundary, with busy boundaries."""
+    rng = np.random.default_rng(SEED_COMMITS)
+    epochs = 6
+    cycles = epochs * EPOCH_CYCLES + 8
+    settings = []
+    for epoch in range(epochs):
+        mantissa, shift = random_settings(rng, 1)[0]
+        if epoch % 2:
+            shift = [0] * NUM_EVENTS
+        else:
+            mantissa = [max(8, int(value)) for value in mantissa]
+        settings.append((mantissa, shift))
+    increments = random_increments(rng, cycles)
+    # Busy around every boundary, where the closing visits of cores 29 to 31
+    # and the first visits of the next windows fall
+    for epoch in range(1, epochs + 1):
+        boundary = epoch * EPOCH_CYCLES
+        span = increments[boundary - 40:boundary + 40]
+        span[:] = rng.integers(4, 8, span.shape)
+    writes = [EPOCH_CYCLES - 1, 0, ROUND, EPOCH_CYCLES - ROUND, EPOCH_CYCLES - 1, 150]
+    bench = Bench(dut)
+    await bench.start()
+    seen = await bench.run(increments, settings, writes)
+    compare(dut, seen, expected_sums(increments, epoch_weights(settings)), cycles)
+    check_register_file(dut, bench, increments, settings)

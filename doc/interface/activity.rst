@@ -3,10 +3,10 @@ Activity accumulator
 
 The activity accumulator (``chb_activity_acc``) turns the event increments of every core into one
 weighted activity per core and epoch. It holds one 8-bit counter per core and event (256
-counters) and a 24-bit partial sum per core. A single weighting engine visits one core per cycle,
-reads and clears that core's eight counters, weights the counts and adds them into the core's
-partial sum. The visit that ends a core's window sends the saturated sum to the power sequencer
-and restarts the partial sum from zero.
+counters) in flops and a 24-bit partial sum per core in a register file. A single weighting engine
+visits one core per cycle, reads and clears that core's eight counters, weights the counts and adds
+them into the core's partial sum. The visit that ends a core's window sends the saturated sum to the
+power sequencer, and the next visit of that core starts a new partial sum from zero.
 
 Ports
 ~~~~~
@@ -89,12 +89,80 @@ Output timing
 Exactly 32 sums are sent per epoch, one per core in core order, and ``sum_valid_o`` is low in every
 other cycle. The outputs are not held after the valid cycle.
 
+Partial-sum storage
+~~~~~~~~~~~~~~~~~~~
+
+The 32 partial sums are held in one register file behind ``chb_ram_1r1w`` (32 words of 24 bits,
+word ``c`` for core ``c``). A visit passes through four stages, one cycle each, and the register
+file is read one stage ahead of the update and written one stage after it. The stages of the visit
+in epoch cycle ``t`` are listed in the following table.
+
+======= ========= ================================================= =============================
+Cycle   Stage     Work                                              Register file
+======= ========= ================================================= =============================
+t       0         Read and clear the counters, count x mantissa     None
+t + 1   1         Shift and sum of the eight terms                  Read word ``c``
+t + 2   2         Add the word read to the weighted sum, saturate   None
+t + 3   3         Output register drives ``sum_o``                 Write word ``c`` from ``sum_o``
+======= ========= ================================================= =============================
+
+The output register is also the write-back register. Every visit writes its saturated partial sum,
+so the word of a core holds the sum after its latest visit, and after the closing visit it holds the
+closed sum until the next visit overwrites it. The word written in cycle ``t + 3`` is read again for
+the next visit of the core in cycle ``t + 33``, so no bypass is needed. The write port is enabled
+in every cycle with the full write mask.
+
+Register file schedule
+~~~~~~~~~~~~~~~~~~~~~~
+
+Because the epoch is ten rounds of 32 cycles, the core visited in stage 0 is the epoch cycle modulo
+32 in every cycle, also across the boundary, where 319 is followed by 0 (core 31 by core 0). In
+cycle ``u`` the read port therefore addresses core ``(u - 1) mod 32`` and the write port core
+``(u - 3) mod 32``. The two addresses differ by 2 modulo 32 in every cycle, so a word is never read
+in the cycle in which it is written. The following table shows the accesses around a boundary and
+in the first round of the next epoch, with the core of every stage.
+
+=========== ============ ============================ ============================ =================
+Epoch cycle Stage 0      Stage 1 read                 Stage 2 update               Stage 3 write
+=========== ============ ============================ ============================ =================
+287         31           30                           29                           28
+288         0, closes    31                           30                           29
+289         1, closes    0                            31                           30
+319         31, closes   30                           29                           28, ``sum_o``
+0           0, first     31                           30                           29, ``sum_o``
+1           1, first     None, core 0 is first        31                           30, ``sum_o``
+2           2, first     None                         0 from zero                  31, ``sum_o``
+3           3, first     None                         1 from zero                  0
+32          0            None, core 31 is first       30 from zero                 29
+33          1            0                            31 from zero                 30
+34          2            1                            0                            31
+=========== ============ ============================ ============================ =================
+
+Words not written since reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file has no reset, and a word that has not been written since reset must never be
+used. The first visit of a window (epoch cycles 0 to 31) does not read the register file. Its read
+enable is low in stage 1 (epoch cycles 1 to 32), and stage 2 adds zero in place of the read data,
+which is undefined in the cycle after a cycle without a read. The first-visit flags of stages 1 and
+2 are set by reset, so the register file is not read during reset either.
+
+The unit relies on ``epoch_cycle_i`` being 0 in the first cycle after reset, which the epoch timer
+of the top level gives because it shares the reset. The first visit of core ``c`` after reset is
+then in cycle ``c`` and writes word ``c`` in cycle ``c + 3``, and the first read of word ``c`` is in
+cycle ``c + 33``. Every word is therefore written before it is first read. The write port also
+writes during reset and in cycles 0 to 2 after it, with whatever the stages hold. Apart from the
+first edge of reset, these writes go to words 30 and 31, because the epoch cycle is held at 0. The
+first visits of cores 30 and 31 overwrite them in cycles 33 and 34, before their first reads in
+cycles 63 and 64.
+
 Reset
 ~~~~~
 
-Reset clears the output valid and the pipeline. Increments presented during reset are discarded,
-so window 0 of core ``c`` contains the increments of epoch cycles 0 to ``287 + c`` of epoch 0
-only. ``sum_valid_o`` stays low until epoch cycle 291 of epoch 0.
+Reset clears the output valid and the pipeline flags. Increments presented during reset are
+discarded, so window 0 of core ``c`` contains the increments of epoch cycles 0 to ``287 + c`` of
+epoch 0 only. ``sum_valid_o`` stays low until epoch cycle 291 of epoch 0. A reset in the middle of a
+window discards the partial sums, because the first window after reset does not read them.
 
 Counter range
 ~~~~~~~~~~~~~
@@ -107,19 +175,17 @@ gives 32 sums of 16,777,215.
 Flop inventory
 ~~~~~~~~~~~~~~
 
-The partial sums circulate in a ring of 32 entries that moves one place every cycle. The entry of
-the core in the update stage is always at its head, and no clock gate, select or write decode is
-needed. The sum written by a closing visit is at the tail of the ring in the next cycle, and the
-tail drives ``sum_o``. The core of each stage follows from the epoch cycle because an epoch is a
-whole number of 32-cycle rounds, and only the output register holds it. The closing flag is set
-only for the visit of a present core, and the stages carry no separate valid. Counters and data
-flops carry no reset. A single flop clears every counter in the first cycle after reset instead.
+The core of each stage follows from the epoch cycle because an epoch is a whole number of 32-cycle
+rounds, and only the output register holds it, where it also serves as the write address. The
+closing flag is set only for the visit of a present core, and the stages carry no separate valid.
+Counters and data flops carry no reset. A single flop clears every counter in the first cycle after
+reset instead.
 
-The full adders of the counters and of the weighting sums are ASAP7 cells placed by hand, because
-the flow's mapper builds each of them from three or four gates and the unit written with plain
-adders costs 2,185 more cells in ``make synth``. Bit 1 of every counter is stored inverted, which
-lets both of its full adders take their operands without an inverter and saves 440 cells in
-``make synth``.
+The full adders of the counters, of the weighting sums and of the partial-sum update are ASAP7
+cells placed by hand, because the flow's mapper builds each of them from three or four gates and
+the unit written with plain adders costs 2,185 more cells in ``make synth``. Bit 1 of every counter
+is stored inverted, which lets both of its full adders take their operands without an inverter and
+saves 440 cells in ``make synth``.
 
 The state held by the unit is listed in the following table.
 
@@ -133,9 +199,6 @@ The state held by the unit is listed in the following table.
    * - Event counters, 256 x 8
      - 2,048
      - Increments of each core and event since its last visit
-   * - Partial sums, 32 x 24
-     - 768
-     - Saturated sum of each core's open window, carried from one visit to the next
    * - Counter clear after reset
      - 1
      - The counters hold no reset value
@@ -150,12 +213,19 @@ The state held by the unit is listed in the following table.
      - Sum over the events of count x weight, from the shift stage to the update
    * - First-visit flags, 2 stages
      - 2
-     - The first visit of a window ignores the partial sum at the head of the ring
+     - The first visit of a window neither reads the register file nor adds its data
    * - Closing-visit flags, 2 stages
      - 2
      - Mark the visit that closes a window, for ``sum_valid_o``
+   * - ``sum_o``
+     - 24
+     - Saturated partial sum of the update, output and write data of the register file
    * - ``sum_valid_o`` and ``sum_core_o``
      - 6
-     - Output register, loaded every cycle
+     - Output register, loaded every cycle. ``sum_core_o`` is the write address.
+   * - Partial sums, 32 x 24
+     - 768
+     - Register file, no flops. Sum of each core's open window, from one visit to the next.
 
-The unit holds 2,969 flops (``make synth-units``).
+The unit holds 2,225 flops and the register file. No flop of the unit holds a partial sum that
+shifts from cycle to cycle, and the register file takes one read and one write per cycle.

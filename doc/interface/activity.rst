@@ -103,7 +103,7 @@ Cycle   Stage     Work                                              Register fil
 t       0         Read and clear the counters, count x mantissa     None
 t + 1   1         Shift and sum of the eight terms                  Read word ``c``
 t + 2   2         Add the word read to the weighted sum, saturate   None
-t + 3   3         Output register drives ``sum_o``                 Write word ``c`` from ``sum_o``
+t + 3   3         Output register drives ``sum_o``                  Write word ``c`` from ``sum_o``
 ======= ========= ================================================= =============================
 
 The output register is also the write-back register. Every visit writes its saturated partial sum,

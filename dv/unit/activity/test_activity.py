@@ -184,7 +184,7 @@ def epoch_weights(settings):
 
 @cocotb.test()
 async def test_first_window_after_power_up(dut):
-    """Register file never written: the first round reads nothing and later reads find written words."""
+    """Register file never written: no read in the first round, then every read finds its word."""
     rng = np.random.default_rng(SEED_POWER_UP)
     epochs = 2
     cycles = epochs * EPOCH_CYCLES + 8
@@ -384,7 +384,8 @@ async def test_saturated_words_restart(dut):
     for core in range(NUM_CORES):
         window = partials[core:EPOCH_CYCLES:ROUND]
         first_full.add(int(np.argmax(window == SUM_MAX)))
-        assert len(window) == visits_per_window and window[-1] == SUM_MAX, f"core {core} below the ceiling"
+        assert len(window) == visits_per_window and window[-1] == SUM_MAX, \
+            f"core {core} below the ceiling"
     dut._log.info(f"window 0 reaches the ceiling in visits {sorted(first_full)}")
     assert len(first_full) >= 3, "the cores reach the ceiling in too few distinct visits"
 

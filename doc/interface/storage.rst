@@ -50,8 +50,8 @@ Droop log entries           32 x 32       Record at the tail, oldest after the  
                                           head register at the head               holds an entry
 Energy counters             16 x 32       Low half then high half of the visited  Read as 0 through a written flag
                                           counter, once per epoch each            per half-word in reset flops
-Activity partial sums       32 x 24       Written back one visit behind, read one Never read, the first visit of a
-                                          visit ahead of the weighting engine     window starts from zero
+Activity partial sums       32 x 24       Read in the cycle after the core's      Never read, the first visit of a
+                                          visit, written two cycles later         window starts from zero
 Power model log activities  32 x 16       One window sum per cycle, read by the   Read only after it has been written
                                           operand schedule                        for the run that reads it
 Power model stores          see power     Per-cluster factors and partial sums    Read only after the stage has

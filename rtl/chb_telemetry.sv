@@ -38,6 +38,7 @@ module chb_telemetry
   input  logic [APB_DATA_W-1:0] bus_wdata_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic [APB_DATA_W-1:0] bus_rdata_o,
+  output logic [APB_DATA_W-1:0] bus_late_rdata_o,
   output logic                  bus_error_o,
 
   output logic log_level_o,
@@ -47,6 +48,8 @@ module chb_telemetry
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned CLUSTER_W = $bits(rec_i.cluster);
   localparam int unsigned HALF_W = ENERGY_W / 2;
+  localparam int unsigned ENERGY_ADDR_W = CLUSTER_W + 1;
+  localparam int unsigned ENERGY_WORDS = 2 * NCL;
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(LOG_DEPTH);
   localparam int unsigned COUNT_W = PTR_W + 1;
@@ -56,6 +59,8 @@ module chb_telemetry
 
   localparam logic [CLUSTER_W-1:0] CLUSTER_LAST = CLUSTER_W'(NCL - 1);
   localparam logic [LEVEL_W-1:0] LEVEL_RESET = LEVEL_W'(16);
+  localparam logic HALF_LOW = 1'b0;
+  localparam logic HALF_HIGH = 1'b1;
 
   // Word offsets in the telemetry page
   localparam logic [TEL_WORD_W-1:0] W_POP = TEL_WORD_W'(16);
@@ -70,6 +75,7 @@ module chb_telemetry
   // ==========================================================================
   logic energy_hit;
   logic energy_low_hit;
+  logic energy_high_hit;
   logic pop_hit;
   logic count_hit;
   logic drops_hit;
@@ -77,6 +83,7 @@ module chb_telemetry
 
   assign energy_hit = (bus_word_i[TEL_WORD_W-1:4] == '0);
   assign energy_low_hit = energy_hit && !bus_word_i[0];
+  assign energy_high_hit = energy_hit && bus_word_i[0];
   assign pop_hit = (bus_word_i == W_POP);
   assign count_hit = (bus_word_i == W_COUNT);
   assign drops_hit = (bus_word_i == W_DROPS);
@@ -88,11 +95,28 @@ module chb_telemetry
   // ==========================================================================
   // Antilog requests
   // ==========================================================================
-  logic                 request_active;
-  logic [CLUSTER_W-1:0] request_cluster;
-  logic                 request_taken;
+  // One request is outstanding at a time, and the next one is offered only
+  // once the adder has taken the low half of the last response. A response
+  // then always finds the adder free, because it comes two cycles after its
+  // request and the low-half write is at most one cycle late.
+  typedef enum logic [1:0] {
+    STEP_IDLE,
+    STEP_LOW,
+    STEP_SUM,
+    STEP_HIGH
+  } step_t;
 
-  assign request_taken = request_active && alog_req_ready_i;
+  step_t                 step;
+  logic                  request_active;
+  logic  [CLUSTER_W-1:0] request_cluster;
+  logic                  request_open;
+  logic                  request_taken;
+  logic                  outstanding;
+  logic                  response_hit;
+
+  assign request_open  = request_active && !outstanding && (step != STEP_LOW);
+  assign request_taken = request_open && alog_req_ready_i;
+  assign response_hit  = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,138 +131,224 @@ module chb_telemetry
     end
   end
 
-  assign alog_req_valid_o = request_active;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (request_taken) begin
+      outstanding <= 1'b1;
+    end else if (response_hit) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  assign alog_req_valid_o = request_open;
   assign alog_req_o.src   = ALOG_SRC_TELEMETRY;
   assign alog_req_o.tag   = CONV_TAG_W'(request_cluster);
   assign alog_req_o.value = chb_lns_t'(cluster_power_i[request_cluster]);
 
   // ==========================================================================
+  // Counter read port
+  // ==========================================================================
+  // A low-word read in its setup phase, and a high-word read that still
+  // waits for the holding register, take the port. Setup phases are never
+  // back to back, so the update waits at most one cycle for each step.
+  logic                     low_hit_setup;
+  logic                     hold_pending;
+  logic [    CLUSTER_W-1:0] hold_cluster;
+  logic                     hold_forced;
+  logic                     bus_port;
+  logic                     low_wanted;
+  logic                     high_wanted;
+  logic                     low_go;
+  logic                     high_go;
+  logic                     hold_free;
+  logic                     hold_serve;
+  logic [    CLUSTER_W-1:0] bus_cluster;
+  logic [    CLUSTER_W-1:0] low_cluster;
+  logic [    CLUSTER_W-1:0] update_cluster;
+  logic                     counter_read;
+  logic [ENERGY_ADDR_W-1:0] counter_read_addr;
+  logic [       HALF_W-1:0] counter_read_data;
+  logic [ ENERGY_WORDS-1:0] written;
+  logic                     read_written;
+  logic [       HALF_W-1:0] stored;
+
+  assign bus_cluster = bus_word_i[CLUSTER_W:1];
+  assign low_hit_setup = bus_setup_i && energy_low_hit;
+  assign hold_forced = bus_setup_i && energy_high_hit && hold_pending;
+  assign bus_port = low_hit_setup || hold_forced;
+  assign low_wanted = (step == STEP_LOW) || response_hit;
+  assign high_wanted = (step == STEP_SUM) || (step == STEP_HIGH);
+  assign low_go = low_wanted && !bus_port;
+  assign high_go = high_wanted && !bus_port;
+  assign hold_free = hold_pending && !bus_port && !low_wanted && !high_wanted;
+
+  // The update's own high-half read serves a waiting holding register of the
+  // same counter, which keeps the pair consistent across the update
+  assign hold_serve    = hold_forced || hold_free
+                      || (high_go && hold_pending && (update_cluster == hold_cluster));
+
+  assign low_cluster = response_hit ? alog_rsp_i.tag[CLUSTER_W-1:0] : update_cluster;
+  assign counter_read = bus_port || low_go || high_go || hold_free;
+
+  always_comb begin
+    counter_read_addr = {hold_cluster, HALF_HIGH};
+    if (low_hit_setup) begin
+      counter_read_addr = {bus_cluster, HALF_LOW};
+    end else if (low_go) begin
+      counter_read_addr = {low_cluster, HALF_LOW};
+    end else if (high_go) begin
+      counter_read_addr = {update_cluster, HALF_HIGH};
+    end
+  end
+
+  // A half-word never written since reset reads as 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_written <= 1'b0;
+    end else begin
+      read_written <= counter_read && written[counter_read_addr];
+    end
+  end
+
+  assign stored = {HALF_W{read_written}} & counter_read_data;
+
+  // ==========================================================================
   // Shared adder
   // ==========================================================================
-  // The 64-bit add is split over two cycles. The low half is added in the
-  // response cycle and the high half takes the carry one cycle later, when
-  // both halves are written together.
-  logic [      NCL-1:0][ENERGY_W-1:0] energy;
-  logic [CLUSTER_W-1:0]               ring_position;
+  // The addend register takes the response and then the low sum, which waits
+  // there when a bus read takes the port in the sum cycle
+  logic                     high_stage;
+  logic                     adder_load;
+  logic                     adder_clk;
+  logic [       HALF_W-1:0] adder;
+  logic                     carry;
+  logic [         HALF_W:0] low_sum;
+  logic                     counter_write;
+  logic [ENERGY_ADDR_W-1:0] counter_write_addr;
+  logic [       HALF_W-1:0] counter_write_data;
 
-  logic                               response_hit;
-  logic [   HALF_W-1:0]               response_low;
-  logic [     HALF_W:0]               low_sum;
+  assign low_sum    = {1'b0, stored} + {1'b0, adder};
+  assign adder_load = response_hit || (step == STEP_SUM);
 
-  logic                               sum_valid;
-  logic [   HALF_W-1:0]               sum_low;
-  logic                               sum_carry;
-  logic [   HALF_W-1:0]               sum_high;
-  logic [ ENERGY_W-1:0]               energy_next;
-
-  assign response_hit = alog_rsp_valid_i && (alog_rsp_i.src == ALOG_SRC_TELEMETRY);
-
-  // A response that meets a write adds to slot 1, because the ring moves on
-  // the edge that ends the write
-  assign response_low = sum_valid ? energy[1][HALF_W-1:0] : energy[0][HALF_W-1:0];
-  assign low_sum      = response_low + alog_rsp_i.res[HALF_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_valid <= 1'b0;
-    end else begin
-      sum_valid <= response_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_low   <= low_sum[HALF_W-1:0];
-    sum_carry <= low_sum[HALF_W];
-  end
-
-  assign sum_high    = energy[0][ENERGY_W-1:HALF_W] + HALF_W'(sum_carry);
-  assign energy_next = {sum_high, sum_low};
-
-  // ==========================================================================
-  // Energy counters
-  // ==========================================================================
-  // The counters form a ring that moves one slot per update, so the adder
-  // always works on slot 0 and needs no counter select. Responses come back
-  // in request order, and ring_position is the cluster in slot 0.
-  logic                         ring_clk;
-  logic [NCL-1:0][ENERGY_W-1:0] ring_in;
-
-  chb_clock_gate u_gate_ring (
+  chb_clock_gate u_gate_adder (
     .clk      (clk),
-    .en_i     (sum_valid || !rst_n),
+    .en_i     (adder_load),
     .test_en_i(1'b0),
-    .clk_o    (ring_clk)
+    .clk_o    (adder_clk)
   );
 
+  always_ff @(posedge adder_clk) begin
+    if (response_hit) begin
+      adder <= alog_rsp_i.res[HALF_W-1:0];
+    end else begin
+      adder <= low_sum[HALF_W-1:0];
+      carry <= low_sum[HALF_W];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_position <= '0;
-    end else if (sum_valid) begin
-      ring_position <= (ring_position == CLUSTER_LAST) ? '0 : ring_position + 1'b1;
-    end
-  end
-
-  // Reset flops have an inverted output only. Even slots hold the complement
-  // of their counter and odd slots the true value, so each slot feeds the
-  // next from its output pin without an inverter.
-  for (genvar slot = 0; slot < NCL; slot++) begin : g_counter
-    localparam bit INVERTED = (slot % 2 == 0);
-
-    logic [ENERGY_W-1:0] stored;
-
-    always_ff @(posedge ring_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stored <= INVERTED ? '1 : '0;
-      end else begin
-        stored <= ring_in[slot];
+      step           <= STEP_IDLE;
+      update_cluster <= '0;
+      high_stage     <= 1'b0;
+    end else begin
+      high_stage <= high_go;
+      if (response_hit) begin
+        update_cluster <= alog_rsp_i.tag[CLUSTER_W-1:0];
       end
+      case (step)
+        STEP_IDLE: begin
+          if (response_hit) begin
+            step <= low_go ? STEP_SUM : STEP_LOW;
+          end
+        end
+        STEP_LOW: begin
+          if (low_go) begin
+            step <= STEP_SUM;
+          end
+        end
+        STEP_SUM: begin
+          step <= high_go ? STEP_IDLE : STEP_HIGH;
+        end
+        default: begin
+          if (high_go) begin
+            step <= STEP_IDLE;
+          end
+        end
+      endcase
     end
-
-    if (slot > 0) begin : g_shift
-      assign ring_in[slot-1] = ~stored;
-    end
-
-    assign energy[slot] = INVERTED ? ~stored : stored;
   end
 
-  assign ring_in[NCL-1] = (NCL % 2 == 1) ? ~energy_next : energy_next;
+  // The low half is written with the high-half read, and the high half on
+  // the next edge
+  assign counter_write      = high_go || high_stage;
+  assign counter_write_addr = {update_cluster, high_stage ? HALF_HIGH : HALF_LOW};
+
+  always_comb begin
+    if (high_stage) begin
+      counter_write_data = stored + HALF_W'(carry);
+    end else if (step == STEP_SUM) begin
+      counter_write_data = low_sum[HALF_W-1:0];
+    end else begin
+      counter_write_data = adder;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (counter_write) begin
+      written[counter_write_addr] <= 1'b1;
+    end
+  end
+
+  chb_ram_1r1w #(
+    .WIDTH (HALF_W),
+    .DEPTH (ENERGY_WORDS),
+    .ADDR_W(ENERGY_ADDR_W)
+  ) u_energy_ram (
+    .clk         (clk),
+    .write_en_i  (counter_write),
+    .write_addr_i(counter_write_addr),
+    .write_mask_i('1),
+    .write_data_i(counter_write_data),
+    .read_en_i   (counter_read),
+    .read_addr_i (counter_read_addr),
+    .read_data_o (counter_read_data)
+  );
 
   // ==========================================================================
   // Holding register
   // ==========================================================================
-  // Loaded on the edge that ends the setup phase of a low-word read, the same
-  // edge on which the APB slave samples the low word
-  logic [CLUSTER_W-1:0] bus_cluster;
-  logic [  CLUSTER_W:0] bus_offset;
-  logic [CLUSTER_W-1:0] bus_slot;
-  logic [      NCL-1:0] bus_select;
-  logic [ ENERGY_W-1:0] bus_energy;
-  logic                 hold_load;
-  logic                 hold_clk;
-  logic [   HALF_W-1:0] hold_n;
-  logic [   HALF_W-1:0] hold;
+  // A low-word read leaves the high half to be fetched into the holding
+  // register in a later cycle. A high-word read in the meantime forces the
+  // fetch in its setup phase and returns the fetched word directly.
+  logic              hold_fill;
+  logic              hold_clk;
+  logic [HALF_W-1:0] hold_n;
+  logic [HALF_W-1:0] hold;
+  logic [HALF_W-1:0] hold_value;
 
-  assign bus_cluster = bus_word_i[CLUSTER_W:1];
-  assign bus_offset = {1'b0, bus_cluster} - {1'b0, ring_position};
-  assign bus_slot    = bus_offset[CLUSTER_W] ? bus_offset[CLUSTER_W-1:0] + CLUSTER_W'(NCL)
-                                             : bus_offset[CLUSTER_W-1:0];
-
-  for (genvar slot = 0; slot < NCL; slot++) begin : g_bus_select
-    assign bus_select[slot] = (bus_slot == CLUSTER_W'(slot));
-  end
-
-  always_comb begin
-    bus_energy = '0;
-    for (int slot = 0; slot < NCL; slot++) begin
-      bus_energy |= {ENERGY_W{bus_select[slot]}} & energy[slot];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_pending <= 1'b0;
+      hold_cluster <= '0;
+      hold_fill    <= 1'b0;
+    end else begin
+      if (low_hit_setup) begin
+        hold_pending <= 1'b1;
+        hold_cluster <= bus_cluster;
+      end else if (hold_serve) begin
+        hold_pending <= 1'b0;
+      end
+      hold_fill <= hold_serve;
     end
   end
 
-  assign hold_load = bus_setup_i && energy_low_hit;
-
   chb_clock_gate u_gate_hold (
     .clk      (clk),
-    .en_i     (hold_load || !rst_n),
+    .en_i     (hold_fill || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (hold_clk)
   );
@@ -247,64 +357,101 @@ module chb_telemetry
     if (!rst_n) begin
       hold_n <= '1;
     end else begin
-      hold_n <= ~bus_energy[ENERGY_W-1:HALF_W];
+      hold_n <= ~stored;
     end
   end
 
-  assign hold = ~hold_n;
+  assign hold       = ~hold_n;
+  assign hold_value = hold_fill ? stored : hold;
 
   // ==========================================================================
   // Droop log
   // ==========================================================================
-  logic [     PTR_W:0] head;
-  logic [     PTR_W:0] tail;
+  // The oldest entry is held in the head register and the rest in the
+  // register file. A record goes straight to the head when the head empties
+  // and the file holds nothing, so the file is read only at words it holds,
+  // never at the word being written.
+  logic [   PTR_W-1:0] read_ptr;
+  logic [   PTR_W-1:0] write_ptr;
+  logic [   PTR_W-1:0] file_count;
+  logic                file_empty;
+  logic                head_valid;
   logic [ COUNT_W-1:0] log_count;
-  logic                log_empty;
   logic                log_full;
   logic                pop_armed;
   logic                pop;
   logic                log_write;
   logic                record_dropped;
+  logic                to_head;
+  logic                to_file;
+  logic                refill;
+  logic                refill_stage;
+  logic                head_clk;
   logic [RECORD_W-1:0] head_entry;
+  logic [RECORD_W-1:0] file_entry;
+  logic [RECORD_W-1:0] head_value;
 
-  assign log_count      = COUNT_W'(tail - head);
-  assign log_empty      = (head == tail);
-  assign log_full       = log_count[PTR_W];
+  assign file_count     = write_ptr - read_ptr;
+  assign file_empty     = (file_count == '0);
+  assign log_count      = COUNT_W'(file_count) + COUNT_W'(head_valid);
+  assign log_full       = head_valid && (file_count == PTR_W'(LOG_DEPTH - 1));
 
   // A pop removes the entry only if the log held one when the read data was
   // sampled, so a read that returned 0 never removes a later record
   assign pop            = bus_read_i && pop_hit && pop_armed;
   assign log_write      = rec_valid_i && (!log_full || pop);
   assign record_dropped = rec_valid_i && log_full && !pop;
+  assign to_head        = log_write && (!head_valid || (pop && file_empty));
+  assign to_file        = log_write && !to_head;
+  assign refill         = pop && !file_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head      <= '0;
-      tail      <= '0;
-      pop_armed <= 1'b0;
+      read_ptr     <= '0;
+      write_ptr    <= '0;
+      head_valid   <= 1'b0;
+      pop_armed    <= 1'b0;
+      refill_stage <= 1'b0;
     end else begin
-      if (pop) begin
-        head <= head + 1'b1;
+      if (refill) begin
+        read_ptr <= read_ptr + 1'b1;
       end
-      if (log_write) begin
-        tail <= tail + 1'b1;
+      if (to_file) begin
+        write_ptr <= write_ptr + 1'b1;
       end
-      pop_armed <= bus_setup_i && pop_hit && !log_empty;
+      head_valid   <= to_head || (head_valid && !(pop && file_empty));
+      pop_armed    <= bus_setup_i && pop_hit && head_valid;
+      refill_stage <= refill;
     end
   end
+
+  // The refill read is issued in the access phase of the pop, and in the
+  // cycle after it the head is taken from the read data
+  chb_clock_gate u_gate_head (
+    .clk      (clk),
+    .en_i     (to_head || refill_stage),
+    .test_en_i(1'b0),
+    .clk_o    (head_clk)
+  );
+
+  always_ff @(posedge head_clk) begin
+    head_entry <= refill_stage ? file_entry : rec_i;
+  end
+
+  assign head_value = refill_stage ? file_entry : head_entry;
 
   chb_ram_1r1w #(
     .WIDTH(RECORD_W),
     .DEPTH(LOG_DEPTH)
   ) u_log_ram (
     .clk         (clk),
-    .write_en_i  (log_write),
-    .write_addr_i(tail[PTR_W-1:0]),
+    .write_en_i  (to_file),
+    .write_addr_i(write_ptr),
     .write_mask_i('1),
     .write_data_i(rec_i),
-    .read_en_i   (1'b1),
-    .read_addr_i (head[PTR_W-1:0]),
-    .read_data_o (head_entry)
+    .read_en_i   (refill),
+    .read_addr_i (read_ptr),
+    .read_data_o (file_entry)
   );
 
   // ==========================================================================
@@ -361,14 +508,20 @@ module chb_telemetry
   // ==========================================================================
   // Read data
   // ==========================================================================
+  // Counter words come from the register file in the access phase, and every
+  // other word from flops in the setup phase
   always_comb begin
     bus_rdata_o = '0;
-    bus_rdata_o |= {APB_DATA_W{energy_low_hit}} & data_t'(bus_energy[HALF_W-1:0]);
-    bus_rdata_o |= {APB_DATA_W{energy_hit && bus_word_i[0]}} & data_t'(hold);
-    bus_rdata_o |= {APB_DATA_W{pop_hit && !log_empty}} & data_t'(head_entry);
+    bus_rdata_o |= {APB_DATA_W{pop_hit && head_valid}} & data_t'(head_value);
     bus_rdata_o |= {APB_DATA_W{count_hit}} & data_t'(log_count);
     bus_rdata_o |= {APB_DATA_W{drops_hit}} & data_t'(drops);
     bus_rdata_o |= {APB_DATA_W{level_hit}} & data_t'(level);
+  end
+
+  always_comb begin
+    bus_late_rdata_o = '0;
+    bus_late_rdata_o |= {APB_DATA_W{bus_read_i && energy_low_hit}} & data_t'(stored);
+    bus_late_rdata_o |= {APB_DATA_W{bus_read_i && energy_high_hit}} & data_t'(hold_value);
   end
 
   // ==========================================================================
@@ -378,20 +531,8 @@ module chb_telemetry
   initial begin
     assert (NCL <= (1 << CLUSTER_W) && NCL <= NUM_CLUSTERS)
     else $error("chb_telemetry: more clusters than the record holds");
-    assert (NCL >= 2)
-    else $error("chb_telemetry: the counter ring needs two slots");
     assert (RECORD_W == APB_DATA_W)
     else $error("chb_telemetry: a log entry must fill one register");
-  end
-
-  logic [3:0] outstanding;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + 4'(alog_req_valid_o && alog_req_ready_i) - 4'(response_hit);
-    end
   end
 
   // Antilog handshake
@@ -406,21 +547,26 @@ module chb_telemetry
   assert property (@(posedge clk) disable iff (!rst_n) epoch_last_i |-> !request_active);
 
   a_response_was_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) response_hit |-> outstanding != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) response_hit |-> outstanding);
 
-  logic [CLUSTER_W-1:0] response_cluster;
-
-  assign response_cluster = !sum_valid                    ? ring_position
-                          : ring_position == CLUSTER_LAST ? '0
-                          :                                 ring_position + 1'b1;
-
-  a_response_in_ring_order :
+  a_response_of_last_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    response_hit |-> alog_rsp_i.tag[CLUSTER_W-1:0] == response_cluster);
+    response_hit |-> alog_rsp_i.tag[CLUSTER_W-1:0] == CLUSTER_W'(request_cluster - 1'b1));
+
+  a_response_finds_adder_free :
+  assert property (@(posedge clk) disable iff (!rst_n) response_hit |-> step == STEP_IDLE);
 
   a_updates_done_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_last_i |-> !sum_valid && outstanding == '0 && ring_position == '0);
+    epoch_last_i |-> step == STEP_IDLE && !outstanding && !high_stage);
+
+  // Counter register file
+  a_step_waits_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step == STEP_LOW || step == STEP_HIGH |-> !bus_port);
+
+  a_one_write_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(high_go && high_stage));
 
   // Log pointers and count
   a_count_range :
@@ -430,7 +576,10 @@ module chb_telemetry
   assert property (@(posedge clk) disable iff (!rst_n) log_write && log_full |-> pop);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !log_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  a_no_pop_in_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_stage |-> !pop);
 
   a_count_follows_traffic :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> log_count == $past(
@@ -449,12 +598,10 @@ module chb_telemetry
 
   // Holding register
   a_hold_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_load |=> $stable(hold));
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_fill |=> $stable(hold));
 
-  a_hold_matches_low :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_load |=> hold == $past(
-      bus_energy[ENERGY_W-1:HALF_W]
-  ));
+  a_hold_takes_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_fill |=> hold == $past(stored));
 
   // Drop counter
   a_drops_saturate :

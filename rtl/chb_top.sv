@@ -150,6 +150,7 @@ module chb_top
   logic                [APB_DATA_W/8-1:0] bus_wstrb;
   logic                [  APB_DATA_W-1:0] bus_rdata;
   logic                                   bus_error;
+  logic                [  APB_DATA_W-1:0] apb_prdata;
 
   chb_margin_cfg_t                        margin_cfg;
   chb_thermal_cfg_t                       thermal_cfg;
@@ -176,6 +177,7 @@ module chb_top
   logic                [  TEL_WORD_W-1:0] telemetry_word;
   logic                [  APB_DATA_W-1:0] telemetry_wdata;
   logic                [  APB_DATA_W-1:0] telemetry_rdata;
+  logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
   logic                                   telemetry_error;
   logic                                   log_level;
   logic                                   log_drop;
@@ -191,7 +193,7 @@ module chb_top
     .pstrb_i    (pstrb),
     .pprot_i    (pprot),
     .pready_o   (pready),
-    .prdata_o   (prdata),
+    .prdata_o   (apb_prdata),
     .pslverr_o  (pslverr),
     .bus_setup_o(bus_setup),
     .bus_write_o(bus_write),
@@ -202,6 +204,10 @@ module chb_top
     .bus_rdata_i(bus_rdata),
     .bus_error_i(bus_error)
   );
+
+  // Telemetry gives its counter words in the access phase, after the slave's
+  // read data flop, and drives 0 in every other cycle
+  assign prdata = apb_prdata | telemetry_late_rdata;
 
   chb_regs #(
     .CFG(CFG)
@@ -555,6 +561,7 @@ module chb_top
     .bus_word_i      (telemetry_word),
     .bus_wdata_i     (telemetry_wdata),
     .bus_rdata_o     (telemetry_rdata),
+    .bus_late_rdata_o(telemetry_late_rdata),
     .bus_error_o     (telemetry_error),
     .log_level_o     (log_level),
     .log_drop_o      (log_drop)

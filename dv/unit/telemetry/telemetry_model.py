@@ -54,30 +54,67 @@ class CycleOutputs:
     req_valid: int
     req_tag: int
     rdata: int
+    late_rdata: int
     error: int
     log_level: int
     log_drop: int
 
 
+def is_low_word(word):
+    return word < 16 and word % 2 == 0
+
+
+def is_high_word(word):
+    return word < 16 and word % 2 == 1
+
+
 @dataclass
 class TelemetryModel:
-    energy: list = field(default_factory=lambda: [0] * NUM_CLUSTERS)
+    """Cycle model of the telemetry unit as its section specifies it.
+
+    Counters are kept as half-words, as the register file holds them. The
+    read port serves, in priority order, a low-word read in its setup phase,
+    the holding-register fetch forced by a high-word read, the two steps of
+    an update (low half, then high half with the low-half write), and a
+    holding-register fetch in a free cycle.
+    """
+    halves: list = field(default_factory=lambda: [0] * (2 * NUM_CLUSTERS))
     hold: int = 0
+    hold_pending: bool = False
+    hold_cluster: int = 0
+    hold_fill: bool = False
+    port_value: int = 0
+    step_state: str = "idle"
+    adder: int = 0
+    carry: int = 0
+    cluster: int = 0
+    high_stage: bool = False
+    outstanding: bool = False
     log: list = field(default_factory=list)
     drops: int = 0
     level: int = LEVEL_RESET
     request_active: bool = False
     request_cluster: int = 0
     pop_armed: bool = False
-    landing: list = field(default_factory=list)
+    low_writes: list = field(default_factory=list)
+
+    @property
+    def energy(self):
+        return [(self.halves[2 * c + 1] << 32) | self.halves[2 * c] for c in range(NUM_CLUSTERS)]
+
+    def set_energy(self, cluster, value):
+        self.halves[2 * cluster] = value & WORD_MASK
+        self.halves[2 * cluster + 1] = (value >> 32) & WORD_MASK
+
+    def request_open(self):
+        return self.request_active and not self.outstanding and self.step_state != "low"
 
     # ------------------------------------------------------------------------
     # Values seen during a cycle
     # ------------------------------------------------------------------------
     def read_word(self, word):
         if word < 16:
-            cluster = word // 2
-            return self.hold if word % 2 else self.energy[cluster] & WORD_MASK
+            return 0
         if word == WORD_POP:
             return self.log[0] if self.log else 0
         if word == WORD_COUNT:
@@ -92,10 +129,16 @@ class TelemetryModel:
         dropped = self.dropped(inputs)
         error = (inputs.read and inputs.word not in READABLE) or \
                 (inputs.write and inputs.word not in WRITABLE)
+        late = 0
+        if inputs.read and is_low_word(inputs.word):
+            late = self.port_value
+        elif inputs.read and is_high_word(inputs.word):
+            late = self.port_value if self.hold_fill else self.hold
         return CycleOutputs(
-            req_valid=int(self.request_active),
+            req_valid=int(self.request_open()),
             req_tag=self.request_cluster,
             rdata=self.read_word(inputs.word),
+            late_rdata=late,
             error=int(bool(error)),
             log_level=int(self.level != 0 and len(self.log) >= self.level),
             log_drop=int(inputs.rec_lost + dropped > 0))
@@ -114,25 +157,7 @@ class TelemetryModel:
         popping = self.popping(inputs)
         dropped = self.dropped(inputs)
 
-        # Energy: a response lands on the edge that ends the cycle after it
-        landing = self.landing
-        self.landing = []
-        if inputs.rsp_valid and inputs.rsp_src == SRC_TELEMETRY:
-            self.landing.append((inputs.rsp_tag % NUM_CLUSTERS, inputs.rsp_res & WORD_MASK))
-        hold_next = self.hold
-        if inputs.setup and inputs.word < 16 and inputs.word % 2 == 0:
-            hold_next = self.energy[inputs.word // 2] >> 32
-        for cluster, addend in landing:
-            self.energy[cluster] = (self.energy[cluster] + addend) & ENERGY_MASK
-        self.hold = hold_next
-
-        # Requests
-        if inputs.epoch_last:
-            self.request_active = True
-            self.request_cluster = 0
-        elif self.request_active and inputs.ready:
-            self.request_active = self.request_cluster != NUM_CLUSTERS - 1
-            self.request_cluster = (self.request_cluster + 1) % NUM_CLUSTERS
+        self.step_energy(inputs)
 
         # Log
         armed_next = bool(inputs.setup and inputs.word == WORD_POP and self.log)
@@ -150,3 +175,87 @@ class TelemetryModel:
             self.drops = min(self.drops + lost, DROPS_MAX)
         if inputs.write and inputs.word == WORD_LEVEL:
             self.level = inputs.wdata & LEVEL_MASK
+
+    # ------------------------------------------------------------------------
+    # Counters, adder and holding register at the edge that ends the cycle
+    # ------------------------------------------------------------------------
+    def step_energy(self, inputs):
+        response = bool(inputs.rsp_valid and inputs.rsp_src == SRC_TELEMETRY)
+        low_setup = bool(inputs.setup and is_low_word(inputs.word))
+        hold_forced = bool(inputs.setup and is_high_word(inputs.word) and self.hold_pending)
+        bus_port = low_setup or hold_forced
+        low_wanted = self.step_state == "low" or response
+        high_wanted = self.step_state in ("sum", "high")
+        low_go = low_wanted and not bus_port
+        high_go = high_wanted and not bus_port
+        hold_free = self.hold_pending and not (bus_port or low_wanted or high_wanted)
+        hold_serve = hold_forced or hold_free or \
+            (high_go and self.hold_pending and self.cluster == self.hold_cluster)
+        response_cluster = inputs.rsp_tag % NUM_CLUSTERS
+        stored = self.port_value
+        taken = self.request_open() and inputs.ready
+
+        # Read port
+        if low_setup:
+            address = 2 * (inputs.word // 2)
+        elif hold_forced:
+            address = 2 * self.hold_cluster + 1
+        elif low_go:
+            address = 2 * (response_cluster if response else self.cluster)
+        elif high_go:
+            address = 2 * self.cluster + 1
+        elif hold_free:
+            address = 2 * self.hold_cluster + 1
+        else:
+            address = None
+        read_value = self.halves[address] if address is not None else 0
+
+        # Write port
+        low_sum = stored + self.adder
+        if self.high_stage:
+            self.halves[2 * self.cluster + 1] = (stored + self.carry) & WORD_MASK
+        elif high_go:
+            value = low_sum if self.step_state == "sum" else self.adder
+            self.halves[2 * self.cluster] = value & WORD_MASK
+            self.low_writes.append(self.cluster)
+
+        # Adder and step
+        if response:
+            self.adder = inputs.rsp_res & WORD_MASK
+        elif self.step_state == "sum":
+            self.adder = low_sum & WORD_MASK
+            self.carry = low_sum >> 32
+        if self.step_state == "idle" and response:
+            self.step_state = "sum" if low_go else "low"
+        elif self.step_state == "low" and low_go:
+            self.step_state = "sum"
+        elif self.step_state == "sum":
+            self.step_state = "idle" if high_go else "high"
+        elif self.step_state == "high" and high_go:
+            self.step_state = "idle"
+        if response:
+            self.cluster = response_cluster
+        self.high_stage = high_go
+
+        # Holding register
+        if self.hold_fill:
+            self.hold = stored
+        if low_setup:
+            self.hold_pending = True
+            self.hold_cluster = inputs.word // 2
+        elif hold_serve:
+            self.hold_pending = False
+        self.hold_fill = hold_serve
+        self.port_value = read_value
+
+        # Requests
+        if response:
+            self.outstanding = False
+        if taken:
+            self.outstanding = True
+        if inputs.epoch_last:
+            self.request_active = True
+            self.request_cluster = 0
+        elif taken:
+            self.request_active = self.request_cluster != NUM_CLUSTERS - 1
+            self.request_cluster = (self.request_cluster + 1) % NUM_CLUSTERS

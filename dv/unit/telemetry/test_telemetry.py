@@ -20,11 +20,17 @@ SEED_FIFO = 0x7E1E_0003
 SEED_LOST = 0x7E1E_0004
 SEED_TRAFFIC = 0x7E1E_0005
 SEED_SPLIT = 0x7E1E_0006
+SEED_POP_MEETS = 0x7E1E_0007
+SEED_REFILL = 0x7E1E_0008
+SEED_UPDATE_CYCLES = 0x7E1E_0009
+SEED_LOG_SOAK = 0x7E1E_000A
+SEED_READ_STREAM = 0x7E1E_000B
 
 CLOCK_PERIOD_PS = 3126
 RESET_CYCLES = 3
 CONVERTER_LATENCY = 2
 EPOCH_CYCLES = 48
+REQUEST_PERIOD = 3
 
 LNS_W = 17
 LNS_ZERO = 1 << 16
@@ -41,6 +47,11 @@ def antilog(word):
     if log_value >= 1 << 14:
         log_value -= 1 << 15
     return min(int(round(math.pow(2.0, log_value / 1024.0) * 65536.0)), (1 << 32) - 1)
+
+
+def low_write_cycle(cluster):
+    """Epoch cycle whose edge writes the low half of a counter, with the port and converter free."""
+    return REQUEST_PERIOD * cluster + CONVERTER_LATENCY + 1
 
 
 def record(cluster, timestamp, min_code):
@@ -88,6 +99,7 @@ class Bench:
         self.epochs_running = True
         self.boundary_powers = []
         self.records = lambda bench: (0, 0, 0)
+        self.counter_writes = []
 
     async def start(self):
         dut = self.dut
@@ -172,6 +184,10 @@ class Bench:
             self.check("request tag", tag, expected.req_tag)
             self.check("request value", request & ((1 << LNS_W) - 1), self.powers[tag % 8])
             self.check("request source", request >> 23, tm.SRC_TELEMETRY)
+        self.check("late read data", int(dut.bus_late_rdata_o.value), expected.late_rdata)
+        if int(dut.u_energy_ram.write_en_i.value):
+            self.counter_writes.append((len(self.boundary_powers), self.epoch_cycle,
+                                        int(dut.u_energy_ram.write_addr_i.value)))
         self.check("log level", int(dut.log_level_o.value), expected.log_level)
         self.check("log drop", int(dut.log_drop_o.value), expected.log_drop)
 
@@ -182,6 +198,9 @@ class Bench:
                 self.check(f"read data of word {transfer.word}", transfer.data, expected.rdata)
                 self.active[1] = "access"
             else:
+                # Counter words are given in the access phase
+                if not transfer.write and transfer.word < 16:
+                    transfer.data = int(dut.bus_late_rdata_o.value)
                 transfer.error = int(dut.bus_error_o.value)
                 self.check(f"error of word {transfer.word}", transfer.error, expected.error)
                 self.done.append(transfer)
@@ -254,14 +273,18 @@ class Bench:
         return words
 
 
-def deposit_energy(dut, cluster, value):
-    """Load a counter of the simulation build, which has no such hook in the product.
+def deposit_energy(dut, values):
+    """Load every counter of the simulation build, which has no such hook in the product.
 
-    Call it only while the counter ring is in its reset position, where slot n
-    holds cluster n. Even slots hold the complement of the counter.
+    Both half-words go into the register file model with every bit marked
+    written, and all written flags of the unit are set in one deposit.
     """
-    stored = ~value & tm.ENERGY_MASK if cluster % 2 == 0 else value
-    dut.g_counter[cluster].stored.value = stored
+    ram = dut.u_energy_ram
+    for cluster, value in enumerate(values):
+        for half, word in enumerate((value & tm.WORD_MASK, value >> 32)):
+            ram.storage[2 * cluster + half].value = word
+            ram.written[2 * cluster + half].value = tm.WORD_MASK
+    dut.written.value = (1 << (2 * len(values))) - 1
 
 
 # ============================================================================
@@ -325,9 +348,9 @@ async def test_energy_split_requests(dut):
     bench.busy_cycles = set()
     await bench.start()
     await bench.run(2)
+    deposit_energy(dut, SPLIT_START)
     for cluster, value in enumerate(SPLIT_START):
-        deposit_energy(dut, cluster, value)
-        bench.model.energy[cluster] = value
+        bench.model.set_energy(cluster, value)
 
     powers = [SPLIT_UNIT_WORD, SPLIT_UNIT_WORD] + [bench.rng.randrange(-4096, 16384) & LOG_MASK
                                                    for _ in range(tm.NUM_CLUSTERS - 2)]
@@ -338,9 +361,11 @@ async def test_energy_split_requests(dut):
             await bench.step()
 
         # Ready low in some of cycles 0 to 10, as while the limit stage holds the converter
+        # One busy cycle falls on a request cycle of the undisturbed schedule
         if epoch >= SPLIT_EPOCHS_FREE:
             count = bench.rng.randrange(1, 5)
             bench.busy_cycles = set(bench.rng.sample(range(SPLIT_BUSY_LAST + 1), count))
+            bench.busy_cycles.add(REQUEST_PERIOD * bench.rng.randrange(SPLIT_BUSY_LAST // REQUEST_PERIOD + 1))
             held += 1
         else:
             bench.busy_cycles = set()
@@ -370,9 +395,9 @@ async def test_energy_wrap(dut):
 
     starts = [(1 << 64) - 5, (1 << 64) - (1 << 20), (1 << 32) - 3, 0x1_FFFF_FFF0,
               (1 << 63) - 1, 0, (1 << 64) - 1, 0xFFFF_FFFF]
+    deposit_energy(dut, starts)
     for cluster, value in enumerate(starts):
-        deposit_energy(dut, cluster, value)
-        bench.model.energy[cluster] = value
+        bench.model.set_energy(cluster, value)
 
     # Clusters add 1.0 W (65536) in the first epoch
     bench.next_powers = [0] * tm.NUM_CLUSTERS
@@ -380,10 +405,11 @@ async def test_energy_wrap(dut):
         await bench.step()
     boundary = bench.cycle - 1
 
-    # Setup of a low-word read of cluster 2 in the cycle whose edge carries it
-    # into the high word: accepted in cycle 2 of the epoch, answered in cycle
-    # 4 and written on the edge that ends cycle 5
-    update_cycle = boundary + 1 + 2 + CONVERTER_LATENCY + 1
+    # Setup of a low-word read of cluster 2 in the cycle whose edge would write
+    # its low half and carry into the high half: accepted in cycle 6 of the
+    # epoch, answered in cycle 8 and written on the edge that ends cycle 9.
+    # The read takes the port, so the update waits a cycle.
+    update_cycle = boundary + 1 + low_write_cycle(2)
     low = bench.read(tm.energy_low_word(2), start=update_cycle)
     high = bench.read(tm.energy_high_word(2))
     bench.epochs_running = False
@@ -575,4 +601,298 @@ async def test_random_traffic(dut):
             bench.next_powers = bench.random_powers()
         await bench.step()
     await bench.drain()
+    bench.finish()
+
+
+# ============================================================================
+# Droop log head register and register file
+# ============================================================================
+def scheduled_records(schedule):
+    """Records by absolute cycle, for placing a record against a pop phase."""
+    return lambda bench: schedule.pop(bench.cycle, (0, 0, 0))
+
+
+async def fill_log(bench, schedule, count, tag):
+    """Write count records, one per cycle, and wait until they are counted."""
+    first = bench.cycle
+    entries = [record(index % 8, (tag << 8) + index, index) for index in range(count)]
+    for index, entry in enumerate(entries):
+        schedule[first + index] = (1, entry, 0)
+    await bench.run(count + 1)
+    return entries
+
+
+async def empty_log(bench):
+    while await bench.read_now(tm.WORD_COUNT):
+        await bench.read_now(tm.WORD_POP)
+
+
+@cocotb.test()
+async def test_pop_meets_record(dut):
+    """A pop meets a record write on an empty log, on a log of one entry and on a full log."""
+    bench = Bench(dut, SEED_POP_MEETS)
+    await bench.start()
+    schedule = {}
+    bench.records = scheduled_records(schedule)
+    cases = 0
+    for fill in (0, 1, 2, tm.LOG_DEPTH):
+        for phase in ("setup", "access"):
+            await empty_log(bench)
+            entries = await fill_log(bench, schedule, fill, cases)
+            drops_before = await bench.read_now(tm.WORD_DROPS)
+            start = bench.cycle + 1
+            fresh = record(7, 0x7FFFFF - cases, 0x3F)
+            schedule[start if phase == "setup" else start + 1] = (1, fresh, 0)
+            pop = bench.read(tm.WORD_POP, start=start)
+            await bench.drain()
+
+            # Outcomes of the collision table
+            expected_pop = entries[0] if entries else 0
+            full_in_setup = fill == tm.LOG_DEPTH and phase == "setup"
+            kept = entries[1:] + ([] if full_in_setup else [fresh])
+            if not entries:
+                kept = [fresh]
+            assert pop.data == expected_pop, \
+                f"fill {fill}, record in {phase}: pop 0x{pop.data:08X}, expected 0x{expected_pop:08X}"
+            drops = await bench.read_now(tm.WORD_DROPS)
+            assert drops == drops_before + int(full_in_setup), f"fill {fill}, {phase}: drops {drops}"
+            popped = [await bench.read_now(tm.WORD_POP) for _ in range(len(kept))]
+            assert popped == kept, f"fill {fill}, record in {phase}: log {popped}, expected {kept}"
+            assert await bench.read_now(tm.WORD_COUNT) == 0
+            cases += 1
+    assert cases == 8
+    bench.finish()
+
+
+REFILL_FILLS = (2, 3, 5, tm.LOG_DEPTH)
+REFILL_GAPS = (0, 1, 2, 3)
+REFILL_RECORD_OFFSETS = (None, 0, 1, 2, 3, 4)
+REFILL_SETTLE = 6
+
+
+@cocotb.test()
+async def test_pop_refill_phases(dut):
+    """A second pop in every phase relation with the refill of the head after a first pop.
+
+    The first pop has its setup phase in cycle s and its access phase in s + 1,
+    which issues the refill read. The second pop starts gap cycles after the
+    first ends, so gap 0 puts its setup phase in the refill cycle. A record
+    arrives at s + offset, or not at all.
+    """
+    bench = Bench(dut, SEED_REFILL)
+    await bench.start()
+    schedule = {}
+    bench.records = scheduled_records(schedule)
+    cases = 0
+    for fill in REFILL_FILLS:
+        for gap in REFILL_GAPS:
+            for offset in REFILL_RECORD_OFFSETS:
+                await empty_log(bench)
+                entries = await fill_log(bench, schedule, fill, cases)
+                start = bench.cycle + 1
+                fresh = record(cases % 8, cases, 0x15)
+                if offset is not None:
+                    schedule[start + offset] = (1, fresh, 0)
+                first = bench.read(tm.WORD_POP, start=start)
+                second = bench.read(tm.WORD_POP, start=start + 2 + gap)
+                await bench.drain()
+                await bench.run(REFILL_SETTLE)
+                assert (first.data, second.data) == (entries[0], entries[1]), \
+                    f"fill {fill}, gap {gap}, record at {offset}: pops " \
+                    f"0x{first.data:08X} 0x{second.data:08X}"
+                # A record in the setup phase of the first pop meets a full log
+                dropped = fill == tm.LOG_DEPTH and offset == 0
+                rest = entries[2:] + ([fresh] if offset is not None and not dropped else [])
+                popped = [await bench.read_now(tm.WORD_POP) for _ in range(len(rest))]
+                assert popped == rest, f"fill {fill}, gap {gap}, record at {offset}: rest of log"
+                cases += 1
+    assert cases == len(REFILL_FILLS) * len(REFILL_GAPS) * len(REFILL_RECORD_OFFSETS)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_log_soak(dut):
+    """Long random record and pop traffic near empty and near full, against the model."""
+    bench = Bench(dut, SEED_LOG_SOAK)
+    await bench.start()
+    rng = bench.rng
+    state = {"record_chance": 0.5}
+
+    def records(b):
+        valid = int(rng.random() < state["record_chance"])
+        return valid, rng.getrandbits(32), rng.choice([0] * 20 + [1])
+
+    bench.records = records
+    pops = 0
+    levels = set()
+    for cycle in range(24000):
+        # Phases that hold the log near empty, in the middle and near full
+        if cycle % 2000 == 0:
+            state["record_chance"] = rng.choice([0.1, 0.3, 0.5, 0.7, 0.95])
+        if not bench.queue and bench.active is None and rng.random() < 0.8:
+            choice = rng.random()
+            if choice < 0.75:
+                bench.read(tm.WORD_POP)
+                pops += 1
+            elif choice < 0.85:
+                bench.read(tm.WORD_COUNT)
+            elif choice < 0.95:
+                bench.read(rng.randrange(16))
+            else:
+                bench.write(tm.WORD_DROPS, 0)
+        await bench.step()
+        levels.add(len(bench.model.log))
+    await bench.drain()
+    assert pops > 6000, f"only {pops} pops"
+    assert levels == set(range(tm.LOG_DEPTH + 1)), f"log levels not reached: {set(range(33)) - levels}"
+    bench.finish()
+
+
+# ============================================================================
+# Counter register file
+# ============================================================================
+def counter_value(start, power, epochs):
+    return (start + epochs * antilog(power)) & tm.ENERGY_MASK
+
+
+async def first_boundary(bench, powers):
+    bench.next_powers = list(powers)
+    while bench.next_powers is not None:
+        await bench.step()
+    return bench.cycle
+
+
+@cocotb.test()
+async def test_energy_reads_from_reset(dut):
+    """Low-word reads in the first cycle out of reset and right after the first update give 0 and P."""
+    bench = Bench(dut, SEED_UPDATE_CYCLES)
+    await bench.start()
+
+    # Setup phase in the first cycle out of reset, before any half-word is written
+    low = bench.read(tm.energy_low_word(3), start=0)
+    high = bench.read(tm.energy_high_word(3))
+    await bench.drain()
+    assert low.start == 0 and low.data == 0 and high.data == 0, \
+        f"counter 3 read 0x{high.data:08X}_{low.data:08X} out of reset"
+    for cluster in range(tm.NUM_CLUSTERS):
+        assert await bench.energy(cluster) == 0, f"counter {cluster} not 0 out of reset"
+
+    # First update: every low word read in the first cycle that shows it
+    powers = [(1024 * (cluster - 3)) & LOG_MASK for cluster in range(tm.NUM_CLUSTERS)]
+    epoch_start = await first_boundary(bench, powers)
+    for cluster in range(tm.NUM_CLUSTERS):
+        setup = epoch_start + low_write_cycle(cluster) + 1
+        low = bench.read(tm.energy_low_word(cluster), start=setup)
+        high = bench.read(tm.energy_high_word(cluster), start=setup + 2)
+        while bench.queue or bench.active is not None:
+            await bench.step()
+        assert low.start == setup
+        value = (high.data << 32) | low.data
+        assert value == antilog(powers[cluster]), \
+            f"counter {cluster} read {value} after its first update, expected {antilog(powers[cluster])}"
+        # Each read delays the updates that follow, so the next read goes one cycle later
+        epoch_start += 1
+    bench.finish()
+
+
+UPDATE_START = 0x0000_0007_FFFF_8000
+UPDATE_POWER = 0
+UPDATE_SWEEP = range(-3, 4)
+UPDATE_CLUSTERS = (0, 5, 7)
+
+
+@cocotb.test()
+async def test_energy_read_in_update_cycles(dut):
+    """A low-then-high pair read with its low-word setup in each cycle around an update with a carry.
+
+    The undisturbed update writes the low half on the edge that ends cycle L
+    and the high half on the next edge. A low-word read set up in cycle L or
+    earlier returns the value before the update, because a read in cycle L
+    takes the port and moves the update a cycle later. A read set up in
+    cycle L + 1 or later returns the new value. The high-word read follows
+    back to back, or a few cycles later.
+    """
+    bench = Bench(dut, SEED_UPDATE_CYCLES)
+    await bench.start()
+    await bench.run(2)
+
+    def restart_counters():
+        deposit_energy(dut, [UPDATE_START] * tm.NUM_CLUSTERS)
+        for index in range(tm.NUM_CLUSTERS):
+            bench.model.set_energy(index, UPDATE_START)
+
+    restart_counters()
+    epochs = 0
+    checked = 0
+    for cluster in UPDATE_CLUSTERS:
+        for offset in UPDATE_SWEEP:
+            for high_gap in (0, 4):
+                epoch_start = await first_boundary(bench, [UPDATE_POWER] * tm.NUM_CLUSTERS)
+                epochs += 1
+                update = low_write_cycle(cluster)
+                setup = epoch_start + update + offset
+                low = bench.read(tm.energy_low_word(cluster), start=setup)
+                high = bench.read(tm.energy_high_word(cluster), start=setup + 2 + high_gap)
+                while bench.queue or bench.active is not None:
+                    await bench.step()
+                assert low.start == setup
+                before = UPDATE_START
+                after = counter_value(UPDATE_START, UPDATE_POWER, 1)
+                assert before >> 32 != after >> 32, "the update does not carry"
+                expected = before if offset <= 0 else after
+                value = (high.data << 32) | low.data
+                assert value == expected, \
+                    f"counter {cluster}, low-word setup in cycle {update + offset} of the epoch " \
+                    f"(update in {update}), high {high_gap} later: 0x{value:016X}, " \
+                    f"expected 0x{expected:016X}"
+                checked += 1
+
+                # The read in cycle L moves the low-half write to L + 1 and the high half to L + 2
+                await bench.run(3)
+                writes = [(cycle, address) for epoch, cycle, address in bench.counter_writes
+                          if epoch == epochs and address // 2 == cluster]
+                if offset == 0:
+                    assert writes == [(update + 1, 2 * cluster), (update + 2, 2 * cluster + 1)], \
+                        f"counter {cluster}, read in {update}: writes {writes}"
+                elif offset > 0:
+                    assert writes == [(update, 2 * cluster), (update + 1, 2 * cluster + 1)], \
+                        f"counter {cluster}, read in {update + offset}: writes {writes}"
+                while bench.epoch_cycle < EPOCH_CYCLES - 2:
+                    await bench.step()
+                restart_counters()
+    assert checked == len(UPDATE_CLUSTERS) * len(UPDATE_SWEEP) * 2
+    bench.finish()
+
+
+STREAM_EPOCHS = 6
+STREAM_LATEST = 4 * (tm.NUM_CLUSTERS - 1) + 5
+
+
+@cocotb.test()
+async def test_energy_read_stream(dut):
+    """Back-to-back low-word reads through the updates delay them to at most cycle 4 n + 5."""
+    bench = Bench(dut, SEED_READ_STREAM)
+    await bench.start()
+    for epoch in range(STREAM_EPOCHS):
+        bench.next_powers = bench.random_powers()
+        while bench.next_powers is not None:
+            await bench.step()
+
+        # Low-word reads back to back from cycle 0 to 40, set up on even or odd cycles
+        if epoch % 2:
+            await bench.step()
+        while bench.epoch_cycle < 40:
+            if not bench.queue and bench.active is None:
+                bench.read(tm.energy_low_word(bench.rng.randrange(tm.NUM_CLUSTERS)), start=bench.cycle)
+            await bench.step()
+        await bench.drain()
+        writes = [(cycle, address) for index, cycle, address in bench.counter_writes
+                  if index == len(bench.boundary_powers)]
+        lows = [cycle for cycle, address in writes if address % 2 == 0]
+        assert len(lows) == tm.NUM_CLUSTERS, f"epoch {epoch}: low writes {writes}"
+        for cluster, cycle in enumerate(lows):
+            assert low_write_cycle(cluster) <= cycle <= 4 * cluster + 5, \
+                f"epoch {epoch}: low half of counter {cluster} written in cycle {cycle}"
+        while bench.epoch_cycle < EPOCH_CYCLES - 2:
+            await bench.step()
     bench.finish()

@@ -19,8 +19,11 @@ RESULT_FRACTION   = 16
 LOG_FRACTION      = 10
 SIGNIFICAND_SHIFT = 4
 INCREMENT_MAX     = (1 << 32) - 1
-UPDATE_DONE_CYCLE = 32
+UPDATE_DONE_CYCLE = 48
+UPDATE_PERIOD     = 3
 UPDATE_DELAY      = 4
+UPDATE_LATE_PERIOD = 4
+UPDATE_LATE_DELAY  = 6
 
 CLUSTER_SHIFT   = 29
 TIMESTAMP_SHIFT = 6
@@ -152,13 +155,20 @@ class EnergyModel:
     def candidates(self, cluster, setup_epoch, setup_epoch_cycle):
         """Epochs whose update a read may include, from its setup cycle.
 
-        With the converter free of the limit stage, counter n takes its new
-        value in cycle n + 4. Otherwise only the bound of cycle 32 holds.
+        Undisturbed, counter n takes its new value in cycle 3 n + 4. Counter
+        reads that take the register file port during the updates delay them,
+        to cycle 4 n + 6 at most while the converter is free of the limit
+        stage. Otherwise only the bound of UPDATE_DONE_CYCLE holds.
         """
+        first = UPDATE_PERIOD * cluster + UPDATE_DELAY
         if self.converter_free:
-            through = (setup_epoch if setup_epoch_cycle >= cluster + UPDATE_DELAY else setup_epoch - 1,)
-        elif setup_epoch_cycle >= UPDATE_DONE_CYCLE:
+            last = UPDATE_LATE_PERIOD * cluster + UPDATE_LATE_DELAY
+        else:
+            last = UPDATE_DONE_CYCLE
+        if setup_epoch_cycle >= last:
             through = (setup_epoch,)
+        elif setup_epoch_cycle < first:
+            through = (setup_epoch - 1,)
         else:
             through = (setup_epoch - 1, setup_epoch)
         return tuple(epoch for epoch in through if epoch >= self.anchor_epoch[cluster])

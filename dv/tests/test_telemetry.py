@@ -13,7 +13,7 @@ from model.lns import ZERO_BIT, Lns
 from model.power import NUM_CORES, PowerSettings
 from model.regs import IRQ_ALL, IRQ_LOG_DROP, IRQ_LOG_LEVEL
 from model.telemetry import (LEVEL_RESET, LOG_DEPTH, TIMESTAMP_MASK, UPDATE_DELAY,
-                             UPDATE_DONE_CYCLE, antilog_results, pack_record)
+                             UPDATE_DONE_CYCLE, UPDATE_PERIOD, antilog_results, pack_record)
 from tb import NUM_CLUSTERS, NUM_SENSORS, ChbTest, test
 
 SEED_LOG_TRAFFIC = 0x5EED_C001
@@ -288,7 +288,7 @@ class EnergyCarryAndUpdateCycle(ChbTest):
             old = [cycle for cycle, seen in outcome.items() if seen == "old"]
             new = [cycle for cycle, seen in outcome.items() if seen == "new"]
             if (len(old) + len(new) != SWEEP_CYCLES or not old or not new or max(old) > min(new)
-                    or min(new) != cluster + UPDATE_DELAY):
+                    or min(new) != UPDATE_PERIOD * cluster + UPDATE_DELAY):
                 errors.append(f"cluster {cluster}: reads by setup cycle {outcome}")
             else:
                 self.logger.info(f"cluster {cluster}: counter seen updated from setup cycle {min(new)}")
@@ -346,7 +346,7 @@ class RingReference:
 
     def seen(self, cluster, epoch, setup_cycle):
         """Value a low-word read sees in its setup cycle, the converter free of the limit stage."""
-        through = epoch if setup_cycle >= cluster + UPDATE_DELAY else epoch - 1
+        through = epoch if setup_cycle >= UPDATE_PERIOD * cluster + UPDATE_DELAY else epoch - 1
         return self.counter(cluster, through)
 
 

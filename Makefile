@@ -20,7 +20,7 @@ PKG          := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
+                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
                  top-soak top-review
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
@@ -122,6 +122,22 @@ bench-dvfs:
 bench-telemetry:
 	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
 	  rtl/chb_telemetry.sv --tests dv/unit/telemetry/test_telemetry.py --build $(TEST_DIR)/telemetry
+
+# The X rule needs a four-state simulator. Icarus cannot parse the wrapper's
+# concurrent assertions, so its build takes a copy without them, and the
+# same-word assertion is checked in the Verilator build.
+RAM_ICARUS := $(TEST_DIR)/ram_icarus/chb_ram_1r1w.sv
+
+bench-ram:
+	$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram
+	-$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram_collision.py \
+	  --build $(TEST_DIR)/ram/collision > $(TEST_DIR)/ram/collision.log 2>&1
+	$(PYTHON) dv/unit/ram/expect_stop.py $(TEST_DIR)/ram/collision.log $(TEST_DIR)/ram/collision/results.xml \
+	  chb_ram_1r1w.a_no_read_during_write
+	$(PYTHON) dv/unit/ram/strip_assertions.py rtl/chb_ram_1r1w.sv $(RAM_ICARUS)
+	$(SIM) --simulator icarus --top chb_ram_1r1w --sources $(RAM_ICARUS) --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram/icarus
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \

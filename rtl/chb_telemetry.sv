@@ -303,17 +303,19 @@ module chb_telemetry
     end
   end
 
+  // No access in reset. A reset held from time zero reaches the flops only at
+  // the first clock edge, and that edge must not see their power-up state.
   chb_ram_1r1w #(
     .WIDTH (HALF_W),
     .DEPTH (ENERGY_WORDS),
     .ADDR_W(ENERGY_ADDR_W)
   ) u_energy_ram (
     .clk         (clk),
-    .write_en_i  (counter_write),
+    .write_en_i  (counter_write && rst_n),
     .write_addr_i(counter_write_addr),
     .write_mask_i('1),
     .write_data_i(counter_write_data),
-    .read_en_i   (counter_read),
+    .read_en_i   (counter_read && rst_n),
     .read_addr_i (counter_read_addr),
     .read_data_o (counter_read_data)
   );
@@ -445,11 +447,11 @@ module chb_telemetry
     .DEPTH(LOG_DEPTH)
   ) u_log_ram (
     .clk         (clk),
-    .write_en_i  (to_file),
+    .write_en_i  (to_file && rst_n),
     .write_addr_i(write_ptr),
     .write_mask_i('1),
     .write_data_i(rec_i),
-    .read_en_i   (refill),
+    .read_en_i   (refill && rst_n),
     .read_addr_i (read_ptr),
     .read_data_o (file_entry)
   );

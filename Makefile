@@ -257,6 +257,9 @@ GATE_TEST  ?= dv/tests/test_fast_path.py
 GATE_CASE  ?= EmergencyEveryChannel
 GATE_DIR   := $(BUILD)/gate/$(basename $(notdir $(NETLIST)))
 GATE_PLAN  := dv/tests/cases/gate_settings.txt
+# The netlist instantiates the register file macro, and the platform's model
+# of it ORs written data into the word
+GATE_RAM   := dv/gate/fakeregfile_32x46.v
 
 gate: gate-x gate-test
 
@@ -265,7 +268,8 @@ gate: gate-x gate-test
 gate-x: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(CELLS)
+	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(GATE_RAM) \
+	  $(CELLS)
 	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_reset.log 2>&1; reset=$$?; \
 	  cat $(GATE_DIR)/x_reset.log; \
 	  vvp -n $(GATE_DIR)/x_check.vvp +settings=$(GATE_PLAN) > $(GATE_DIR)/x_programmed.log 2>&1; \
@@ -277,7 +281,7 @@ gate-x: $(NETLIST)
 gate-test: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py --simulator icarus --top $(TOP) \
-	  --sources $(NETLIST) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
+	  --sources $(NETLIST) $(GATE_RAM) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
 	  --build $(GATE_DIR)/test
 
 clean:

@@ -15,45 +15,100 @@ antilog converter, which is the power in watts with 16 fraction bits and, becaus
 1 us, also the energy of the epoch in counter units. The zero word adds 0, and the sign flag of a
 published word is not used, so a negative word, which only a misprogrammed power model can give,
 adds its magnitude. One epoch adds less than 2^32. The counters wrap modulo 2^64 and are cleared
-only by reset. One adder serves all eight counters.
+only by reset.
 
-The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``. Telemetry
-presents the antilog requests of clusters 0 to 7 in cluster order from cycle 0 of the epoch on the
-low-priority port of the antilog arbiter. A request that is not accepted because the limit stage
+The counters are held as 16 half-words of 32 bits in one ``chb_ram_1r1w`` register file, the low
+half of counter ``n`` at word ``2n`` and the high half at word ``2n + 1``. One adder serves all eight
+counters and adds the low half first and the high half one cycle later, with the carry held in
+between, because a 64-bit add does not fit one cycle at the slow corner. Reset flops hold a written
+flag per half-word, and a half-word whose flag is clear reads as 0, both to the adder and to the
+bus. Reset clears the flags, which clears every counter, and the register file itself is never
+reset.
+
+The powers published at the boundary that starts epoch ``k`` are added during epoch ``k``.
+Telemetry presents the antilog requests of clusters 0 to 7 in cluster order on the low-priority
+port of the antilog arbiter, one request at a time. The request of cluster 0 is presented from
+cycle 0 of the epoch, and the request of each following cluster from the cycle after the adder has
+read the low half for the previous response. A request that is not accepted because the limit stage
 holds the converter is presented again in the next cycle. The response of a request accepted in
-cycle ``a`` arrives in cycle ``a + 2``, and counter ``n`` is updated on the edge that ends cycle
-``a + 3``. All 64 bits change on that edge. The adder takes the low 32 bits in the response cycle
-and the carry into the high 32 bits in the cycle after it, because a 64-bit add does not fit one
-cycle at the slow corner. When the limit stage leaves the converter free, counter ``n`` is updated
-on the edge that ends cycle ``n + 3``, so every counter has its new value from cycle 11. This is
-always the case at the top level, because the limit stage presents its antilog requests only from
-about cycle 153 to the end of the epoch and never in cycles 0 to 10. The unit does not rely on it. A
-refused request delays the updates that follow it, and the limit stage uses the converter in at most
-eight cycles of an epoch, so every counter is still updated within the epoch. Until the power model
-first publishes, the published powers are the zero word and add nothing.
+cycle ``a`` arrives in cycle ``a + 2``, and the update of its counter takes three steps, listed in
+the following table with their cycles when nothing delays them.
 
-Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY``. The converter
-returns responses in request order, so the responses of an epoch belong to clusters 0 to 7 in
-turn. Bits 2:0 of the tag carry the cluster and are checked against that order by an assertion.
-The limit controller takes only responses with ``src`` equal to ``ALOG_SRC_LIMIT``, so neither
-unit sees the results of the other.
+=========== ============================================================================
+Cycle       Step
+=========== ============================================================================
+``a + 2``   Response taken into the adder register, low half read from the register file
+``a + 3``   Low sum formed, low half written on the edge that ends the cycle, high half read
+``a + 4``   High half plus the carry written on the edge that ends the cycle
+=========== ============================================================================
+
+The next request is presented from cycle ``a + 3``. When the limit stage leaves the converter free
+and no bus read takes the register file port, the request of cluster ``n`` is accepted in cycle
+``3n``, the low half of counter ``n`` is written on the edge that ends cycle ``3n + 3`` and the
+high half on the edge that ends cycle ``3n + 4``, so a counter read set up in cycle ``3n + 4`` or
+later returns the new value and every counter has it from cycle 25. The limit stage presents its
+antilog requests only from about cycle 153 to the end of the epoch, so this is always the case at
+the top level for counters that are not read during their update. The unit does not rely on it.
+
+The register file has one read port, which serves the bus reads and the two reads of each update in
+the following priority order:
+
+#. the low-word read of a bus transfer in its setup phase,
+#. the holding-register fetch that a high-word read forces in its setup phase (see below),
+#. the low-half read or the high-half read of the update in progress,
+#. a pending holding-register fetch, in any cycle the port is otherwise free.
+
+A step of the update that loses the port waits one cycle. Setup phases never fall in two
+consecutive cycles, so no step waits longer. Each bus read that takes the port while the update
+needs it, and each refused request, delays the rest of the epoch's updates by one cycle. With the
+converter free, counter ``n`` is updated by the edge that ends cycle ``4n + 5`` whatever the bus
+traffic, so a read set up in cycle ``4n + 6`` or later returns the new value, and the last counter
+is updated by cycle 33. The limit stage uses the converter in at most eight cycles of an epoch,
+which moves the bound to cycle 41, well inside the epoch. Until the power model first publishes,
+the published powers are the zero word and add nothing.
+
+Telemetry takes every antilog response whose ``src`` is ``ALOG_SRC_TELEMETRY``. Only one telemetry
+request is outstanding at a time, and bits 2:0 of the tag name the counter the response is added
+to. An assertion checks that it is the cluster last requested. The limit controller takes only
+responses with ``src`` equal to ``ALOG_SRC_LIMIT``, so neither unit sees the results of the other.
 
 Firmware reads a counter as two 32-bit words, the low word first. A read of ``ENERGY_LOn`` returns
-bits 31:0 of counter ``n`` and copies bits 63:32 of the same value into one holding register,
-which is shared by all eight counters. A read of any ``ENERGY_HIn`` returns the holding register.
-Both words of a low-then-high pair therefore come from one value of the counter, even when the
-counter is updated between the two reads. A read of the low word of another counter between the
-two reads replaces the holding register. The holding register resets to 0.
+bits 31:0 of counter ``n`` as they stand in its setup phase, and leaves bits 63:32 of the same value
+to be fetched into one holding register, which is shared by all eight counters. A read of any
+``ENERGY_HIn`` returns the holding register. Both words of a low-then-high pair therefore come from
+one value of the counter, even when the counter is updated between the two reads. A read of the low
+word of another counter between the two reads replaces the holding register. The holding register
+resets to 0.
 
-The holding register is loaded on the edge that ends the setup phase of the low-word read, which is
-the edge on which the APB slave samples the low word. A read of ``ENERGY_HIn`` in the setup phase of
-the next transfer therefore already sees the new high word.
+The low-word read issues its register file read in the setup phase and returns the word in the
+access phase. The high half is fetched by the first of the following: the update's own read of that
+high half, a later cycle in which the port is free, or the setup phase of the next high-word read,
+which then returns the fetched word directly. The update writes the low half of a counter in the
+cycle of its high-half read, so a fetch that is still pending when the update reaches the counter
+is served by that read and returns the high half before the update, which matches the low word. The
+pair is one value in every case.
+
+The outcome of a low-word read of a counter that is being updated is given in the following table,
+where the update writes the low half on the edge that ends cycle ``L`` and the high half on the
+edge that ends cycle ``L + 1``.
+
+=========================== ==================================================================
+Setup phase of the low read Words returned by the pair
+=========================== ==================================================================
+Cycle ``L - 1`` or earlier  Both words before the update
+Cycle ``L``                 Does not occur. The read takes the port, and the update writes the
+                            low half one cycle later, so the read returns the value before it.
+Cycle ``L + 1``             The new low word, and the new high word, which the holding register
+                            fetches in cycle ``L + 2`` or later
+Cycle ``L + 2`` or later    Both words after the update
+=========================== ==================================================================
 
 Droop log
 ~~~~~~~~~
 
-The droop log is a FIFO of 32 entries of 32 bits, held in a ``chb_ram_1r1w`` wrapper. An entry
-has the layout of a droop record of the margin aggregator, listed in the following table.
+The droop log is a FIFO of 32 entries of 32 bits. The oldest entry is held in a head register and
+up to 31 younger entries in a ``chb_ram_1r1w`` register file of 32 words, addressed by a read and a
+write pointer. An entry has the layout of a droop record of the margin aggregator, listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -87,9 +142,20 @@ removes nothing, even if a record is written in the setup phase. ``DROOP_LOG_COU
 number of entries held, 0 to 32, because every 32-bit pattern is a valid entry. A removal and a
 write in the same cycle both take effect, also when the log is full, so the count is unchanged.
 
-Whether a pop removes an entry is decided in the last cycle before the access edge, which is the
-cycle whose read data the transfer returns. The log removes the head entry on the access edge only
-if it held an entry in that cycle. A write of ``DROOP_LOG_POP`` is refused and removes nothing.
+Whether a pop removes an entry is decided from the count in the last cycle before the access edge,
+which is the cycle whose read data the transfer returns. The log removes the head entry on the
+access edge only if it held an entry in that cycle. A write of ``DROOP_LOG_POP`` is refused and
+removes nothing.
+
+A record is written straight into the head register when the head will be empty at the next edge
+and the register file holds no entry, which includes the access phase of a pop of the last entry.
+Every other record is written to the register file at the write pointer. A pop that leaves entries
+in the register file issues the read of the oldest one in its access phase, and the head register
+takes the read data on the next edge. In the cycle between, the head is the read data itself, so a
+pop set up in that cycle returns it without wait states. Two pops cannot be closer, because a pop
+takes a setup and an access phase. The register file is therefore read only at a word that the
+count says holds an entry, and never at the word written in the same cycle, also when a pop meets a
+record on an empty log, on a log of one entry or on a full log.
 
 Lost records
 ~~~~~~~~~~~~
@@ -195,7 +261,12 @@ in the following table.
    * - ``bus_rdata_o``
      - 32
      - out
-     - Read data of the addressed word, 0 for an undefined word
+     - Read data of the addressed word in the setup phase, 0 for a counter word and an undefined
+       word
+   * - ``bus_late_rdata_o``
+     - 32
+     - out
+     - Read data of a counter word in the access phase of its read, 0 in every other cycle
    * - ``bus_error_o``
      - 1
      - out
@@ -206,7 +277,12 @@ in the following table.
      - Interrupt sources ``LOG_LEVEL`` and ``LOG_DROP``
 
 ``bus_setup_i`` comes from ``chb_apb_slave`` (``bus_setup_o``), which raises it in the setup phase
-of a read. It lets the holding register and the pop decision use the same cycle as the read data.
+of a read. It lets a counter read issue its register file read, and the holding register and the
+pop decision use the same cycle as the read data. The counter words come from the register file one
+cycle after the read, so telemetry gives them on ``bus_late_rdata_o`` in the access phase, and the
+top level ORs that port into ``prdata`` behind the read data flop of ``chb_apb_slave``. Every other
+word is given on ``bus_rdata_o`` in the setup phase and passes through that flop as before, so all
+telemetry reads complete without wait states.
 
 Registers
 ~~~~~~~~~
@@ -226,7 +302,9 @@ Offset      Name                         Access Reset       Description
 0xC4C       ``DROOP_LOG_LEVEL``          RW     0x00000010  Log level interrupt threshold, bits 5:0
 =========== ============================ ====== =========== ========================================
 
-A read of a telemetry register returns its contents in the setup phase, as for every register.
+A read of a telemetry register returns its contents in the setup phase, as for every register. For
+the counter words this is the value read from the register file in the setup phase, which reaches
+``prdata`` by the late path described under ports.
 A write of a read-only telemetry register returns PSLVERR and has no effect, also no removal from
 the log. A write with ``pstrb`` other than 1111 returns PSLVERR as everywhere in the register space.
 
@@ -246,10 +324,15 @@ Setup phase of a pop and record, log full       The record is dropped and counte
 Pop of a log empty in its setup phase and       The pop returns 0 and removes nothing. The record is
 record in either phase                          written.
 Record to a full log without a pop              The record is dropped and counted
-Setup phase of a low-word read and counter      The read returns the low word before the update and the
-update                                          holding register takes the high word before the update
-Access phase of a low-word read and counter     As above, because the read returns the setup-phase value
-update
+Setup phase of a low-word read and the          The read takes the register file port. The low-half write
+low-half write of an update                     waits one cycle, and the pair returns the value before
+                                                the update.
+Setup phase of a low-word read and the          The read returns the new low word, and the holding
+high-half write of the same counter             register takes the new high word.
+Access phase of a low-word read and an update   No collision, the read uses the port in its setup phase
+                                                only
+Setup phase of a high-word read with a fetch    The fetch takes the port, the update step waits one
+pending and an update step                      cycle, and the read returns the fetched word
 Clear of ``DROOP_LOG_DROPS`` and lost records   The counter takes the number lost in that cycle
 W1C of ``LOG_LEVEL`` or ``LOG_DROP`` status     The status bit stays set
 and its source
@@ -259,43 +342,22 @@ Write of ``DROOP_LOG_LEVEL`` and a record       The new level applies from the n
 Reset
 ~~~~~
 
-Reset clears every energy counter, the counter ring position, the antilog request and adder stages,
-the holding register, the log pointers and count and the drop counter, and loads ``DROOP_LOG_LEVEL``
-with 16. The contents of the log storage are not reset and are never visible, because an empty log
-returns 0. A transfer whose access phase falls in the first cycle out of reset spans reset and has
-no effect, and no record is taken before the first cycle out of reset.
+Reset clears the written flags of the counters, the antilog request, adder and update stages, the
+holding register and its fetch, the head flag, log pointers and pop decision, and the drop counter,
+and loads ``DROOP_LOG_LEVEL`` with 16. Neither register file is reset, and neither is accessed while
+reset is asserted. A counter half-word whose written flag is clear reads as 0, also to the adder, so
+a low-word read in the first cycle out of reset returns 0 and the first update adds its power to 0.
+A log word is read only while the count says it holds an entry, and an empty log returns 0. The head
+register is not reset either and is read only while it holds an entry. A transfer whose access
+phase falls in the first cycle out of reset spans reset and has no effect, and no record is taken
+before the first cycle out of reset.
 
 Flops
 ~~~~~
 
-The droop log is held in ``chb_ram_1r1w``, a flop array at this size (1,024 bits). Each of its 32
-rows loads through its own ``chb_clock_gate``, so a row costs no enable mux, and the read port is
-an AND-OR of the rows on the decoded head pointer.
-
-The energy counters form a ring of eight 64-bit slots. Every update writes the new value into slot 7
-and moves every other slot down by one, and after the eight updates of an epoch every counter is
-back in the slot of its cluster. The ring position is the cluster held in slot 0. The responses
-return in request order, so the responding cluster is the ring position, plus one when a write ends
-the response cycle, and no count of outstanding requests is held. The whole ring loads through one
-clock gate, as do the holding register and the drop counter, which makes 35 clock gates in all.
-
-The adder reads the counter of the responding cluster from slot 0 or slot 1, and needs no other
-select. The low-word add in the response cycle reads slot 1 when the adder stage is valid, which
-is when a write of the previous response ends the response cycle, because that write moves the
-responding counter from slot 1 to slot 0. It reads slot 0 in every other response cycle. The
-high-word add in the cycle after the response always reads slot 0. The bus reads the ring through
-one AND-OR select on the slot of the addressed cluster, which is the cluster minus the ring
-position, modulo 8.
-
-The library flops with a reset have an inverted output only. The holding register, the drop
-counter and the even slots of the ring therefore hold the complement of their value, and the odd
-slots hold the true value, so every slot loads from the output pin of the slot above it without an
-inverter. The output pin of an even slot, of the holding register and of the drop counter gives the
-true value, and the output pin of an odd slot gives the complement. The low-word adder inverts
-slot 1 and takes slot 0 as it is, and the high-word add takes slot 0 as it is. The bus read inverts
-the selected slot when it is odd, that is when the cluster minus the ring position is odd, and
-takes an even slot as it is. The unit holds 1,644 flops (``make synth-units``), which are listed in
-the following table.
+The unit holds 165 flops beside its two register files (16 x 32 for the counters and 32 x 32 for
+the log), and four clock gates, for the adder register, the holding register, the head register and
+the drop counter. The flops are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -304,27 +366,42 @@ the following table.
    * - State
      - Bits
      - Why
-   * - Energy counters (8 x 64)
-     - 512
-     - 64-bit energy per cluster, reset to 0
-   * - Holding register
-     - 32
-     - High word of the last low-word read
-   * - Adder stage (valid, low sum, carry)
-     - 34
-     - Splits the 64-bit add over two cycles
-   * - Ring position
-     - 3
-     - Cluster held in slot 0 of the counter ring
    * - Request valid and cluster
      - 4
      - Steps the antilog requests through the clusters
-   * - Log storage (32 x 32)
-     - 1,024
-     - Log entries, not reset
-   * - Log head and tail pointers (2 x 6)
-     - 12
-     - The extra bit tells a full log from an empty one, and the count is their difference
+   * - Request outstanding
+     - 1
+     - Holds the next request until the response is in
+   * - Update step, cluster and high-half stage
+     - 6
+     - Schedules the reads and writes of one update
+   * - Adder register and carry
+     - 33
+     - Response, then the low sum until it is written, and the carry into the high half
+   * - Counter written flags (16 x 1)
+     - 16
+     - A half-word never written since reset reads as 0
+   * - Read written flag
+     - 1
+     - Written flag of the half-word read in the previous cycle
+   * - Holding register
+     - 32
+     - High word of the last low-word read
+   * - Fetch pending, its cluster and fetch stage
+     - 5
+     - High half still to be fetched into the holding register
+   * - Head register
+     - 32
+     - Oldest log entry, not reset
+   * - Head flag
+     - 1
+     - The log holds an entry, which is in the head register
+   * - Log read and write pointers (2 x 5)
+     - 10
+     - Entries in the register file, their difference
+   * - Refill stage
+     - 1
+     - The head takes the register file read data in this cycle
    * - Pop decision
      - 1
      - Log not empty in the cycle whose read data a pop returns
@@ -335,14 +412,18 @@ the following table.
      - 6
      - Log level threshold
    * - Total
-     - 1,644
+     - 165
      -
+
+The library flops with a reset have an inverted output only, so the holding register and the drop
+counter hold the complement of their value. The count is the head flag plus the difference of the
+log pointers.
 
 Test cases
 ~~~~~~~~~~
 
-The testbench must cover the cases of the ring select listed in the following table, with every
-counter compared against the reference model.
+The testbenches must cover the cases of the register files listed in the following table, with
+every read compared against the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -350,18 +431,30 @@ counter compared against the reference model.
 
    * - Case
      - Expected
-   * - Clusters with different powers (for example energies 1,000 and 10 and powers of 1 counter
-       unit on clusters 0 and 1), back-to-back responses with the converter free of limit requests
-     - Every counter equals the model in every epoch (11 for cluster 1 in the example, not 1,001)
-   * - As above on the unit testbench, with ``alog_req_ready_i`` low in some of cycles 0 to 10 so
-       that the telemetry requests are split. The limit stage never holds the converter in these
-       cycles, so the case cannot be made at the top level.
+   * - A pop meeting a record write in its setup or access phase, on an empty log, a log of one
+       and two entries and a full log
+     - The outcomes of the collision table, the log drained in order, and no read of a word being
+       written
+   * - A second pop with its setup phase in the refill cycle and in each of the three cycles after
+       it, on logs of 2, 3, 5 and 32 entries, with a record at each cycle from the first setup
+       phase on or none
+     - Both pops return the two oldest entries, and the log drains in order
+   * - Long random record and pop traffic through every count from 0 to 32
+     - Every read equals the model
+   * - Low-word read in the first cycle out of reset, and in the first cycle after each counter's
+       first update
+     - 0, then the antilog of the power
+   * - Low-then-high pair with the low-word setup phase in each cycle from ``L - 3`` to ``L + 3``
+       around an update with a carry, the high word back to back or later
+     - The value before the update up to cycle ``L``, after it from ``L + 1``, and the writes of
+       the table above
+   * - Low-word reads back to back through the updates of an epoch
+     - Every low half written by cycle ``4n + 5``
+   * - Clusters with different powers, back-to-back requests, and pairs read in cycles 1 to 10
      - Every counter equals the model in every epoch
-   * - Reads of every ``ENERGY_LOn`` and ``ENERGY_HIn`` in cycles 3 to 10, while the ring position
-       is not 0
-     - Each read returns the counter of cluster n before or after its update, as given under
-       collisions, for odd and even slots alike
 
-The three cases are ``test_telemetry.EnergyRingDifferentPowers`` and
-``test_telemetry.EnergyRingReadSweep`` of ``make top-telemetry`` and
-``test_telemetry.test_energy_split_requests`` of ``make bench-telemetry``.
+The cases are ``test_pop_meets_record``, ``test_pop_refill_phases``, ``test_log_soak``,
+``test_energy_reads_from_reset``, ``test_energy_read_in_update_cycles`` and
+``test_energy_read_stream`` of ``make bench-telemetry``, and
+``test_telemetry.EnergyRingDifferentPowers`` and ``test_telemetry.EnergyRingReadSweep`` of ``make
+top-telemetry``. The register file wrapper model has its own bench, ``make bench-ram``.

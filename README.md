@@ -226,11 +226,8 @@ Each line below is a missed target or a known weakness.
 - Coverage excludes 21 lines of constant functions that run only at elaboration
   (`dv/coverage_waivers.txt`). Verilator 5.052 never counts a case item that returns from a
   function. No RTL uses that form now, and a new one would show as unhit lines although it runs.
-- The activity accumulator keeps its partial sums in a ring that shifts every cycle, and the energy
-  counters move one ring place on each of the eight updates of an epoch. Both save select logic but
-  toggle many flops (768 every cycle, 512 per update) in the always-on island.
-- The energy counter ring takes antilog responses in request order. The converter answers in order
-  by design, and only a simulation assertion checks it.
+- The activity accumulator keeps its partial sums in a ring that shifts every cycle. It saves
+  select logic but toggles many flops (768 every cycle) in the always-on island.
 - The limit stage ends a run only when a step or antilog response is missing at the boundary. A
   lost response to an earlier item of the run would go unseen, and the run would post on time with
   a stale working word. The LNS unit has no drop path, so either needs a fault of that unit.

@@ -20,7 +20,7 @@ PKG          := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
+                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
                  top-soak top-review top-storage
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
@@ -126,6 +126,22 @@ bench-dvfs:
 bench-telemetry:
 	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
 	  rtl/chb_telemetry.sv --tests dv/unit/telemetry/test_telemetry.py --build $(TEST_DIR)/telemetry
+
+# The X rule needs a four-state simulator. Icarus cannot parse the wrapper's
+# concurrent assertions, so its build takes a copy without them, and the
+# same-word assertion is checked in the Verilator build.
+RAM_ICARUS := $(TEST_DIR)/ram_icarus/chb_ram_1r1w.sv
+
+bench-ram:
+	$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram
+	-$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram_collision.py \
+	  --build $(TEST_DIR)/ram/collision > $(TEST_DIR)/ram/collision.log 2>&1
+	$(PYTHON) dv/unit/ram/expect_stop.py $(TEST_DIR)/ram/collision.log $(TEST_DIR)/ram/collision/results.xml \
+	  chb_ram_1r1w.a_no_read_during_write
+	$(PYTHON) dv/unit/ram/strip_assertions.py rtl/chb_ram_1r1w.sv $(RAM_ICARUS)
+	$(SIM) --simulator icarus --top chb_ram_1r1w --sources $(RAM_ICARUS) --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram/icarus
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
@@ -245,6 +261,9 @@ GATE_TEST  ?= dv/tests/test_fast_path.py
 GATE_CASE  ?= EmergencyEveryChannel
 GATE_DIR   := $(BUILD)/gate/$(basename $(notdir $(NETLIST)))
 GATE_PLAN  := dv/tests/cases/gate_settings.txt
+# The netlist instantiates the register file macro, and the platform's model
+# of it ORs written data into the word
+GATE_RAM   := dv/gate/fakeregfile_32x46.v
 
 gate: gate-x gate-test
 
@@ -253,7 +272,8 @@ gate: gate-x gate-test
 gate-x: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(CELLS)
+	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(GATE_RAM) \
+	  $(CELLS)
 	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_reset.log 2>&1; reset=$$?; \
 	  cat $(GATE_DIR)/x_reset.log; \
 	  vvp -n $(GATE_DIR)/x_check.vvp +settings=$(GATE_PLAN) > $(GATE_DIR)/x_programmed.log 2>&1; \
@@ -265,7 +285,7 @@ gate-x: $(NETLIST)
 gate-test: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py --simulator icarus --top $(TOP) \
-	  --sources $(NETLIST) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
+	  --sources $(NETLIST) $(GATE_RAM) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
 	  --build $(GATE_DIR)/test
 
 clean:

@@ -130,7 +130,6 @@ bench-telemetry:
 # The X rule needs a four-state simulator. Icarus cannot parse the wrapper's
 # concurrent assertions, so its build takes a copy without them, and the
 # same-word assertion is checked in the Verilator build.
-RAM_ICARUS := $(TEST_DIR)/ram_icarus/chb_ram_1r1w.sv
 
 bench-ram:
 	$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
@@ -139,8 +138,7 @@ bench-ram:
 	  --build $(TEST_DIR)/ram/collision > $(TEST_DIR)/ram/collision.log 2>&1
 	$(PYTHON) dv/unit/ram/expect_stop.py $(TEST_DIR)/ram/collision.log $(TEST_DIR)/ram/collision/results.xml \
 	  chb_ram_1r1w.a_no_read_during_write
-	$(PYTHON) dv/unit/ram/strip_assertions.py rtl/chb_ram_1r1w.sv $(RAM_ICARUS)
-	$(SIM) --simulator icarus --top chb_ram_1r1w --sources $(RAM_ICARUS) --tests dv/unit/ram/test_ram.py \
+	$(SIM) --simulator icarus --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
 	  --build $(TEST_DIR)/ram/icarus
 
 bench-regs:

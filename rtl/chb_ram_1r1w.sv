@@ -111,6 +111,9 @@ module chb_ram_1r1w #(
 `endif
   end
 
+  // Icarus, which runs the wrapper bench with four-state values, has no
+  // concurrent assertions
+`ifndef __ICARUS__
   a_write_in_range :
   assert property (@(posedge clk) write_en_i |-> 32'(write_addr_i) < DEPTH);
 
@@ -120,6 +123,7 @@ module chb_ram_1r1w #(
   // The macro gives no defined data for a word read while it is written
   a_no_read_during_write :
   assert property (@(posedge clk) !(write_en_i && read_en_i && write_addr_i == read_addr_i));
+`endif
 `endif
 
 endmodule

@@ -43,7 +43,7 @@ BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_apb_slave.sv rtl/chb_regs_decode.sv \
             rtl/chb_regs_settings.sv rtl/chb_regs_events.sv rtl/chb_regs.sv
 
-LIMIT_RTL := rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
+LIMIT_RTL := rtl/chb_ram_1r1w.sv rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
 
 ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
              rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv

@@ -38,12 +38,17 @@ module chb_limit_ctrl
   input  logic          alog_rsp_valid_i,
   input  chb_alog_rsp_t alog_rsp_i,
 
+  output logic          set_read_o,
+  output chb_set_addr_t set_addr_o,
+  input  chb_set_data_t set_data_i,
+
   output logic                                                  target_valid_o,
   output logic              [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_o,
   output chb_limit_status_t                                     status_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned BANK_ADDR_W = 5;
 
   typedef logic signed [LNS_LOG_W-1:0] log_t;
 
@@ -106,32 +111,37 @@ module chb_limit_ctrl
   // ==========================================================================
   // Item list and operand store
   // ==========================================================================
-  logic           [    1:0][LNS_W+LNS_EXT_W-1:0] average;
-  logic           [    1:0][      LNS_EXT_W-1:0] decay_ext;
-  chb_lns_t       [NCL-1:0]                      temp;
-  chb_lns_t                                      budget;
-  logic                                          error_long;
-  logic           [    1:0][          LNS_W-1:0] headroom;
-  logic           [NCL-1:0]                      clamped;
-  logic           [NCL-1:0]                      current_limited;
+  logic           [            1:0][LNS_W+LNS_EXT_W-1:0] average;
+  logic           [            1:0][      LNS_EXT_W-1:0] decay_ext;
+  chb_lns_t                                              budget;
+  logic           [            1:0][          LNS_W-1:0] headroom;
+  logic           [        NCL-1:0]                      clamped;
+  logic           [        NCL-1:0]                      current_limited;
+  logic                                                  bank_x_read;
+  logic           [BANK_ADDR_W-1:0]                      bank_x_addr;
+  chb_lns_t                                              bank_x_data;
+  logic                                                  bank_y_read;
+  logic           [BANK_ADDR_W-1:0]                      bank_y_addr;
+  chb_lns_t                                              bank_y_data;
+  logic                                                  grant_open;
   // The result flag and destination are used by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          result_hit;
-  chb_limit_dst_e                                result_dest;
+  logic                                                  result_hit;
+  chb_limit_dst_e                                        result_dest;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          step_valid;
-  chb_lns_t                                      step;
-  logic                                          budget_empty;
-  logic                                          manual_q;
-  logic                                          at_upper;
-  logic                                          at_lower;
+  logic                                                  step_valid;
+  chb_lns_t                                              step;
+  logic                                                  budget_empty;
+  logic                                                  manual_q;
+  logic                                                  at_upper;
+  logic                                                  at_lower;
 
   chb_limit_seq #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .BANK_ADDR_W(BANK_ADDR_W)
   ) u_seq (
     .clk            (clk),
     .rst_n          (rst_n),
-    .cfg_i          (cfg_i),
     .run_start_i    (run_start),
     .post_i         (post),
     .abort_i        (abort),
@@ -140,19 +150,28 @@ module chb_limit_ctrl
     .power_read_i   (power_read),
     .power_request_o(power_request),
     .index_o        (index),
+    .set_read_o     (set_read_o),
+    .set_addr_o     (set_addr_o),
+    .set_data_i     (set_data_i),
+    .bank_x_read_o  (bank_x_read),
+    .bank_x_addr_o  (bank_x_addr),
+    .bank_x_data_i  (bank_x_data),
+    .bank_y_read_o  (bank_y_read),
+    .bank_y_addr_o  (bank_y_addr),
+    .bank_y_data_i  (bank_y_data),
+    .grant_open_o   (grant_open),
     .average_i      (average),
     .decay_ext_i    (decay_ext),
-    .temp_i         (temp),
     .budget_i       (budget),
     .clamped_i      (clamped),
-    .error_long_i   (error_long),
     .lns_req_valid_o(lns_req_valid_o),
     .lns_req_ready_i(lns_req_ready_i),
     .lns_req_o      (lns_req_o)
   );
 
   chb_limit_store #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .BANK_ADDR_W(BANK_ADDR_W)
   ) u_store (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -168,11 +187,16 @@ module chb_limit_ctrl
     .manual_i         (manual_q),
     .at_upper_i       (at_upper),
     .at_lower_i       (at_lower),
+    .bank_x_read_i    (bank_x_read),
+    .bank_x_addr_i    (bank_x_addr),
+    .bank_x_data_o    (bank_x_data),
+    .bank_y_read_i    (bank_y_read),
+    .bank_y_addr_i    (bank_y_addr),
+    .bank_y_data_o    (bank_y_data),
+    .grant_open_i     (grant_open),
     .average_o        (average),
     .decay_ext_o      (decay_ext),
-    .temp_o           (temp),
     .budget_o         (budget),
-    .error_long_o     (error_long),
     .headroom_o       (headroom),
     .clamped_o        (clamped),
     .current_limited_o(current_limited),

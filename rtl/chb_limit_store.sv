@@ -5,7 +5,8 @@
 module chb_limit_store
   import chb_pkg::*;
 #(
-  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+  parameter chb_cfg_t    CFG         = CHB_CFG_DEFAULT,
+  parameter int unsigned BANK_ADDR_W = 5
 ) (
   input logic                 clk,
   // rst_n also opens the clock gates and is sampled by assertions
@@ -30,11 +31,17 @@ module chb_limit_store
   input logic at_upper_i,
   input logic at_lower_i,
 
+  input  logic                       bank_x_read_i,
+  input  logic     [BANK_ADDR_W-1:0] bank_x_addr_i,
+  output chb_lns_t                   bank_x_data_o,
+  input  logic                       bank_y_read_i,
+  input  logic     [BANK_ADDR_W-1:0] bank_y_addr_i,
+  output chb_lns_t                   bank_y_data_o,
+  input  logic                       grant_open_i,
+
   output logic     [                 1:0][LNS_W+LNS_EXT_W-1:0] average_o,
   output logic     [                 1:0][      LNS_EXT_W-1:0] decay_ext_o,
-  output chb_lns_t [CFG.num_clusters-1:0]                      temp_o,
   output chb_lns_t                                             budget_o,
-  output logic                                                 error_long_o,
   output logic     [                 1:0][          LNS_W-1:0] headroom_o,
   output logic     [CFG.num_clusters-1:0]                      clamped_o,
   output logic     [CFG.num_clusters-1:0]                      current_limited_o,
@@ -45,6 +52,12 @@ module chb_limit_store
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned BANK_DEPTH = 32;
+
+  // Bank map, shared with chb_limit_seq
+  localparam logic [BANK_ADDR_W-1:0] WINDOW_BASE = BANK_ADDR_W'(8);
+  localparam logic [BANK_ADDR_W-1:0] TEMP_BASE = BANK_ADDR_W'(16);
+  localparam logic [BANK_ADDR_W-1:0] CAP_BASE = BANK_ADDR_W'(24);
 
   // ==========================================================================
   // Functions
@@ -61,13 +74,11 @@ module chb_limit_store
   // ==========================================================================
   // Result decode
   // ==========================================================================
-  chb_limit_dst_e           result_dest;
-  logic           [    2:0] result_index;
-  chb_lns_t                 result;
-  chb_lns_t       [NCL-1:0] cap;
-  chb_lns_t       [NCL-1:0] temp;
-  chb_lns_t                 result_cap;
-  logic                     capped;
+  chb_limit_dst_e       result_dest;
+  logic           [2:0] result_index;
+  chb_lns_t             result;
+  chb_lns_t             result_cap;
+  logic                 capped;
 
   // Responses of an aborted run drain in the skipped epoch and are dropped
   assign result_hit_o   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_LIMIT) && active_i;
@@ -77,28 +88,17 @@ module chb_limit_store
   assign result_dest_o  = result_dest;
   assign result_index_o = result_index;
 
-  always_comb begin
-    result_cap = '0;
-    for (int k = 0; k < NCL; k++) begin
-      if (result_index == 3'(k)) begin
-        result_cap = cap[k];
-      end
-    end
-  end
-
-  assign capped = (result_dest == LIMIT_DST_GRANT) && greater(result, result_cap);
-
   function automatic logic hit(input chb_limit_dst_e dest);
     return result_hit_o && (result_dest == dest);
   endfunction
 
-  // A zero error binds first, then the smaller log, and the short window on a tie
-  assign error_long_o = !temp[4].zero && (temp[5].zero || (temp[5].log_mag < temp[4].log_mag));
+  // The cap of the cluster is read in the cycle before its budget arrives
+  assign result_cap = bank_y_data_o;
+  assign capped     = hit(LIMIT_DST_GRANT) && greater(result, result_cap);
 
   // ==========================================================================
   // Flags
   // ==========================================================================
-  // The errors are still in the bank when the budget returns, so the die state is taken then
   logic           loaded;
   logic           over_limit;
   logic [NCL-1:0] clamped;
@@ -119,9 +119,9 @@ module chb_limit_store
         loaded <= 1'b1;
       end
 
+      // The budget register still holds the binding error when the budget returns
       if (hit(LIMIT_DST_BUDGET)) begin
-        over_limit <= error_long_o ? below_one(temp[5].zero, temp[5].log_mag) :
-            below_one(temp[4].zero, temp[4].log_mag);
+        over_limit <= below_one(budget_o.zero, budget_o.log_mag);
       end
 
       if (hit(LIMIT_DST_CAP)) begin
@@ -132,7 +132,7 @@ module chb_limit_store
         clamped[result_index] <= manual_i || current_limited[result_index]
                                  || (at_upper_i && !over_limit)
                                  || (at_lower_i && greater(power_read_i, result));
-      end else if (hit(LIMIT_DST_GRANT) && capped) begin
+      end else if (capped) begin
         clamped[result_index] <= 1'b1;
       end
 
@@ -148,6 +148,10 @@ module chb_limit_store
   // ==========================================================================
   // Window registers
   // ==========================================================================
+  logic headroom_hit;
+
+  assign headroom_hit = hit(LIMIT_DST_HEADROOM) && result_index[1];
+
   for (genvar w = 0; w < 2; w++) begin : g_window
     logic                           average_clk;
     logic                           headroom_clk;
@@ -163,7 +167,7 @@ module chb_limit_store
 
     chb_clock_gate u_gate_headroom (
       .clk      (clk),
-      .en_i     ((hit(LIMIT_DST_HEADROOM) && result_index[0] == 1'(w)) || !rst_n),
+      .en_i     ((headroom_hit && result_index[0] == 1'(w)) || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (headroom_clk)
     );
@@ -200,11 +204,20 @@ module chb_limit_store
   // ==========================================================================
   // Budget register
   // ==========================================================================
+  // Holds the binding error, the short one first and the long one when it binds,
+  // until the die budget replaces it. A zero error binds first, then the smaller
+  // log, and the short window on a tie.
+  logic error_hit;
+  logic error_binds;
   logic budget_clk;
+
+  assign error_hit = hit(LIMIT_DST_HEADROOM) && !result_index[1];
+  assign error_binds = !result_index[0]
+                       || (!budget_o.zero && (result.zero || result.log_mag < budget_o.log_mag));
 
   chb_clock_gate u_gate_budget (
     .clk      (clk),
-    .en_i     (hit(LIMIT_DST_BUDGET) || !rst_n),
+    .en_i     (hit(LIMIT_DST_BUDGET) || (error_hit && error_binds) || !rst_n),
     .test_en_i(1'b0),
     .clk_o    (budget_clk)
   );
@@ -216,60 +229,109 @@ module chb_limit_store
   // ==========================================================================
   // Cluster banks
   // ==========================================================================
-  // Unclamped clusters give nothing to the pool, and the cap replaces a larger budget
-  chb_lns_t temp_data;
-  logic     temp_write;
+  // Every word is written by a result of the same run before an item reads it,
+  // and no item reads a word in the cycle its result arrives.
+  logic                       write_x;
+  logic                       write_y;
+  logic                       write_bank_y;
+  logic     [BANK_ADDR_W-1:0] write_addr;
+  chb_lns_t                   write_data;
 
   always_comb begin
-    temp_data = result;
+    write_bank_y = 1'b0;
+    write_addr   = BANK_ADDR_W'(result_index);
+    unique case (result_dest)
+      LIMIT_DST_DECAY: begin
+        write_bank_y = result_index[0];
+        write_addr   = WINDOW_BASE | BANK_ADDR_W'(result_index[1]);
+      end
+      LIMIT_DST_CAP: begin
+        write_bank_y = 1'b1;
+        write_addr   = CAP_BASE | BANK_ADDR_W'(result_index);
+      end
+      LIMIT_DST_TERM: write_bank_y = result_index[0];
+      LIMIT_DST_TEMP: begin
+        write_bank_y = result_index[0];
+        write_addr   = TEMP_BASE | BANK_ADDR_W'(result_index);
+      end
+      default:        ;
+    endcase
+  end
+
+  // Unclamped clusters give nothing to the pool, and the cap replaces a larger budget
+  always_comb begin
+    write_data = result;
     if (result_dest == LIMIT_DST_TERM && !clamped[result_index]) begin
-      temp_data = LNS_ZERO;
+      write_data = LNS_ZERO;
     end
     if (capped) begin
-      temp_data = result_cap;
+      write_data = result_cap;
     end
   end
 
-  assign temp_write = result_hit_o && (result_dest inside {LIMIT_DST_DECAY, LIMIT_DST_SHARE,
-                                                           LIMIT_DST_TERM, LIMIT_DST_TEMP,
-                                                           LIMIT_DST_GRANT});
+  assign write_x = result_hit_o && !write_bank_y
+                   && (result_dest inside {LIMIT_DST_DECAY, LIMIT_DST_SHARE, LIMIT_DST_TERM,
+                                           LIMIT_DST_TEMP, LIMIT_DST_GRANT});
+  assign write_y = result_hit_o && write_bank_y
+                   && (result_dest inside {LIMIT_DST_DECAY, LIMIT_DST_CAP, LIMIT_DST_TERM,
+                                           LIMIT_DST_TEMP});
 
-  for (genvar c = 0; c < NCL; c++) begin : g_cluster
-    logic     selected;
-    logic     cap_clk;
-    logic     temp_clk;
-    chb_lns_t cap_entry;
-    chb_lns_t temp_entry;
+  chb_ram_1r1w #(
+    .WIDTH (LNS_W),
+    .DEPTH (BANK_DEPTH),
+    .ADDR_W(BANK_ADDR_W)
+  ) u_bank_x (
+    .clk         (clk),
+    .write_en_i  (write_x),
+    .write_addr_i(write_addr),
+    .write_mask_i('1),
+    .write_data_i(write_data),
+    .read_en_i   (bank_x_read_i),
+    .read_addr_i (bank_x_addr_i),
+    .read_data_o (bank_x_data_o)
+  );
 
-    assign selected = (result_index == 3'(c));
+  // ==========================================================================
+  // Cap reads
+  // ==========================================================================
+  // Bank Y is free of operand reads from the budget items on, so it reads the cap
+  // of the next budget result in every cycle until the last one has arrived
+  logic [            3:0] grant_count;
+  logic [            3:0] grant_count_next;
+  logic                   cap_read;
+  logic                   bank_y_read;
+  logic [BANK_ADDR_W-1:0] bank_y_addr;
 
-    chb_clock_gate u_gate_cap (
-      .clk      (clk),
-      .en_i     ((hit(LIMIT_DST_CAP) && selected) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (cap_clk)
-    );
+  assign grant_count_next = grant_count + 4'(hit(LIMIT_DST_GRANT));
+  assign cap_read = grant_open_i && !grant_count_next[3];
+  assign bank_y_read = bank_y_read_i || cap_read;
+  assign bank_y_addr      = bank_y_read_i ? bank_y_addr_i :
+                                            (CAP_BASE | BANK_ADDR_W'(grant_count_next[2:0]));
 
-    chb_clock_gate u_gate_temp (
-      .clk      (clk),
-      .en_i     ((temp_write && selected) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (temp_clk)
-    );
-
-    always_ff @(posedge cap_clk) begin
-      cap_entry <= result;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_count <= '0;
+    end else if (!active_i) begin
+      grant_count <= '0;
+    end else begin
+      grant_count <= grant_count_next;
     end
-
-    always_ff @(posedge temp_clk) begin
-      temp_entry <= temp_data;
-    end
-
-    assign cap[c]  = cap_entry;
-    assign temp[c] = temp_entry;
   end
 
-  assign temp_o         = temp;
+  chb_ram_1r1w #(
+    .WIDTH (LNS_W),
+    .DEPTH (BANK_DEPTH),
+    .ADDR_W(BANK_ADDR_W)
+  ) u_bank_y (
+    .clk         (clk),
+    .write_en_i  (write_y),
+    .write_addr_i(write_addr),
+    .write_mask_i('1),
+    .write_data_i(write_data),
+    .read_en_i   (bank_y_read),
+    .read_addr_i (bank_y_addr),
+    .read_data_o (bank_y_data_o)
+  );
 
   // ==========================================================================
   // Law step
@@ -282,6 +344,36 @@ module chb_limit_store
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic                  cap_read_last;
+  logic [BANK_DEPTH-1:0] written_x;
+  logic [BANK_DEPTH-1:0] written_y;
+
+  // Words written by the run in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_x <= '0;
+      written_y <= '0;
+    end else if (!active_i) begin
+      written_x <= '0;
+      written_y <= '0;
+    end else begin
+      if (write_x) begin
+        written_x[write_addr] <= 1'b1;
+      end
+      if (write_y) begin
+        written_y[write_addr] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_read_last <= 1'b0;
+    end else begin
+      cap_read_last <= cap_read && !bank_y_read_i;
+    end
+  end
+
   a_known_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
     result_hit_o |-> result_dest <= LIMIT_DST_GAIN);
@@ -292,6 +384,20 @@ module chb_limit_store
   ) |=> !step_valid_o || result_index_o != $past(
       result_index
   ));
+
+  a_bank_x_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_x_read_i |-> written_x[bank_x_addr_i]);
+
+  a_bank_y_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_y_read |-> written_y[bank_y_addr]);
+
+  a_cap_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cap_read && bank_y_read_i));
+
+  a_budgets_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hit(
+      LIMIT_DST_GRANT
+  ) |-> cap_read_last && result_index == grant_count[2:0]);
 `endif
 
 endmodule

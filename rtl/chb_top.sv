@@ -190,12 +190,10 @@ module chb_top
   // Settings read ports not yet used by their units
   assign power_set_read = 1'b0;
   assign power_set_addr = '0;
-  assign limit_set_read = 1'b0;
-  assign limit_set_addr = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   chb_set_data_t unused_set_data;
-  assign unused_set_data = power_set_data ^ limit_set_data;
+  assign unused_set_data = power_set_data;
   // verilator lint_on UNUSEDSIGNAL
 
   chb_apb_slave u_apb_slave (
@@ -502,6 +500,9 @@ module chb_top
     .alog_req_o      (limit_alog_req),
     .alog_rsp_valid_i(alog_rsp_valid),
     .alog_rsp_i      (alog_rsp),
+    .set_read_o      (limit_set_read),
+    .set_addr_o      (limit_set_addr),
+    .set_data_i      (limit_set_data),
     .target_valid_o  (target_valid),
     .target_ratio_o  (target_ratio),
     .status_o        (limit_status)

@@ -34,7 +34,8 @@ POWER_REQUESTS = frozenset(
     + [110 + c for c in range(NUM_CLUSTERS)] + [127 + j for j in range(4)] + [139, 140, 150])
 
 # Limit items that wait before their request
-ITEM_GAPS = {15: 8, 19: 7, 20: 9, 28: 9, 36: 3, 44: 6, 48: 8, 50: 9, 51: 9, 52: 10, 60: 2, 68: 2}
+ITEM_GAPS = {13: 1, 15: 8, 19: 7, 20: 9, 28: 9, 36: 4, 44: 7, 48: 9, 50: 10, 51: 10, 52: 10,
+             60: 3, 68: 3}
 
 
 def item_cycles(power_run):

@@ -55,6 +55,9 @@ module epoch_harness
   chb_alog_req_t alog_req_arb;
   logic          alog_rsp_valid;
   chb_alog_rsp_t alog_rsp;
+  logic          set_read;
+  chb_set_addr_t set_addr;
+  chb_set_data_t set_data;
 
   assign lns_rsp_valid_o  = lns_rsp_valid;
   assign alog_req_valid_o = alog_req_valid;
@@ -143,10 +146,37 @@ module epoch_harness
       .alog_req_o      (alog_req),
       .alog_rsp_valid_i(alog_rsp_valid),
       .alog_rsp_i      (alog_rsp),
+      .set_read_o      (set_read),
+      .set_addr_o      (set_addr),
+      .set_data_i      (set_data),
       .target_valid_o  (target_valid_o),
       .target_ratio_o  (target_ratio_o),
       .status_o        (limit_status_o)
   );
+
+  // Limit settings file, answered from the settings the test drives, one cycle after the read
+  function automatic chb_set_data_t setting_slot(input chb_set_addr_t address);
+    chb_set_data_t slot;
+    slot = '0;
+    if (address < LSET_ALPHA) begin
+      slot[LNS_W-1:0] = limit_cfg_i.limit[address[0]];
+    end else if (address < LSET_KEEP) begin
+      slot[LNS_W-1:0] = limit_cfg_i.log_alpha[address[0]];
+    end else if (address < LSET_CURRENT_MAX) begin
+      slot[LNS_W-1:0] = limit_cfg_i.log_keep[address[0]];
+    end else if (address == LSET_CURRENT_MAX) begin
+      slot[LNS_W-1:0] = limit_cfg_i.current_max;
+    end else if (address == LSET_GAIN) begin
+      slot[11:0] = {limit_cfg_i.gain_shift, limit_cfg_i.gain_coef};
+    end else begin
+      slot[LNS_W-1:0] = limit_cfg_i.weight[address[2:0]];
+    end
+    return slot;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    set_data <= set_read ? setting_slot(set_addr) : 'x;
+  end
 
   chb_arb_fixed #(
       .req_t(chb_alog_req_t)

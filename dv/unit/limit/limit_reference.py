@@ -9,12 +9,12 @@ from unit.power.lns_float import (LOG_MAX, LOG_MIN, OP_ADD, OP_DIV, OP_MUL, OP_S
 
 CLUSTERS = 8
 
-# Gap in front of every item, in list order. The budgets wait one cycle more than their
-# operand needs, which keeps the posting cycle of the specification.
+# Gap in front of every item, in list order. An item that reads a bank word waits 11 cycles
+# after the request that produced it, and one that reads a flop 10.
 GRANT_GAP = 10
-GAPS = ([0] * 4 + [0] * 8 + [0] * 2 + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [9] + [0] * 7
-        + [3] + [0] * 7 + [6] + [0] * 3 + [8, 0] + [9] + [9] + [GRANT_GAP] + [0] * 7
-        + [2] + [0] * 7 + [2] + [0] * 7)
+GAPS = ([0] * 4 + [0] * 8 + [1, 0] + [8, 0, 0, 0] + [7] + [9] + [0] * 7 + [9] + [0] * 7
+        + [4] + [0] * 7 + [7] + [0] * 3 + [9, 0] + [10] + [10] + [GRANT_GAP] + [0] * 7
+        + [3] + [0] * 7 + [3] + [0] * 7)
 FIRST_ITEM = 2
 LNS_LATENCY = 8
 ALOG_LATENCY = 3

@@ -7,7 +7,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from limit_reference import CLUSTERS, GAPS, LimitConfig, LimitInputs, LimitModel, item_cycles
 from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, LNS_REQ_FIELDS,
@@ -25,6 +25,8 @@ SEED_STALLS      = 0x5EED_0804
 SEED_LOST        = 0x5EED_0805
 SEED_LATE        = 0x5EED_0806
 SEED_IDLE        = 0x5EED_0807
+SEED_SETTINGS    = 0x5EED_0808
+SEED_UNREAD_SLOT = 0x5EED_0809
 
 # Item numbers of the pool per weight, the first ratio and the first step result
 POOL_ITEM  = 50
@@ -41,6 +43,9 @@ LIMIT_CFG_FIELDS = [("enable", 1), ("limit", 34), ("log_alpha", 34), ("log_keep"
                     ("current_max", 17), ("weight", 136), ("gain_coef", 8), ("gain_shift", 4),
                     ("log_f_min", 15), ("log_f_max", 15), ("log_f_hot", 15), ("log_f_ext", 15),
                     ("log_f_safe", 15)]
+# Moved settings fields of cfg_i, a word of log 23.3 that no test programs
+MOVED_FIELD = 0x05D4C
+
 STATUS_FIELDS = [("average", 46), ("headroom", 34), ("exceeded", 2), ("log_f", 120),
                  ("clamped", 8), ("current_limited", 8), ("finish_cycle", 9), ("overrun", 1),
                  ("exceeded_rise", 1)]
@@ -114,6 +119,54 @@ class LossyConverterResponder(ConverterResponder):
         self.response.value = response or 0
 
 
+class SettingsFile:
+    """Limit settings file of the register block, read with one cycle of latency.
+
+    The active copy changes only at a boundary, when a committed copy is pending, or at once
+    through load() between runs. A cycle without a read drives a junk slot, so a word used
+    without its read shows up in the results.
+    """
+
+    def __init__(self, dut, cfg):
+        self.dut = dut
+        self.active = self.slots(cfg)
+        self.pending = None
+        self.answer = None
+        self.reads = []
+        self.junk = random.Random(SEED_UNREAD_SLOT)
+
+    @staticmethod
+    def slots(cfg):
+        words = list(cfg.limit) + list(cfg.log_alpha) + list(cfg.log_keep) + [cfg.current_max]
+        words.append((cfg.gain_coef & 0xFF) | (cfg.gain_shift << 8))
+        return words + list(cfg.weight)
+
+    def load(self, cfg):
+        self.active = self.slots(cfg)
+
+    def commit(self, cfg):
+        self.pending = self.slots(cfg)
+
+    def drive(self, offset):
+        """Drives the slot read in the previous cycle, before the design settles."""
+        if offset == 0 and self.pending is not None:
+            self.active, self.pending = self.pending, None
+        if self.answer is None:
+            self.dut.set_data_i.value = self.junk.getrandbits(23)
+        else:
+            self.dut.set_data_i.value = self.answer
+
+    def sample(self, cycle):
+        """Takes the read of this cycle once the design has settled."""
+        self.answer = None
+        if int(self.dut.set_read_o.value):
+            address = int(self.dut.set_addr_o.value)
+            assert address < len(self.active), f"cycle {cycle}: settings word {address}"
+            self.reads.append((cycle, address))
+            # Slot bits above the setting are never written by the register block
+            self.answer = self.active[address]
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -127,6 +180,7 @@ class LimitBench:
         self.power_valid_epochs = set(range(1 << 12))
         self.power_busy = power_busy
         self.lns = TimedLnsResponder(dut, ready=self.ready)
+        self.settings = SettingsFile(dut, cfg)
         self.alog = LossyConverterResponder(dut.alog_req_valid_o, dut.alog_req_o,
                                             dut.alog_rsp_valid_i, dut.alog_rsp_i,
                                             self.alog_function)
@@ -145,16 +199,19 @@ class LimitBench:
                                       "res": antilog(request["value"])})
 
     def drive_cfg(self):
+        """Loads the settings file and drives the clamps. The fields of cfg_i that moved to
+        the settings file carry a pattern that no test uses."""
         cfg = self.cfg
+        self.settings.load(cfg)
         self.dut.cfg_i.value = pack(LIMIT_CFG_FIELDS, {
             "enable": cfg.enable,
-            "limit": pack_array(cfg.limit, 17),
-            "log_alpha": pack_array(cfg.log_alpha, 17),
-            "log_keep": pack_array(cfg.log_keep, 17),
-            "current_max": cfg.current_max,
-            "weight": pack_array(cfg.weight, 17),
-            "gain_coef": cfg.gain_coef & 0xFF,
-            "gain_shift": cfg.gain_shift,
+            "limit": pack_array([MOVED_FIELD] * 2, 17),
+            "log_alpha": pack_array([MOVED_FIELD] * 2, 17),
+            "log_keep": pack_array([MOVED_FIELD] * 2, 17),
+            "current_max": MOVED_FIELD,
+            "weight": pack_array([MOVED_FIELD] * CLUSTERS, 17),
+            "gain_coef": MOVED_FIELD & 0xFF,
+            "gain_shift": MOVED_FIELD & 0xF,
             "log_f_min": cfg.log_f_min & 0x7FFF,
             "log_f_max": cfg.log_f_max & 0x7FFF,
             "log_f_hot": cfg.log_f_hot & 0x7FFF,
@@ -187,6 +244,7 @@ class LimitBench:
         dut.alog_req_ready_i.value = 1
         dut.alog_rsp_valid_i.value = 0
         dut.alog_rsp_i.value = 0
+        dut.set_data_i.value = 0
         self.drive_inputs(LimitInputs(ZERO_WORD, [ZERO_WORD] * CLUSTERS, [ZERO_WORD] * CLUSTERS))
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -200,6 +258,7 @@ class LimitBench:
         self.lns.pending.clear()
         self.lns.accepted.clear()
         self.alog.pending.clear()
+        self.settings.answer = None
         self.cycle = 0
         self.target_valid_cycles.clear()
         for _ in range(3):
@@ -215,6 +274,7 @@ class LimitBench:
             dut.power_valid_i.value = int(offset == EPOCH - 1 and epoch in self.power_valid_epochs)
             if offset == 0 and epoch in self.inputs:
                 self.drive_inputs(self.inputs[epoch])
+            self.settings.drive(offset)
             self.lns.step(self.cycle)
             self.alog.step(self.cycle)
             status = unpack(STATUS_FIELDS, int(dut.status_o.value))
@@ -226,6 +286,8 @@ class LimitBench:
                 self.overrun_cycles.append(self.cycle)
             if status["exceeded_rise"]:
                 self.rise_cycles.append(self.cycle)
+            await ReadOnly()
+            self.settings.sample(self.cycle)
             await FallingEdge(dut.clk)
             self.cycle += 1
 
@@ -857,3 +919,127 @@ async def test_reset_in_mid_run(dut):
     await bench.run(EPOCH)
     await run_epochs(bench, model, 3, label="after reset")
     assert len(bench.target_valid_cycles) == 3
+
+
+def run_settings_reads(bench, epoch):
+    """Settings words read by the run in epoch, with the epoch cycle of each read."""
+    return [(cycle - epoch * EPOCH, address) for cycle, address in bench.settings.reads
+            if epoch * EPOCH <= cycle < (epoch + 1) * EPOCH]
+
+
+@cocotb.test()
+async def test_first_run_after_reset(dut):
+    """The first run after power-up, and the first one after a reset that cut a run short,
+    read only words written in the same run and every settings word inside its own epoch."""
+    rng = random.Random(SEED_RANDOM_RUNS + 3)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    for epoch in range(4):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, LimitModel(), 1, label="after power-up")
+
+    reads = run_settings_reads(bench, 1)
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert {address for _, address in reads} == set(range(16)), "a setting is never read"
+    assert all(0 <= cycle <= last_alog for cycle, _ in reads), "a read outside the run"
+
+    # Reset in the budget items, with the bank full of the words of the cut run
+    await bench.run(200)
+    await bench.restart()
+    bench.settings.reads.clear()
+    bench.inputs = {epoch: random_inputs(rng) for epoch in range(3)}
+    await bench.run(EPOCH)
+    await run_epochs(bench, LimitModel(), 1, label="after a reset in mid-run")
+    assert run_settings_reads(bench, 0) == [], "a read before the first run"
+    assert bench.target_valid_cycles == [EPOCH + last_alog + 1]
+
+
+@cocotb.test()
+async def test_back_to_back_runs(dut):
+    """Runs in consecutive epochs whose clamps, caps and pool change every time, so a word left
+    by the run before would show in the request stream."""
+    rng = random.Random(SEED_RANDOM_RUNS + 4)
+    cfg = base_config(rng)
+    cfg.weight = [from_float(rng.uniform(0.05, 0.25)) for _ in range(CLUSTERS)]
+    bench = LimitBench(dut, cfg)
+    for epoch in range(9):
+        inputs = random_inputs(rng)
+        inputs.hot = [rng.randrange(2) for _ in range(CLUSTERS)]
+        inputs.manual = int(epoch % 4 == 3)
+        if epoch % 2:
+            inputs.cluster_log_v = [from_float(rng.uniform(0.1, 0.3)) for _ in range(CLUSTERS)]
+        bench.inputs[epoch] = inputs
+    await bench.reset()
+    await bench.run(EPOCH)
+    model = LimitModel()
+    flags = []
+    for epoch in range(1, 8):
+        await run_epochs(bench, model, 1, first_run_epoch=epoch, label="back to back")
+        flags.append((tuple(model.clamped), tuple(model.current_limited)))
+    assert len(set(flags)) >= 4, f"the runs do not vary: {flags}"
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in range(1, 8)]
+
+
+@cocotb.test()
+async def test_settings_commit_between_runs(dut):
+    """Settings committed while a run is in progress take effect with the next run, and every
+    read of a run returns the settings active in its epoch."""
+    rng = random.Random(SEED_SETTINGS)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    for epoch in range(6):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(EPOCH)
+    model = LimitModel()
+    await run_epochs(bench, model, 1, label="old settings")
+
+    # A new group is committed in cycle 120 of epoch 2 and becomes active at its end
+    new = base_config(rng)
+    new.weight = [from_float(rng.uniform(0.05, 0.25)) for _ in range(CLUSTERS)]
+    new.gain_coef = -new.gain_coef
+    new.gain_shift = 5
+    new.log_keep = [from_float(3 / 4), from_float(15 / 16)]
+    new.log_alpha = [from_float(1 - to_float(value)) for value in new.log_keep]
+    for name in ("log_f_min", "log_f_max", "log_f_hot", "log_f_ext", "log_f_safe"):
+        setattr(new, name, getattr(cfg, name))
+    assert all(old != fresh for old, fresh in zip(SettingsFile.slots(cfg), SettingsFile.slots(new)))
+    await bench.run(120)
+    bench.settings.commit(new)
+    await bench.run(EPOCH - 120)
+    requests = model.run(cfg, bench.inputs[2])
+    assert bench.accepted_in(2) == requests, "the run in progress saw the new settings"
+    check_state(bench, model, "run during the commit")
+
+    bench.cfg = new
+    await run_epochs(bench, model, 2, first_run_epoch=3, label="new settings")
+    for epoch in (2, 3, 4):
+        assert len({address for _, address in run_settings_reads(bench, epoch)}) == 16
+
+
+@cocotb.test()
+async def test_overrun_in_budget_items(dut):
+    """A run starved of the LNS unit from its budget items on is aborted with the caps half
+    read and the bank half rewritten, and the run after the skipped epoch starts clean."""
+    rng = random.Random(SEED_RANDOM_RUNS + 5)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    for epoch in range(6):
+        bench.inputs[epoch] = random_inputs(rng)
+    accepted, _ = item_cycles(bench.ready, 0)
+    budget_item = 52
+    hold = accepted[budget_item + 2]
+    starve = set(range(EPOCH + hold, 2 * EPOCH))
+    bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_aborted(bench, model, 1, label="starved budgets")
+    assert len(bench.accepted_in(1)) == budget_item + 2
+    assert bench.overrun_cycles == [2 * EPOCH]
+    await run_epochs(bench, model, 2, first_run_epoch=3, label="after the overrun")
+    _, last_alog = item_cycles(bench.ready, 0)
+    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in (3, 4)]

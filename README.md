@@ -134,7 +134,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Antilog converter, every LNS input: maximum error, share correctly rounded | 1 ulp, 85% | 0.771 ulp, 93.92% | `make bench-conv` |
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
 | Power stage finish cycle | 200 | 179 | `make top-control` |
-| Limit stage finish cycle | before 319 | 266 | `make top-epoch` |
+| Limit stage finish cycle | before 319 | 273 | `make top-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |

@@ -9,8 +9,10 @@ clusters to the others, and applies a multiplicative frequency law. The new stat
 cluster goes through the antilog converter and is posted to the DVFS sequencer as a ratio.
 
 The controller issues its operations in a fixed order on the low-priority port of the LNS
-arbiter, so a request waits while the power stage presents one. Its own state is listed in the
-following table.
+arbiter, so a request waits while the power stage presents one. The values of a run beside
+``log_f_c`` are kept in two register files, and the computation settings are read one word at a
+time from the limit settings file of the register block. The state that outlives a run is listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +61,15 @@ The ports of the unit are listed in the following table.
    * - ``cfg_i``
      - ``chb_limit_cfg_t``
      - in
-     - Active limit settings
+     - ``ENABLE`` and the frequency clamps. The other fields are not used.
+   * - ``set_read_o``, ``set_addr_o``
+     - 1, ``chb_set_addr_t``
+     - out
+     - Read strobe and word number on the limit settings read port of the register block
+   * - ``set_data_i``
+     - ``chb_set_data_t``
+     - in
+     - Active slot of the word read in the previous cycle
    * - ``manual_i``
      - 1
      - in
@@ -122,7 +132,8 @@ sample was high, ``ENABLE`` is set in cycle 0 and no run was aborted on the boun
 used for the whole run. ``cluster_power_i`` and ``die_power_i`` are read when a request is formed,
 one cycle before it is presented, and when a result that uses them arrives. They change only at a
 boundary. ``cluster_log_v_i`` is read only when items 5 to 12 are formed, in cycles 5 to 12, because
-the power sequencer replaces it later in the epoch.
+the power sequencer replaces it later in the epoch. The computation settings are read during the
+run as given under settings reads.
 
 While ``ENABLE`` is low no run starts, ``loaded`` is cleared, and ``log_f_c``, the averages and the
 ratios hold. The first run after reset or after ``ENABLE`` rises therefore loads the averages from
@@ -190,7 +201,7 @@ order. The items are listed in order in the following table.
      - ``V_c``
      - cap ``I_c``
    * - 13, 14
-     - 0
+     - 1, 0
      - ADD ext
      - ``m_w`` (w = S, L)
      - ``n_w``
@@ -226,31 +237,31 @@ order. The items are listed in order in the following table.
      - ``P_c``
      - term ``t_c``
    * - 36 + 2j, 37 + 2j (j = 0 to 3)
-     - 3, then 0
+     - 4, then 0
      - ADD
      - ``t_2j``, ``w'_2j``
      - ``t_2j+1``, ``w'_2j+1``
      - ``u_j``, ``W1_j``
    * - 44 + 2j, 45 + 2j (j = 0, 1)
-     - 6, then 0
+     - 7, then 0
      - ADD
      - ``u_2j``, ``W1_2j``
      - ``u_2j+1``, ``W1_2j+1``
      - ``v_j``, ``W2_j``
    * - 48, 49
-     - 8, 0
+     - 9, 0
      - ADD
      - ``v_0``, ``W2_0``
      - ``v_1``, ``W2_1``
      - pool ``R``, unclamped weight ``W_u``
    * - 50
-     - 9
+     - 10
      - DIV
      - ``R``, or the zero word when ``W_u`` is the zero word
      - ``W_u``
      - pool per weight ``r``
    * - 51
-     - 9
+     - 10
      - ADD
      - ``B``
      - ``r``
@@ -262,23 +273,137 @@ order. The items are listed in order in the following table.
      - ``B`` when c is clamped, else ``B'``
      - budget ``g_c``
    * - 60 to 67
-     - 2, then 0
+     - 3, then 0
      - DIV
      - ``g_c``, or the zero word when ``P_c`` is the zero word
      - ``P_c``
      - ratio ``d_c``
    * - 68 to 75
-     - 2, then 0
+     - 3, then 0
      - SCALE
      - ``d_c``, ``coef = GAIN_COEF``, ``shift = GAIN_SHIFT``
      - zero
      - step ``k_c``
 
 The term sums and the weight sums alternate at each level of the two trees, so ``u_0`` to ``u_3``
-are items 36, 38, 40 and 42 and ``W1_0`` to ``W1_3`` are items 37, 39, 41 and 43. Every item that
-uses a result is at least 10 cycles after the request that produced it even without a wait, so the
-list holds for any LNS latency up to 8 cycles. The gap in front of item 52
-is one cycle longer than that rule needs, which keeps the posting cycle given under posting.
+are items 36, 38, 40 and 42 and ``W1_0`` to ``W1_3`` are items 37, 39, 41 and 43. An item that
+uses a result held in flops is at least 10 cycles after the request that produced it even without
+a wait, and an item that reads it from an operand bank at least 11 cycles, because the bank is read
+in the cycle before the item is formed. The list therefore holds for any LNS latency up to 8
+cycles. The term items wait 9 cycles for a different reason: the share results compare against
+``P_c`` on the one power read port, which the term items use as well.
+
+Operand banks
+~~~~~~~~~~~~~
+
+The values that a run computes per cluster and the intermediate words of its two sum trees are
+held in two register files behind ``chb_ram_1r1w`` (bank X and bank Y, 32 words of 17 bits each).
+Every bank word is written by one LNS result of the run, and the result tag names the word.
+Operand A of a two-operand sum is in bank X and operand B in bank Y, so an item reads at most one
+word of each bank. The words and the values they hold in turn during a run are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Word
+     - Bank
+     - Values in turn
+   * - 0 to 7
+     - X
+     - ``s_c``, then ``t_c`` for even c, then ``g_c``
+   * - 1, 3, 5, 7
+     - Y
+     - ``t_c`` for odd c
+   * - 8, 9
+     - X
+     - ``m_S``, ``m_L``
+   * - 8, 9
+     - Y
+     - ``n_S``, ``n_L``
+   * - 16
+     - X
+     - ``u_0``, then ``v_0``, then ``R``, then ``d_0``
+   * - 17
+     - Y
+     - ``u_1``, then ``r``, then ``d_1``
+   * - 18
+     - X
+     - ``W1_0``, then ``W2_0``, then ``d_2``
+   * - 19
+     - Y
+     - ``W1_1``, then ``d_3``
+   * - 20
+     - X
+     - ``u_2``, then ``B'``, then ``d_4``
+   * - 21
+     - Y
+     - ``u_3``, then ``v_1``, then ``d_5``
+   * - 22
+     - X
+     - ``W1_2``, then ``d_6``
+   * - 23
+     - Y
+     - ``W1_3``, then ``W2_1``, then ``W_u``, then ``d_7``
+   * - 24 to 31
+     - Y
+     - ``I_c``
+
+An item reads its bank words in the cycle before it can be formed, which is the cycle in which the
+gap before it ends or the previous item is formed, and reads them again in every cycle in which it
+waits for the arbiter. The words arrive in the cycle in which the item is formed. Each value is
+read only by items issued after the request that produced it by the distance given under
+operations, and it is overwritten only by a result of an item that is formed after its last
+reader. A word is therefore never read in the cycle in which it is written.
+
+The cap ``I_c`` is applied when budget result c arrives, so it is read in the cycle before. Bank Y
+carries no operand reads from the cycle after item 51 is formed until item 68 is read. In that time
+it reads in every cycle the cap of the next budget result, until the eighth has arrived. The budget
+results arrive in item order, and the last of them arrives before item 68 is read.
+
+The banks have no reset. Every word that a run reads has been written by a result of the same run,
+so a word not written since reset, or left by an earlier or an aborted run, is never read. Results
+that arrive after an abort are dropped before they reach a bank. A simulation assertion of the
+store checks that every bank read is of a word written in the run in progress.
+
+Settings reads
+~~~~~~~~~~~~~~
+
+``LIMIT_SHORT``, ``LIMIT_LONG``, ``ALPHA_SHORT``, ``ALPHA_LONG``, ``KEEP_SHORT``, ``KEEP_LONG``,
+``CURRENT_MAX``, ``LIMIT_GAIN`` and ``WEIGHT0`` to ``WEIGHT7`` are read through the settings read
+port, one word per cycle, with the timing of the bank reads above. The word read for each item is
+listed in the following table. An LNS setting is bits 16:0 of the slot, and ``LIMIT_GAIN`` gives
+``GAIN_COEF`` in bits 7:0 and ``GAIN_SHIFT`` in bits 11:8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Items
+     - Word read
+   * - 1, 3
+     - ``LSET_KEEP + w``
+   * - 2, 4
+     - ``LSET_ALPHA + w``
+   * - 5 to 12
+     - ``LSET_CURRENT_MAX``
+   * - 15 to 18
+     - ``LSET_LIMIT + w``
+   * - 20 to 27, 52 to 59
+     - ``LSET_WEIGHT + c``
+   * - 36 + 2j
+     - ``LSET_WEIGHT + 2j``, held for item 37 + 2j
+   * - 37 + 2j
+     - ``LSET_WEIGHT + 2j + 1``
+   * - 68 to 75
+     - ``LSET_GAIN``
+
+Item 37 + 2j adds two weights, so the first of them is read with the term sum before it and held
+in a 17-bit register. The first read of a run is in its start cycle and the last in the cycle
+before item 75 is formed. A run never reads in another epoch, so it uses exactly the settings
+that are active in its own epoch, and a commit takes effect with the first run after its
+boundary.
 
 Result rules
 ~~~~~~~~~~~~
@@ -307,8 +432,9 @@ table are stored or acted on as given, in the cycle their response arrives.
      - Stored in the status. ``exceeded[w]`` is set when the headroom is negative and non-zero and
        cleared otherwise.
    * - ``e``
-     - Formed from ``e_S`` and ``e_L`` when item 19 is formed. It is the zero one if either is
-       zero (``e_S`` first), else the one with the smaller log, and ``e_S`` on a tie.
+     - ``e_S`` is held when it arrives, and ``e_L`` replaces it when it binds. ``e`` is the zero
+       one if either is zero (``e_S`` first), else the one with the smaller log, and ``e_S`` on a
+       tie.
    * - share ``s_c``
      - ``clamped[c]`` is set when manual mode is sampled, ``current_limited[c]`` is set,
        ``log_f_c >= hi_c`` and the die is not over its limit, or ``log_f_c <= lo_c`` and
@@ -365,9 +491,9 @@ antilog result arrived.
 
 The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
 latency L and the antilog latency A. While the power stage runs its list, item 75 is accepted in
-epoch cycle 258, so the last antilog request is presented in cycle 259 + L, ``finish_cycle`` is
-259 + L + A and ``target_valid_o`` is high in cycle 260 + L + A (266 and 267 with L = 5 and
-A = 2). In an epoch without a power run item 75 is accepted in cycle 158.
+epoch cycle 265, so the last antilog request is presented in cycle 266 + L, ``finish_cycle`` is
+266 + L + A and ``target_valid_o`` is high in cycle 267 + L + A (273 and 274 with L = 5 and
+A = 2). In an epoch without a power run item 75 is accepted in cycle 166.
 
 Averages
 ~~~~~~~~
@@ -471,13 +597,14 @@ The status fields are listed in the following table.
 Flop inventory
 ~~~~~~~~~~~~~~
 
-The controller holds one working bank of eight LNS words beside the log-frequency states. Values
-that one setting and one held word already give are recomputed on the LNS unit where they are
-needed. The shares are recomputed as ``WEIGHT[c] x B`` for the budgets, and the weight sums and
-the pool share the working bank with the terms. The current cap is the exception, because
-``V_c`` is the power sequencer's working store and changes from cycle 16, long before the
-budgets return. Banks marked as gated are clocked through one clock gate per word instead of a
-hold multiplexer per bit. The flops are listed in the following table.
+The controller keeps in flops the state that outlives a run, the values read in parallel and the
+words that one setting and one held word do not give. The per-cluster values of a run and the sum
+trees are in the two operand banks. Values that one setting and one held word already give are
+recomputed on the LNS unit where they are needed, so the shares are recomputed as
+``WEIGHT[c] x B`` for the budgets. The binding error and the die budget share one register, because
+the error is last used when the budget result arrives. Banks marked as gated are clocked through
+one clock gate per word instead of a hold multiplexer per bit. The flops are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -510,20 +637,20 @@ hold multiplexer per bit. The flops are listed in the following table.
    * - Extensions of ``m_S`` and ``m_L``
      - 12
      - no
-     - The working bank holds 17-bit words only
-   * - Die budget ``B``
+     - The banks hold 17-bit words only
+   * - Binding error ``e``, then die budget ``B``
      - 17
      - yes
-     - Read by the shares, by ``B'`` and by the budgets of clamped clusters
-   * - Working bank, 8 x 17
-     - 136
+     - Read by the budget item, the shares, ``B'`` and the budgets of clamped clusters, beside a
+       bank operand
+   * - Held weight
+     - 17
      - yes
-     - Holds in turn ``m_w`` and ``n_w``, the errors, the shares, the terms, both sum trees,
-       ``r``, ``B'``, the budgets and the ratios
-   * - Current caps ``I_c``, 8 x 17
-     - 136
-     - yes
-     - ``V_c`` is gone by the time the budgets are capped
+     - First weight of a pair, because the settings port gives one word per cycle
+   * - Budget result count
+     - 4
+     - no
+     - Address of the next cap read
    * - ``loaded``, over-limit, ``clamped``, ``current_limited``, budget empty
      - 26
      - no
@@ -535,7 +662,7 @@ hold multiplexer per bit. The flops are listed in the following table.
    * - ``log_f_c``, 8 x 15
      - 120
      - yes
-     - Controller state of the frequency law
+     - Controller state of the frequency law, read in parallel by the status
    * - Antilog request and valid
      - 25
      - yes
@@ -549,9 +676,9 @@ hold multiplexer per bit. The flops are listed in the following table.
      - no
      - Posting and status
 
-The RTL holds 731 flop bits. Synthesis removes the constant ones (the request and antilog source
-bits, the upper antilog tag bits and the antilog zero and sign), and the hierarchical run of
-``make synth-units`` reports 736 flops for the unit.
+The RTL holds 480 flop bits and two register files. The banks replace 272 gated flops with their
+16 clock gates and the read multiplexers of the working bank and the caps. The register block
+holds the settings, so the controller has no multiplexers over the weights either.
 
 Test cases
 ~~~~~~~~~~

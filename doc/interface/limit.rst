@@ -597,14 +597,15 @@ The status fields are listed in the following table.
 Flop inventory
 ~~~~~~~~~~~~~~
 
-The controller keeps in flops the state that outlives a run, the values read in parallel and the
-words that one setting and one held word do not give. The per-cluster values of a run and the sum
-trees are in the two operand banks. Values that one setting and one held word already give are
-recomputed on the LNS unit where they are needed, so the shares are recomputed as
-``WEIGHT[c] x B`` for the budgets. The binding error and the die budget share one register, because
-the error is last used when the budget result arrives. Banks marked as gated are clocked through
-one clock gate per word instead of a hold multiplexer per bit. The flops are listed in the
-following table.
+The per-cluster values of a run and the sum trees are in the two operand banks. A value stays in
+flops when it outlives a run, when it is read in parallel (``log_f_c``, the averages, the headroom
+and the ratios, which the status shows), or when an item reads it together with a bank word
+(``B`` with ``r`` and with ``B'``), because a third register file would replace only one word. A value that one
+setting and one held word already give is recomputed on the LNS unit where it is needed, so the
+shares are recomputed as ``WEIGHT[c] x B`` for the budgets. The binding error and the die budget
+share one register, because the error is last used when the budget result arrives. Registers
+marked as gated are clocked through one clock gate per word instead of a hold multiplexer per bit.
+The flops are listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -12,7 +12,10 @@ module chb_power_seq
   /* verilator lint_off SYNCASYNCNET */
   input logic                               rst_n,
   /* verilator lint_on SYNCASYNCNET */
+  // LOG_C and LEAK_A come from the settings read port, not from cfg_i
+  /* verilator lint_off UNUSEDSIGNAL */
   input chb_power_cfg_t                     cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic           [EPOCH_CYCLE_W-1:0] epoch_cycle_i,
   input logic                               epoch_last_i,
 
@@ -30,8 +33,18 @@ module chb_power_seq
   input  chb_log_rsp_t log_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
+  output logic          set_read_o,
+  output chb_set_addr_t set_addr_o,
+  // An LNS setting sits in the low bits of its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  chb_set_data_t set_data_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   output logic         lns_req_valid_o,
+  // The high-priority port takes every request, which only an assertion checks
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic         lns_req_ready_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output chb_lns_req_t lns_req_o,
   input  logic         lns_rsp_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,7 +60,6 @@ module chb_power_seq
 
   localparam int unsigned NC = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
-  localparam int unsigned NH = NC / 2;
 
   localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
   localparam logic [EPOCH_CYCLE_W-1:0] VOLT_START = EPOCH_CYCLE_W'(16);
@@ -55,12 +67,16 @@ module chb_power_seq
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
 
-  // LNS tag: {first, second, cluster, third, index}, no bank for the die power
-  localparam logic [3:0] WRITE_FIRST = 4'b1000;
-  localparam logic [3:0] WRITE_SECOND = 4'b0100;
-  localparam logic [3:0] WRITE_CLUSTER = 4'b0010;
-  localparam logic [3:0] WRITE_THIRD = 4'b0001;
-  localparam logic [3:0] WRITE_DIE = 4'b0000;
+  // Store words, per cluster or per die tree node
+  localparam logic [4:0] WORD_CORE = 5'd0;
+  localparam logic [4:0] WORD_SUM = 5'd8;
+  localparam logic [4:0] WORD_LEAK = 5'd16;
+  localparam logic [4:0] WORD_POWER = 5'd24;
+  localparam logic [4:0] WORD_PAIR = 5'd28;
+  localparam logic [4:0] WORD_HALF = 5'd30;
+
+  localparam logic STORE_A = 1'b0;
+  localparam logic STORE_B = 1'b1;
 
   typedef enum logic [3:0] {
     RND_IDLE,
@@ -88,21 +104,15 @@ module chb_power_seq
     return '{zero: value.zero, sign: 1'b0, log_mag: value.log_mag};
   endfunction
 
-  // Bank reads by decoded position, which maps to far fewer cells than a variable part-select
-  function automatic chb_lns_t word_at(input chb_lns_t [NCL-1:0] bank, input logic [2:0] position);
-    chb_lns_t value;
-    value = '0;
-    for (int k = 0; k < NCL; k++) begin
-      if (position == 3'(k)) begin
-        value = bank[k];
-      end
-    end
-    return value;
-  endfunction
+  // LNS tag: {die, store, word}
+  typedef struct packed {
+    logic       die;
+    logic       store;
+    logic [4:0] word;
+  } result_tag_t;
 
-  function automatic logic [LNS_TAG_W-1:0] bank_tag(input logic [3:0] banks,
-                                                    input logic [2:0] index);
-    return {banks, index};
+  function automatic logic [LNS_TAG_W-1:0] store_tag(input logic store, input logic [4:0] word);
+    return {1'b0, store, word};
   endfunction
 
   // ==========================================================================
@@ -232,19 +242,20 @@ module chb_power_seq
   // ==========================================================================
   // Schedule
   // ==========================================================================
+  // The schedule runs one cycle ahead of the request register. A request is fetched in
+  // cycle P - 2, when the stores and the settings file are read, formed in cycle P - 1 from
+  // the read data and presented in cycle P.
   round_e       round;
   logic   [2:0] cluster;
   logic   [2:0] slot;
   logic   [3:0] gap;
-  logic         advance;
-  logic         form;
+  logic         fetch;
   logic   [2:0] slot_last;
   logic   [2:0] cluster_last;
   round_e       round_next;
   logic   [3:0] gap_next;
 
-  assign advance = !lns_req_valid_o || lns_req_ready_i;
-  assign form    = advance && (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]});
+  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]});
 
   // Shape of each round and the idle gap in front of the next one
   always_comb begin
@@ -312,16 +323,16 @@ module chb_power_seq
       slot    <= '0;
       gap     <= '0;
     end else if (round == RND_WAIT) begin
-      if (epoch_cycle_i == RUN_START - 2) begin
+      if (epoch_cycle_i == RUN_START - 3) begin
         round <= RND_SOURCE;
       end
     end else if (round == RND_DRAIN) begin
       if (die_done) begin
         round <= RND_IDLE;
       end
-    end else if (advance && gap != '0) begin
+    end else if (gap != '0) begin
       gap <= gap - 1'b1;
-    end else if (form) begin
+    end else if (fetch) begin
       if (slot != slot_last) begin
         slot <= slot + 1'b1;
       end else begin
@@ -340,78 +351,248 @@ module chb_power_seq
   // ==========================================================================
   // Result decode
   // ==========================================================================
-  logic       result_hit;
-  logic [3:0] result_banks;
-  logic [2:0] result_index;
+  logic              result_hit;
+  result_tag_t       result_tag;
+  logic              power_hit;
+  logic        [2:0] power_cluster;
 
-  assign result_hit   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
-  assign result_banks = lns_rsp_i.tag[6:3];
-  assign result_index = lns_rsp_i.tag[2:0];
-  assign die_done     = result_hit && (result_banks == WRITE_DIE);
+  assign result_hit    = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
+  assign result_tag    = result_tag_t'(lns_rsp_i.tag);
+  assign die_done      = result_hit && result_tag.die;
+  assign power_hit     = result_hit && !result_tag.die && (result_tag.word[4:2] == WORD_POWER[4:2]);
+  assign power_cluster = {result_tag.word[1:0], result_tag.store};
 
-  // ==========================================================================
-  // Log activity rings
-  // ==========================================================================
-  // Ring 0 holds cores 4c and 4c+1, ring 1 cores 4c+2 and 4c+3. Sums arrive in core order, and
-  // each ring is read in its own round in the same order, so both are shift registers read at
-  // their head. A read rotates the head to the tail, and a full round of reads restores the order.
-  magnitude_t       log_result;
-  magnitude_t [1:0] act_head;
-  logic             act_push;
-  logic       [1:0] act_rotate;
+  magnitude_t log_result;
+  logic       act_push;
 
-  assign log_result    = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
-  assign act_push      = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
-  assign act_rotate[0] = form && (round == RND_LEAD) && (slot != 3'd0);
-  assign act_rotate[1] = form && (round == RND_TRAIL) && (slot != 3'd0);
+  assign log_result = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
+  assign act_push   = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
 
-  for (genvar r = 0; r < 2; r++) begin : g_act_ring
-    logic                ring_push;
-    logic                ring_clk;
-    magnitude_t [NH-1:0] act_log;
+  // Every result passes through this register. It feeds an operand whose producer returned in
+  // the cycle of the fetch, and it holds the die power from the end of a run to publication,
+  // because no result of the next run arrives before that boundary.
+  chb_lns_t result_q;
+  logic     result_clk;
 
-    assign ring_push = act_push && (log_rsp_i.tag[1] == 1'(r));
+  chb_clock_gate u_gate_result (
+    .clk      (clk),
+    .en_i     (result_hit || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (result_clk)
+  );
 
-    chb_clock_gate u_gate (
-      .clk      (clk),
-      .en_i     (ring_push || act_rotate[r] || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (ring_clk)
-    );
-
-    always_ff @(posedge ring_clk) begin
-      act_log <= {(ring_push ? log_result : act_log[0]), act_log[NH-1:1]};
-    end
-
-    assign act_head[r] = act_log[0];
+  always_ff @(posedge result_clk) begin
+    result_q <= lns_rsp_i.res;
   end
 
   // ==========================================================================
-  // Cluster stores
+  // Fetch
   // ==========================================================================
-  // One clock gate per entry, so a write needs no hold mux. Every store is written before a
-  // run reads it, so the stores carry no reset. A core power lands in a store of its cluster
-  // and is replaced by the pair sum that consumes it.
-  chb_lns_t [NCL-1:0] first_q;
-  chb_lns_t [NCL-1:0] second_q;
-  chb_lns_t [NCL-1:0] cluster_q;
-  chb_lns_t [NCL-1:0] third_q;
-  chb_lns_t           die_q;
+  // Operand A is read from store A, operand B from store B and a log activity from the
+  // activity store, so a request reads each register file at most once.
+  logic       a_fetch;
+  logic [4:0] a_fetch_word;
+  logic       b_fetch;
+  logic [4:0] b_fetch_word;
+  logic       act_fetch;
+  logic [4:0] act_fetch_word;
+  logic [1:0] pair;
 
-  for (genvar c = 0; c < NCL; c++) begin : g_cluster_store
-    logic       selected;
+  assign pair = cluster[1:0];
+
+  always_comb begin
+    a_fetch        = 1'b0;
+    a_fetch_word   = WORD_CORE + 5'(cluster);
+    b_fetch        = 1'b0;
+    b_fetch_word   = WORD_CORE + 5'(cluster);
+    act_fetch      = 1'b0;
+    act_fetch_word = {cluster, round == RND_TRAIL, slot[1]};
+    set_read_o     = 1'b0;
+    set_addr_o     = PSET_LEAK_A;
+    unique case (round)
+      RND_SOURCE: begin
+        a_fetch = (slot == 3'd1);
+      end
+      RND_FACTOR: begin
+        b_fetch    = (slot != 3'd2);
+        set_read_o = (slot != 3'd2);
+        if (slot == 3'd1) begin
+          b_fetch_word = WORD_SUM + 5'(cluster);
+          set_addr_o   = PSET_LOG_C;
+        end
+      end
+      RND_LEAD: begin
+        b_fetch   = 1'b1;
+        a_fetch   = (slot == 3'd0);
+        act_fetch = (slot != 3'd0);
+        if (slot != 3'd0) begin
+          b_fetch_word = WORD_SUM + 5'(cluster);
+        end
+      end
+      RND_TRAIL: begin
+        b_fetch   = 1'b1;
+        a_fetch   = (slot == 3'd0);
+        act_fetch = (slot != 3'd0);
+        if (slot != 3'd0) begin
+          b_fetch_word = WORD_SUM + 5'(cluster);
+        end
+      end
+      RND_PAIR: begin
+        a_fetch = 1'b1;
+        b_fetch = 1'b1;
+      end
+      RND_QUAD: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_SUM + 5'(cluster);
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_SUM + 5'(cluster);
+      end
+      RND_CLUSTER: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_SUM + 5'(cluster);
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_LEAK + 5'(cluster);
+      end
+      RND_DIE1: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_POWER + 5'(pair);
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_POWER + 5'(pair);
+      end
+      RND_DIE2: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_PAIR + 5'(pair);
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_PAIR + 5'(pair);
+      end
+      RND_DIE3: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_HALF;
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_HALF;
+      end
+      default: ;
+    endcase
+    a_fetch    = a_fetch && fetch;
+    b_fetch    = b_fetch && fetch;
+    act_fetch  = act_fetch && fetch;
+    set_read_o = set_read_o && fetch;
+  end
+
+  // ==========================================================================
+  // Stores
+  // ==========================================================================
+  // Store A holds the voltage logs and the A operands, store B the B operands, each at one
+  // word per value as listed in the specification. A result whose word is read in the cycle
+  // it returns is not read from the store but taken from the result register.
+  logic             a_write;
+  logic             b_write;
+  logic             volt_push;
+  logic             a_bypass;
+  logic             b_bypass;
+  logic             a_bypass_q;
+  logic             b_bypass_q;
+  logic             a_read;
+  logic             b_read;
+  logic       [4:0] a_write_word;
+  chb_lns_t         a_write_data;
+  chb_lns_t         a_data;
+  chb_lns_t         b_data;
+  chb_lns_t         a_operand;
+  chb_lns_t         b_operand;
+  magnitude_t       act_data;
+
+  assign volt_push = log_rsp_valid_i && (log_rsp_i.tag >= TAG_VOLT);
+  assign a_write = (result_hit && !result_tag.die && (result_tag.store == STORE_A)) || volt_push;
+  assign b_write = result_hit && !result_tag.die && (result_tag.store == STORE_B);
+  assign a_write_word = volt_push ? WORD_CORE + 5'(log_rsp_i.tag[2:0]) : result_tag.word;
+  assign a_write_data = volt_push ? positive(log_result) : lns_rsp_i.res;
+
+  assign a_bypass = a_fetch && a_write && !volt_push && (a_write_word == a_fetch_word);
+  assign b_bypass = b_fetch && b_write && (result_tag.word == b_fetch_word);
+  assign a_read = a_fetch && !a_bypass;
+  assign b_read = b_fetch && !b_bypass;
+
+  chb_ram_1r1w #(
+    .WIDTH(LNS_W),
+    .DEPTH(32)
+  ) u_store_a (
+    .clk         (clk),
+    .write_en_i  (a_write),
+    .write_addr_i(a_write_word),
+    .write_mask_i({LNS_W{1'b1}}),
+    .write_data_i(a_write_data),
+    .read_en_i   (a_read),
+    .read_addr_i (a_fetch_word),
+    .read_data_o (a_data)
+  );
+
+  chb_ram_1r1w #(
+    .WIDTH(LNS_W),
+    .DEPTH(32)
+  ) u_store_b (
+    .clk         (clk),
+    .write_en_i  (b_write),
+    .write_addr_i(result_tag.word),
+    .write_mask_i({LNS_W{1'b1}}),
+    .write_data_i(lns_rsp_i.res),
+    .read_en_i   (b_read),
+    .read_addr_i (b_fetch_word),
+    .read_data_o (b_data)
+  );
+
+  chb_ram_1r1w #(
+    .WIDTH($bits(magnitude_t)),
+    .DEPTH(NC)
+  ) u_store_act (
+    .clk         (clk),
+    .write_en_i  (act_push),
+    .write_addr_i(log_rsp_i.tag[4:0]),
+    .write_mask_i({$bits(magnitude_t) {1'b1}}),
+    .write_data_i(log_result),
+    .read_en_i   (act_fetch),
+    .read_addr_i (act_fetch_word),
+    .read_data_o (act_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_bypass_q <= 1'b0;
+      b_bypass_q <= 1'b0;
+    end else begin
+      a_bypass_q <= a_bypass;
+      b_bypass_q <= b_bypass;
+    end
+  end
+
+  assign a_operand = a_bypass_q ? result_q : a_data;
+  assign b_operand = b_bypass_q ? result_q : b_data;
+
+  // Cluster powers wait here for publication, one clock gate per entry
+  chb_lns_t [NCL-1:0] power_q;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_power
+    logic     power_clk;
+    chb_lns_t power_entry;
+
+    chb_clock_gate u_gate_power (
+      .clk      (clk),
+      .en_i     ((power_hit && power_cluster == 3'(c)) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (power_clk)
+    );
+
+    always_ff @(posedge power_clk) begin
+      power_entry <= lns_rsp_i.res;
+    end
+
+    assign power_q[c] = power_entry;
+  end
+
+  // Voltage logs for the limit controller, one clock gate per entry
+  for (genvar c = 0; c < NCL; c++) begin : g_volt
     logic       volt_clk;
-    logic       first_clk;
-    logic       second_clk;
-    logic       cluster_clk;
-    logic       third_clk;
     magnitude_t volt_entry;
-    chb_lns_t   first_entry;
-    chb_lns_t   second_entry;
-    chb_lns_t   cluster_entry;
-    chb_lns_t   third_entry;
-
-    assign selected = result_hit && (result_index == 3'(c));
 
     chb_clock_gate u_gate_volt (
       .clk      (clk),
@@ -420,230 +601,127 @@ module chb_power_seq
       .clk_o    (volt_clk)
     );
 
-    chb_clock_gate u_gate_first (
-      .clk      (clk),
-      .en_i     ((selected && result_banks[3]) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (first_clk)
-    );
-
-    chb_clock_gate u_gate_second (
-      .clk      (clk),
-      .en_i     ((selected && result_banks[2]) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (second_clk)
-    );
-
-    chb_clock_gate u_gate_cluster (
-      .clk      (clk),
-      .en_i     ((selected && result_banks[1]) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (cluster_clk)
-    );
-
-    chb_clock_gate u_gate_third (
-      .clk      (clk),
-      .en_i     ((selected && result_banks[0]) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (third_clk)
-    );
-
     always_ff @(posedge volt_clk) begin
       volt_entry <= log_result;
     end
 
-    always_ff @(posedge first_clk) begin
-      first_entry <= lns_rsp_i.res;
-    end
-
-    always_ff @(posedge second_clk) begin
-      second_entry <= lns_rsp_i.res;
-    end
-
-    always_ff @(posedge cluster_clk) begin
-      cluster_entry <= lns_rsp_i.res;
-    end
-
-    always_ff @(posedge third_clk) begin
-      third_entry <= lns_rsp_i.res;
-    end
-
     assign cluster_log_v_o[c] = positive(volt_entry);
-    assign first_q[c]         = first_entry;
-    assign second_q[c]        = second_entry;
-    assign cluster_q[c]       = cluster_entry;
-    assign third_q[c]         = third_entry;
-  end
-
-  logic die_clk;
-
-  chb_clock_gate u_gate_die (
-    .clk      (clk),
-    .en_i     (die_done || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (die_clk)
-  );
-
-  always_ff @(posedge die_clk) begin
-    die_q <= lns_rsp_i.res;
   end
 
   // ==========================================================================
   // Request forming
   // ==========================================================================
-  // Die sums are written to two banks at once, so every bank is read at one index per cycle
-  logic         [2:0] first_index;
-  logic         [2:0] second_index;
-  logic         [2:0] cluster_index;
-  chb_lns_t           first_read;
-  chb_lns_t           second_read;
-  chb_lns_t           cluster_read;
-  chb_lns_t           third_read;
-  chb_lns_t           volt_read;
-  chb_lns_req_t       request;
+  logic         form;
+  round_e       form_round;
+  logic   [2:0] form_cluster;
+  logic   [2:0] form_slot;
 
-  always_comb begin
-    first_index   = cluster;
-    second_index  = cluster;
-    cluster_index = cluster;
-    unique case (round)
-      RND_DIE1: begin
-        second_index  = {cluster[1:0], 1'b1};
-        cluster_index = {cluster[1:0], 1'b0};
-      end
-      RND_DIE2: begin
-        first_index  = {1'b0, cluster[0], 1'b0};
-        second_index = {1'b0, cluster[0], 1'b1};
-      end
-      RND_DIE3: begin
-        first_index  = 3'd4;
-        second_index = 3'd5;
-      end
-      default: ;
-    endcase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form         <= 1'b0;
+      form_round   <= RND_IDLE;
+      form_cluster <= '0;
+      form_slot    <= '0;
+    end else begin
+      form         <= fetch;
+      form_round   <= round;
+      form_cluster <= cluster;
+      form_slot    <= slot;
+    end
   end
-
-  assign first_read   = word_at(first_q, first_index);
-  assign second_read  = word_at(second_q, second_index);
-  assign cluster_read = word_at(cluster_q, cluster_index);
-  assign third_read   = word_at(third_q, cluster);
-  assign volt_read    = word_at(cluster_log_v_o, cluster);
 
   // The conversions end before the schedule reads the codes, so both share one read port
   always_comb begin
     vcode_read       = '0;
     temperature_read = '0;
     for (int k = 0; k < NCL; k++) begin
-      if ((volt_pending ? volt_cluster : cluster) == 3'(k)) begin
+      if ((volt_pending ? volt_cluster : form_cluster) == 3'(k)) begin
         vcode_read = vcode_q[k];
       end
-      if (cluster == 3'(k)) begin
+      if (form_cluster == 3'(k)) begin
         temperature_read = temperature_q[k];
       end
     end
   end
 
+  chb_lns_t           setting;
+  chb_lns_req_t       request;
+  logic         [1:0] form_pair;
+
+  assign setting   = chb_lns_t'(set_data_i[LNS_W-1:0]);
+  assign form_pair = form_cluster[1:0];
+
   always_comb begin
     request     = '0;
     request.src = LNS_SRC_POWER;
     request.op  = LNS_OP_ADD;
-    request.b   = LNS_ZERO;
-    unique case (round)
+    request.a   = a_operand;
+    request.b   = b_operand;
+    unique case (form_round)
       RND_SOURCE: begin
-        if (slot == 3'd0) begin
+        if (form_slot == 3'd0) begin
           request.op    = LNS_OP_SCALE;
           request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(temperature_read)};
+          request.b     = LNS_ZERO;
           request.coef  = cfg_i.leak_b_coef;
           request.shift = cfg_i.leak_b_shift;
-          request.tag   = bank_tag(WRITE_FIRST, cluster);
+          request.tag   = store_tag(STORE_B, WORD_CORE + 5'(form_cluster));
         end else begin
           request.op  = LNS_OP_MUL;
-          request.a   = volt_read;
-          request.b   = volt_read;
-          request.tag = bank_tag(WRITE_SECOND, cluster);
+          request.b   = a_operand;
+          request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
         end
       end
       RND_FACTOR: begin
-        if (slot == 3'd0) begin
-          request.op  = LNS_OP_MUL;
-          request.a   = cfg_i.leak_a;
-          request.b   = first_read;
-          request.tag = bank_tag(WRITE_FIRST, cluster);
-        end else if (slot == 3'd1) begin
-          request.op  = LNS_OP_MUL;
-          request.a   = cfg_i.log_c;
-          request.b   = second_read;
-          request.tag = bank_tag(WRITE_SECOND, cluster);
+        request.op = LNS_OP_MUL;
+        request.a  = setting;
+        if (form_slot == 3'd0) begin
+          request.tag = store_tag(STORE_A, WORD_CORE + 5'(form_cluster));
+        end else if (form_slot == 3'd1) begin
+          request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
         end else begin
           request.op    = LNS_OP_SCALE;
           request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(vcode_read)};
+          request.b     = LNS_ZERO;
           request.coef  = cfg_i.leak_c_coef;
           request.shift = cfg_i.leak_c_shift;
-          request.tag   = bank_tag(WRITE_CLUSTER, cluster);
+          request.tag   = store_tag(STORE_B, WORD_CORE + 5'(form_cluster));
         end
       end
       RND_LEAD: begin
         request.op = LNS_OP_MUL;
-        if (slot == 3'd0) begin
-          request.a   = first_read;
-          request.b   = cluster_read;
-          request.tag = bank_tag(WRITE_CLUSTER, cluster);
+        if (form_slot == 3'd0) begin
+          request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
         end else begin
-          request.a   = positive(act_head[0]);
-          request.b   = second_read;
-          request.tag = bank_tag(slot[0] ? WRITE_FIRST : WRITE_THIRD, cluster);
+          request.a   = positive(act_data);
+          request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
         end
       end
       RND_TRAIL: begin
-        if (slot == 3'd0) begin
-          request.a   = first_read;
-          request.b   = third_read;
-          request.tag = bank_tag(WRITE_FIRST, cluster);
+        if (form_slot == 3'd0) begin
+          request.tag = store_tag(STORE_A, WORD_SUM + 5'(form_cluster));
         end else begin
           request.op  = LNS_OP_MUL;
-          request.a   = positive(act_head[1]);
-          request.b   = second_read;
-          request.tag = bank_tag(slot[0] ? WRITE_THIRD : WRITE_SECOND, cluster);
+          request.a   = positive(act_data);
+          request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
         end
       end
-      RND_PAIR: begin
-        request.a   = third_read;
-        request.b   = second_read;
-        request.tag = bank_tag(WRITE_SECOND, cluster);
-      end
-      RND_QUAD: begin
-        request.a   = first_read;
-        request.b   = second_read;
-        request.tag = bank_tag(WRITE_FIRST, cluster);
-      end
+      RND_PAIR: request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
+      RND_QUAD: request.tag = store_tag(STORE_A, WORD_SUM + 5'(form_cluster));
       RND_CLUSTER: begin
-        request.a   = first_read;
-        request.b   = cluster_read;
-        request.tag = bank_tag(WRITE_SECOND | WRITE_CLUSTER, cluster);
+        request.tag = store_tag(form_cluster[0], WORD_POWER + 5'(form_cluster[2:1]));
       end
-      RND_DIE1: begin
-        request.a   = cluster_read;
-        request.b   = second_read;
-        request.tag = bank_tag(WRITE_FIRST | WRITE_SECOND, cluster);
-      end
-      RND_DIE2: begin
-        request.a   = first_read;
-        request.b   = second_read;
-        request.tag = bank_tag(WRITE_FIRST | WRITE_SECOND, 3'd4 + cluster);
-      end
-      RND_DIE3: begin
-        request.a   = first_read;
-        request.b   = second_read;
-        request.tag = bank_tag(WRITE_DIE, 3'd0);
-      end
-      default: ;
+      RND_DIE1: request.tag = store_tag(form_pair[0], WORD_PAIR + 5'(form_pair[1]));
+      RND_DIE2: request.tag = store_tag(form_pair[0], WORD_HALF);
+      RND_DIE3: request.tag = {1'b1, 6'd0};
+      default:  ;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lns_req_valid_o <= 1'b0;
-    end else if (advance) begin
+    end else begin
       lns_req_valid_o <= form;
     end
   end
@@ -678,8 +756,8 @@ module chb_power_seq
       cluster_power_o <= {NCL{LNS_ZERO}};
       die_power_o     <= LNS_ZERO;
     end else begin
-      cluster_power_o <= cluster_q;
-      die_power_o     <= die_q;
+      cluster_power_o <= power_q;
+      die_power_o     <= result_q;
     end
   end
 
@@ -725,14 +803,9 @@ module chb_power_seq
   assert property (@(posedge clk) disable iff (!rst_n)
     log_rsp_valid_i |-> log_rsp_i.tag < TAG_VOLT + CONV_TAG_W'(NCL));
 
-  a_push_not_during_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !(act_push && (|act_rotate)));
-
-  a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lns_req_valid_o && !lns_req_ready_i |=> lns_req_valid_o && $stable(
-      lns_req_o
-  ));
+  // The schedule has no stall, so the high-priority port must take every request
+  a_request_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
 
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
@@ -742,6 +815,17 @@ module chb_power_seq
 
   a_volt_done_before_run :
   assert property (@(posedge clk) disable iff (!rst_n) round == RND_LEAD |-> !volt_pending);
+
+  // A voltage log is written into store A well before the run reads it, and never beside a result
+  a_volt_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    volt_push |-> !(result_hit && !result_tag.die && result_tag.store == STORE_A)
+      && !(a_fetch && a_fetch_word == a_write_word));
+
+  // Log activities are written between runs only
+  a_act_write_outside_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_push |-> !(round inside {RND_LEAD, RND_TRAIL}));
 
   a_late_sum_window_exponent :
   assert property (@(posedge clk) disable iff (!rst_n)

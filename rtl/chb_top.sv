@@ -188,14 +188,12 @@ module chb_top
   chb_set_data_t                          limit_set_data;
 
   // Settings read ports not yet used by their units
-  assign power_set_read = 1'b0;
-  assign power_set_addr = '0;
   assign limit_set_read = 1'b0;
   assign limit_set_addr = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   chb_set_data_t unused_set_data;
-  assign unused_set_data = power_set_data ^ limit_set_data;
+  assign unused_set_data = limit_set_data;
   // verilator lint_on UNUSEDSIGNAL
 
   chb_apb_slave u_apb_slave (
@@ -419,6 +417,9 @@ module chb_top
     .log_req_o      (log_req),
     .log_rsp_valid_i(log_rsp_valid),
     .log_rsp_i      (log_rsp),
+    .set_read_o     (power_set_read),
+    .set_addr_o     (power_set_addr),
+    .set_data_i     (power_set_data),
     .lns_req_valid_o(power_lns_valid),
     .lns_req_ready_i(power_lns_ready),
     .lns_req_o      (power_lns_req),

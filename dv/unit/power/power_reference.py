@@ -9,6 +9,14 @@ DIE_REQUEST = 150
 CLUSTERS    = 8
 CORES       = 32
 
+# Words of the power settings file
+SET_LOG_C   = 0
+SET_LEAK_A  = 1
+SET_SLOT_W  = 23
+
+# A setting is read two cycles ahead of the request that takes it
+SET_READ_LEAD = 2
+
 # Sum of core k of a window arrives in cycle SUM_FIRST + k counted from the start of the window
 # epoch, so cores 29 to 31 arrive in cycles 0 to 2 of the next epoch
 SUM_FIRST   = 291
@@ -22,6 +30,15 @@ def activity_requests(sums, act_exponent):
     """Log requests (cycle, tag, value, exponent) of one window, cycles counted from the start
     of the window epoch. Every sum of the window takes the exponent of that epoch."""
     return [(SUM_FIRST + core + 1, core, value, act_exponent) for core, value in enumerate(sums)]
+
+
+def settings_reads():
+    """Reads (cycle, word) of the settings file in one run, cycles from the run epoch start."""
+    reads = []
+    for c in range(CLUSTERS):
+        reads.append((RUN_START + 16 + 3 * c - SET_READ_LEAD, SET_LEAK_A))
+        reads.append((RUN_START + 17 + 3 * c - SET_READ_LEAD, SET_LOG_C))
+    return reads
 
 
 def model_run(cfg, act_logs, volt_logs, vcodes, temperatures):

@@ -8,11 +8,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from unit.power.lns_float import (LOG_REQ_FIELDS, LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder,
-                                  LnsResponder, from_float, log_convert, pack, pack_array, signed,
-                                  split, unpack, unpack_array)
-from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, RUN_START, SUM_FIRST,
-                                        activity_requests, model_run)
+from unit.power.lns_float import (LOG_MAX, LOG_REQ_FIELDS, OP_MUL, LOG_RSP_FIELDS, ZERO_WORD,
+                                  ConverterResponder, LnsResponder, from_float, log_convert, pack,
+                                  pack_array, signed, split, unpack, unpack_array, word)
+from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, RUN_START, SET_LEAK_A,
+                                        SET_LOG_C, SET_SLOT_W, SUM_FIRST, activity_requests,
+                                        model_run, settings_reads)
 
 EPOCH           = 320
 LNS_LATENCY_MAX = 8
@@ -28,6 +29,14 @@ SEED_OVERRUN     = 0x5EED_0702
 SEED_ZERO        = 0x5EED_0703
 SEED_LATENCY     = 0x5EED_0704
 SEED_EXPONENT    = 0x5EED_0705
+SEED_SETTINGS    = 0x5EED_0706
+SEED_BACK_TO_BACK = 0x5EED_0707
+SEED_SATURATED   = 0x5EED_0708
+SEED_FIRST_RUN   = 0x5EED_0709
+SEED_FILLER      = 0x5EED_070A
+
+ACTIVITY_MAX = (1 << 24) - 1
+SETTING_WORDS = {SET_LOG_C: "log_c", SET_LEAK_A: "leak_a"}
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
                     ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
@@ -56,6 +65,11 @@ class PowerBench:
         self.overrun_cycles = []
         self.published = {}
         self.log_requests = []
+        # Settings file model: a read in cycle t is answered in cycle t + 1 only, and every
+        # other cycle carries filler, so data taken in the wrong cycle shows
+        self.filler = random.Random(SEED_FILLER)
+        self.set_reply = None
+        self.set_reads = []
 
     def random_cfg(self):
         rng = self.rng
@@ -89,6 +103,9 @@ class PowerBench:
         cfg["volt_exponent"] &= 0x3F
         cfg["leak_b_coef"] &= 0xFF
         cfg["leak_c_coef"] &= 0xFF
+        # The sequencer takes LOG_C and LEAK_A from the settings file only
+        cfg["log_c"] ^= 0x1FFFF
+        cfg["leak_a"] ^= 0x1FFFF
         self.dut.cfg_i.value = pack(POWER_CFG_FIELDS, cfg)
 
     @staticmethod
@@ -122,6 +139,7 @@ class PowerBench:
         dut.lns_req_ready_i.value = 1
         dut.lns_rsp_valid_i.value = 0
         dut.lns_rsp_i.value = 0
+        dut.set_data_i.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -136,6 +154,8 @@ class PowerBench:
         self.lns.accepted.clear()
         self.log.pending.clear()
         self.log_requests.clear()
+        self.set_reply = None
+        self.set_reads.clear()
         self.cycle = 0
         self.published.clear()
         self.result_valid_cycles.clear()
@@ -177,9 +197,21 @@ class PowerBench:
                                           signed(request["exponent"], 6)))
             self.log.step(self.cycle)
             self.lns.step(self.cycle)
+            if self.set_reply is None:
+                dut.set_data_i.value = self.filler.getrandbits(SET_SLOT_W)
+            else:
+                dut.set_data_i.value = self.set_reply
 
             # result_valid_o follows epoch_last_i within the cycle
             await ReadOnly()
+            self.set_reply = None
+            if int(dut.set_read_o.value):
+                address = int(dut.set_addr_o.value)
+                self.set_reads.append((self.cycle, address))
+                if address in SETTING_WORDS:
+                    # Slot bits above the LNS word are left as filler
+                    high = self.filler.getrandbits(SET_SLOT_W - 17) << 17
+                    self.set_reply = self.cfg_at(epoch)[SETTING_WORDS[address]] | high
             if int(dut.result_valid_o.value):
                 self.result_valid_cycles.append(self.cycle)
             status = unpack(STATUS_FIELDS, int(dut.status_o.value))
@@ -232,6 +264,13 @@ class PowerBench:
         return [request for request in self.log_requests
                 if first < request[0] <= last and request[1] < CORES]
 
+    def expected_settings_reads(self, epoch):
+        base = epoch * EPOCH
+        return [(base + cycle, word) for cycle, word in settings_reads()]
+
+    def settings_reads_between(self, first, last):
+        return [read for read in self.set_reads if first <= read[0] <= last]
+
     def accepted_between(self, first, last):
         return [(r["cycle"], r["op"], r["a"], r["b"], signed(r["coef"], 8), r["shift"])
                 for r in self.lns.accepted if first <= r["cycle"] <= last]
@@ -259,6 +298,48 @@ def check_publication(bench, window, results):
 # ============================================================================
 # Tests
 # ============================================================================
+def check_runs(bench, windows):
+    """Every request, settings read and publication of the runs of the given windows."""
+    for window in windows:
+        requests, results = bench.expected_run(window)
+        base = (window + 1) * EPOCH
+        seen = bench.accepted_between(base, base + EPOCH - 1)
+        assert len(seen) == len(requests), f"window {window}: {len(seen)} requests"
+        for expected, actual in zip(requests, seen):
+            assert expected == actual, f"window {window}: expected {expected}, seen {actual}"
+        assert bench.settings_reads_between(base, base + EPOCH - 1) == \
+            bench.expected_settings_reads(window + 1), f"window {window}: settings reads"
+        check_publication(bench, window, results)
+
+
+# Runs first, while no store word has been written since power-up
+@cocotb.test()
+async def test_first_run_after_reset(dut):
+    """The first run after power-up reads only words it wrote, and the run after a second
+    reset does not take a word of the run before it."""
+    rng = random.Random(SEED_FIRST_RUN)
+    bench = PowerBench(dut, rng)
+    for epoch in range(3):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(3 * EPOCH + 4)
+    check_runs(bench, range(2))
+    assert bench.published[2]["finish_cycle"] == FINISH
+    assert not bench.overrun_cycles
+
+    # New data after a reset at the end of a run epoch, before its publication
+    await bench.run(EPOCH - 5)
+    bench.cfg = bench.random_cfg()
+    for epoch in range(3):
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.restart()
+    await bench.run(2 * EPOCH + 4)
+    check_runs(bench, [0])
+    assert bench.result_valid_cycles == [2 * EPOCH - 1]
+
+
 @cocotb.test()
 async def test_operation_order_and_results(dut):
     """Three windows of random activity against the operation list, cycle by cycle."""
@@ -285,6 +366,8 @@ async def test_operation_order_and_results(dut):
         check_publication(bench, window, results)
         assert bench.published[window + 2]["finish_cycle"] == FINISH
         assert base + EPOCH - 1 in bench.result_valid_cycles
+        assert bench.settings_reads_between(base, base + EPOCH - 1) == \
+            bench.expected_settings_reads(window + 1), f"window {window}: settings reads"
 
     assert bench.result_valid_cycles == [EPOCH * 2 - 1, EPOCH * 3 - 1, EPOCH * 4 - 1]
     assert not bench.overrun_cycles
@@ -496,3 +579,78 @@ async def test_reset_in_mid_run(dut):
         assert bench.accepted_between(base, base + EPOCH - 1) == requests
         check_publication(bench, window, results)
     assert bench.result_valid_cycles == [2 * EPOCH - 1, 3 * EPOCH - 1]
+
+
+@cocotb.test()
+async def test_back_to_back_runs(dut):
+    """Runs in five consecutive epochs on changing data, each with its own results."""
+    rng = random.Random(SEED_BACK_TO_BACK)
+    bench = PowerBench(dut, rng)
+    for epoch in range(6):
+        bench.window(epoch, random_sums(rng, scale=1 << rng.randrange(8, 25)))
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(6 * EPOCH + 4)
+    check_runs(bench, range(5))
+    assert bench.result_valid_cycles == [EPOCH * n - 1 for n in range(2, 7)]
+    assert not bench.overrun_cycles
+    for window in range(4):
+        assert bench.published[window + 2] != bench.published[window + 3], \
+            f"windows {window} and {window + 1} published the same powers"
+
+
+@cocotb.test()
+async def test_settings_commit_between_runs(dut):
+    """Commits of LOG_C and LEAK_A, together and alone, apply from the run of the epoch that
+    the commit starts, and every run reads the settings of its own epoch."""
+    rng = random.Random(SEED_SETTINGS)
+    bench = PowerBench(dut, rng)
+    bench.commit(2, log_c=from_float(rng.uniform(1.0, 6.0)),
+                 leak_a=from_float(rng.uniform(0.1, 1.0)))
+    bench.commit(3, leak_a=from_float(rng.uniform(0.1, 1.0)))
+    bench.commit(4, log_c=from_float(rng.uniform(1.0, 6.0)))
+    bench.commit(5, leak_a=ZERO_WORD)
+    sums = random_sums(rng)
+    codes = random_codes(rng)
+    for epoch in range(6):
+        bench.window(epoch, sums)
+        bench.codes(epoch, *codes)
+    await bench.reset()
+    await bench.run(6 * EPOCH + 4)
+    check_runs(bench, range(5))
+
+    # Same activity and codes, so each commit alone moves the published powers
+    for window in range(1, 5):
+        assert bench.published[window + 1]["die"] != bench.published[window + 2]["die"], \
+            f"commit before the run of window {window} left the die power unchanged"
+    for window in range(5):
+        run = bench.accepted_between((window + 1) * EPOCH, (window + 2) * EPOCH - 1)
+        cfg = bench.cfg_at(window + 1)
+        factors = [request[2] for request in run if request[1] == 0 and request[3] != request[2]]
+        assert factors.count(cfg["leak_a"]) >= CLUSTERS and factors.count(cfg["log_c"]) >= CLUSTERS
+
+
+@cocotb.test()
+async def test_saturated_activities(dut):
+    """Saturated activity sums, alone and beside zero sums, and a log activity that saturates
+    the converter."""
+    rng = random.Random(SEED_SATURATED)
+    bench = PowerBench(dut, rng)
+    bench.window(0, [ACTIVITY_MAX] * CORES)
+    bench.window(1, [ACTIVITY_MAX if core % 2 else 0 for core in range(CORES)])
+    bench.window(2, [ACTIVITY_MAX] * CORES)
+    bench.window(3, [ACTIVITY_MAX] * (CORES // 2) + random_sums(rng)[CORES // 2:])
+    bench.commit(2, act_exponent=0)
+    bench.commit(3, act_exponent=-20)
+    for epoch in range(4):
+        bench.codes(epoch, *random_codes(rng))
+    await bench.reset()
+    await bench.run(5 * EPOCH + 4)
+    check_runs(bench, range(4))
+
+    # Window 2 is converted at exponent 0, where every sum is past the largest log
+    saturated = word(False, 0, LOG_MAX)
+    assert log_convert(ACTIVITY_MAX, 0) == saturated
+    run = bench.accepted_between(3 * EPOCH, 4 * EPOCH - 1)
+    products = [request for request in run if request[1] == OP_MUL and request[2] == saturated]
+    assert len(products) == CORES

@@ -55,6 +55,9 @@ module epoch_harness
   chb_alog_req_t alog_req_arb;
   logic          alog_rsp_valid;
   chb_alog_rsp_t alog_rsp;
+  logic          set_read;
+  chb_set_addr_t set_addr;
+  chb_set_data_t set_data;
 
   assign lns_rsp_valid_o  = lns_rsp_valid;
   assign alog_req_valid_o = alog_req_valid;
@@ -84,6 +87,9 @@ module epoch_harness
       .log_req_o      (log_req),
       .log_rsp_valid_i(log_rsp_valid),
       .log_rsp_i      (log_rsp),
+      .set_read_o     (set_read),
+      .set_addr_o     (set_addr),
+      .set_data_i     (set_data),
       .lns_req_valid_o(power_valid),
       .lns_req_ready_i(power_ready),
       .lns_req_o      (power_req),
@@ -95,6 +101,19 @@ module epoch_harness
       .cluster_log_v_o(cluster_log_v_o),
       .status_o       (power_status_o)
   );
+
+  // Power settings file, answered from the settings on the ports one cycle after the read
+  always_ff @(posedge clk) begin
+    if (set_read) begin
+      unique case (set_addr)
+        PSET_LOG_C:  set_data <= SET_SLOT_W'(power_cfg_i.log_c);
+        PSET_LEAK_A: set_data <= SET_SLOT_W'(power_cfg_i.leak_a);
+        default:     set_data <= 'x;
+      endcase
+    end else begin
+      set_data <= 'x;
+    end
+  end
 
   chb_arb_fixed #(
       .req_t(chb_lns_req_t)

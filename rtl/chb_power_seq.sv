@@ -58,7 +58,6 @@ module chb_power_seq
   output chb_power_status_t                                   status_o
 );
 
-  localparam int unsigned NC = CFG.num_cores;
   localparam int unsigned NCL = CFG.num_clusters;
 
   localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
@@ -93,16 +92,6 @@ module chb_power_seq
     RND_DIE3,
     RND_DRAIN
   } round_e;
-
-  // Log of a positive value, stored without its sign
-  typedef struct packed {
-    logic                        zero;
-    logic signed [LNS_LOG_W-1:0] log_mag;
-  } magnitude_t;
-
-  function automatic chb_lns_t positive(input magnitude_t value);
-    return '{zero: value.zero, sign: 1'b0, log_mag: value.log_mag};
-  endfunction
 
   // LNS tag: {die, store, word}
   typedef struct packed {
@@ -362,28 +351,16 @@ module chb_power_seq
   assign power_hit     = result_hit && !result_tag.die && (result_tag.word[4:2] == WORD_POWER[4:2]);
   assign power_cluster = {result_tag.word[1:0], result_tag.store};
 
-  magnitude_t log_result;
-  logic       act_push;
+  logic a_write;
+  logic b_write;
+  logic act_push;
+  logic volt_push;
 
-  assign log_result = '{zero: log_rsp_i.res.zero, log_mag: log_rsp_i.res.log_mag};
-  assign act_push   = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
+  assign a_write   = result_hit && !result_tag.die && (result_tag.store == STORE_A);
+  assign b_write   = result_hit && !result_tag.die && (result_tag.store == STORE_B);
 
-  // Every result passes through this register. It feeds an operand whose producer returned in
-  // the cycle of the fetch, and it holds the die power from the end of a run to publication,
-  // because no result of the next run arrives before that boundary.
-  chb_lns_t result_q;
-  logic     result_clk;
-
-  chb_clock_gate u_gate_result (
-    .clk      (clk),
-    .en_i     (result_hit || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (result_clk)
-  );
-
-  always_ff @(posedge result_clk) begin
-    result_q <= lns_rsp_i.res;
-  end
+  assign act_push  = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
+  assign volt_push = log_rsp_valid_i && (log_rsp_i.tag >= TAG_VOLT);
 
   // ==========================================================================
   // Fetch
@@ -482,131 +459,41 @@ module chb_power_seq
   // ==========================================================================
   // Stores
   // ==========================================================================
-  // Store A holds the voltage logs and the A operands, store B the B operands, each at one
-  // word per value as listed in the specification. A result whose word is read in the cycle
-  // it returns is not read from the store but taken from the result register.
-  logic             a_write;
-  logic             b_write;
-  logic             volt_push;
-  logic             a_bypass;
-  logic             b_bypass;
-  logic             a_bypass_q;
-  logic             b_bypass_q;
-  logic             a_read;
-  logic             b_read;
-  logic       [4:0] a_write_word;
-  chb_lns_t         a_write_data;
-  chb_lns_t         a_data;
-  chb_lns_t         b_data;
-  chb_lns_t         a_operand;
-  chb_lns_t         b_operand;
-  magnitude_t       act_data;
-
-  assign volt_push = log_rsp_valid_i && (log_rsp_i.tag >= TAG_VOLT);
-  assign a_write = (result_hit && !result_tag.die && (result_tag.store == STORE_A)) || volt_push;
-  assign b_write = result_hit && !result_tag.die && (result_tag.store == STORE_B);
-  assign a_write_word = volt_push ? WORD_CORE + 5'(log_rsp_i.tag[2:0]) : result_tag.word;
-  assign a_write_data = volt_push ? positive(log_result) : lns_rsp_i.res;
-
-  assign a_bypass = a_fetch && a_write && !volt_push && (a_write_word == a_fetch_word);
-  assign b_bypass = b_fetch && b_write && (result_tag.word == b_fetch_word);
-  assign a_read = a_fetch && !a_bypass;
-  assign b_read = b_fetch && !b_bypass;
-
-  chb_ram_1r1w #(
-    .WIDTH(LNS_W),
-    .DEPTH(32)
-  ) u_store_a (
-    .clk         (clk),
-    .write_en_i  (a_write),
-    .write_addr_i(a_write_word),
-    .write_mask_i({LNS_W{1'b1}}),
-    .write_data_i(a_write_data),
-    .read_en_i   (a_read),
-    .read_addr_i (a_fetch_word),
-    .read_data_o (a_data)
-  );
-
-  chb_ram_1r1w #(
-    .WIDTH(LNS_W),
-    .DEPTH(32)
-  ) u_store_b (
-    .clk         (clk),
-    .write_en_i  (b_write),
-    .write_addr_i(result_tag.word),
-    .write_mask_i({LNS_W{1'b1}}),
-    .write_data_i(lns_rsp_i.res),
-    .read_en_i   (b_read),
-    .read_addr_i (b_fetch_word),
-    .read_data_o (b_data)
-  );
-
-  chb_ram_1r1w #(
-    .WIDTH($bits(magnitude_t)),
-    .DEPTH(NC)
-  ) u_store_act (
-    .clk         (clk),
-    .write_en_i  (act_push),
-    .write_addr_i(log_rsp_i.tag[4:0]),
-    .write_mask_i({$bits(magnitude_t) {1'b1}}),
-    .write_data_i(log_result),
-    .read_en_i   (act_fetch),
-    .read_addr_i (act_fetch_word),
-    .read_data_o (act_data)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_bypass_q <= 1'b0;
-      b_bypass_q <= 1'b0;
-    end else begin
-      a_bypass_q <= a_bypass;
-      b_bypass_q <= b_bypass;
-    end
-  end
-
-  assign a_operand = a_bypass_q ? result_q : a_data;
-  assign b_operand = b_bypass_q ? result_q : b_data;
-
-  // Cluster powers wait here for publication, one clock gate per entry
+  chb_lns_t           a_operand;
+  chb_lns_t           b_operand;
+  chb_lns_t           act_operand;
   chb_lns_t [NCL-1:0] power_q;
+  chb_lns_t           result_q;
 
-  for (genvar c = 0; c < NCL; c++) begin : g_power
-    logic     power_clk;
-    chb_lns_t power_entry;
-
-    chb_clock_gate u_gate_power (
-      .clk      (clk),
-      .en_i     ((power_hit && power_cluster == 3'(c)) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (power_clk)
-    );
-
-    always_ff @(posedge power_clk) begin
-      power_entry <= lns_rsp_i.res;
-    end
-
-    assign power_q[c] = power_entry;
-  end
-
-  // Voltage logs for the limit controller, one clock gate per entry
-  for (genvar c = 0; c < NCL; c++) begin : g_volt
-    logic       volt_clk;
-    magnitude_t volt_entry;
-
-    chb_clock_gate u_gate_volt (
-      .clk      (clk),
-      .en_i     ((log_rsp_valid_i && (log_rsp_i.tag == TAG_VOLT + CONV_TAG_W'(c))) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (volt_clk)
-    );
-
-    always_ff @(posedge volt_clk) begin
-      volt_entry <= log_result;
-    end
-
-    assign cluster_log_v_o[c] = positive(volt_entry);
-  end
+  chb_power_store #(
+    .CFG(CFG)
+  ) u_store (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .act_write_i    (act_push),
+    .volt_write_i   (volt_push),
+    .log_index_i    (log_rsp_i.tag[4:0]),
+    .log_result_i   (log_rsp_i.res),
+    .result_valid_i (result_hit),
+    .result_i       (lns_rsp_i.res),
+    .a_write_i      (a_write),
+    .b_write_i      (b_write),
+    .write_word_i   (result_tag.word),
+    .power_write_i  (power_hit),
+    .power_cluster_i(power_cluster),
+    .a_fetch_i      (a_fetch),
+    .a_word_i       (a_fetch_word),
+    .b_fetch_i      (b_fetch),
+    .b_word_i       (b_fetch_word),
+    .act_fetch_i    (act_fetch),
+    .act_core_i     (act_fetch_word),
+    .a_operand_o    (a_operand),
+    .b_operand_o    (b_operand),
+    .act_operand_o  (act_operand),
+    .power_o        (power_q),
+    .result_o       (result_q),
+    .log_v_o        (cluster_log_v_o)
+  );
 
   // ==========================================================================
   // Request forming
@@ -693,7 +580,7 @@ module chb_power_seq
         if (form_slot == 3'd0) begin
           request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
         end else begin
-          request.a   = positive(act_data);
+          request.a   = act_operand;
           request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
         end
       end
@@ -702,7 +589,7 @@ module chb_power_seq
           request.tag = store_tag(STORE_A, WORD_SUM + 5'(form_cluster));
         end else begin
           request.op  = LNS_OP_MUL;
-          request.a   = positive(act_data);
+          request.a   = act_operand;
           request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
         end
       end
@@ -792,7 +679,7 @@ module chb_power_seq
   end
 
   initial begin
-    assert (NCL == 8 && NC == 32)
+    assert (NCL == 8 && CFG.num_cores == 32)
     else $error("chb_power_seq: schedule is built for 8 clusters of 4 cores");
   end
 
@@ -815,12 +702,6 @@ module chb_power_seq
 
   a_volt_done_before_run :
   assert property (@(posedge clk) disable iff (!rst_n) round == RND_LEAD |-> !volt_pending);
-
-  // A voltage log is written into store A well before the run reads it, and never beside a result
-  a_volt_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    volt_push |-> !(result_hit && !result_tag.die && result_tag.store == STORE_A)
-      && !(a_fetch && a_fetch_word == a_write_word));
 
   // Log activities are written between runs only
   a_act_write_outside_reads :

@@ -1,0 +1,219 @@
+// ============================================================================
+// chb_power_store.sv : power model operand stores
+// ============================================================================
+
+module chb_power_store
+  import chb_pkg::*;
+#(
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+) (
+  input logic clk,
+  // rst_n also opens the clock gates
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+
+  input logic           act_write_i,
+  input logic           volt_write_i,
+  input logic     [4:0] log_index_i,
+  // Converter results are positive, so their sign is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input chb_lns_t       log_result_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input logic           result_valid_i,
+  input chb_lns_t       result_i,
+  input logic           a_write_i,
+  input logic           b_write_i,
+  input logic     [4:0] write_word_i,
+  input logic           power_write_i,
+  input logic     [2:0] power_cluster_i,
+
+  input logic       a_fetch_i,
+  input logic [4:0] a_word_i,
+  input logic       b_fetch_i,
+  input logic [4:0] b_word_i,
+  input logic       act_fetch_i,
+  input logic [4:0] act_core_i,
+
+  output chb_lns_t                                   a_operand_o,
+  output chb_lns_t                                   b_operand_o,
+  output chb_lns_t                                   act_operand_o,
+  output chb_lns_t [CFG.num_clusters-1:0]            power_o,
+  output chb_lns_t                                   result_o,
+  output logic     [CFG.num_clusters-1:0][LNS_W-1:0] log_v_o
+);
+
+  localparam int unsigned NC = CFG.num_cores;
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned STORE_DEPTH = 32;
+
+  // Log of a positive value, stored without its sign
+  typedef struct packed {
+    logic                        zero;
+    logic signed [LNS_LOG_W-1:0] log_mag;
+  } magnitude_t;
+
+  function automatic chb_lns_t positive(input magnitude_t value);
+    return '{zero: value.zero, sign: 1'b0, log_mag: value.log_mag};
+  endfunction
+
+  magnitude_t log_magnitude;
+
+  assign log_magnitude = '{zero: log_result_i.zero, log_mag: log_result_i.log_mag};
+
+  // ==========================================================================
+  // Result register
+  // ==========================================================================
+  // Every result passes through this register. It feeds an operand whose producer returned in
+  // the cycle of the fetch, and it holds the die power from the end of a run to publication,
+  // because no result of the next run arrives before that boundary.
+  logic result_clk;
+
+  chb_clock_gate u_gate_result (
+    .clk      (clk),
+    .en_i     (result_valid_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
+    result_o <= result_i;
+  end
+
+  // ==========================================================================
+  // Operand stores
+  // ==========================================================================
+  // A result whose word is fetched in the cycle it returns is taken from the result register,
+  // because the register file must not read a word in the cycle it is written.
+  logic             a_write;
+  logic       [4:0] a_write_word;
+  chb_lns_t         a_write_data;
+  logic             a_bypass;
+  logic             b_bypass;
+  logic             a_bypass_q;
+  logic             b_bypass_q;
+  chb_lns_t         a_data;
+  chb_lns_t         b_data;
+  magnitude_t       act_data;
+
+  assign a_write      = a_write_i || volt_write_i;
+  assign a_write_word = volt_write_i ? log_index_i : write_word_i;
+  assign a_write_data = volt_write_i ? positive(log_magnitude) : result_i;
+
+  assign a_bypass     = a_fetch_i && a_write_i && (write_word_i == a_word_i);
+  assign b_bypass     = b_fetch_i && b_write_i && (write_word_i == b_word_i);
+
+  chb_ram_1r1w #(
+    .WIDTH(LNS_W),
+    .DEPTH(STORE_DEPTH)
+  ) u_store_a (
+    .clk         (clk),
+    .write_en_i  (a_write),
+    .write_addr_i(a_write_word),
+    .write_mask_i({LNS_W{1'b1}}),
+    .write_data_i(a_write_data),
+    .read_en_i   (a_fetch_i && !a_bypass),
+    .read_addr_i (a_word_i),
+    .read_data_o (a_data)
+  );
+
+  chb_ram_1r1w #(
+    .WIDTH(LNS_W),
+    .DEPTH(STORE_DEPTH)
+  ) u_store_b (
+    .clk         (clk),
+    .write_en_i  (b_write_i),
+    .write_addr_i(write_word_i),
+    .write_mask_i({LNS_W{1'b1}}),
+    .write_data_i(result_i),
+    .read_en_i   (b_fetch_i && !b_bypass),
+    .read_addr_i (b_word_i),
+    .read_data_o (b_data)
+  );
+
+  chb_ram_1r1w #(
+    .WIDTH($bits(magnitude_t)),
+    .DEPTH(NC)
+  ) u_store_act (
+    .clk         (clk),
+    .write_en_i  (act_write_i),
+    .write_addr_i(log_index_i),
+    .write_mask_i({$bits(magnitude_t) {1'b1}}),
+    .write_data_i(log_magnitude),
+    .read_en_i   (act_fetch_i),
+    .read_addr_i (act_core_i),
+    .read_data_o (act_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_bypass_q <= 1'b0;
+      b_bypass_q <= 1'b0;
+    end else begin
+      a_bypass_q <= a_bypass;
+      b_bypass_q <= b_bypass;
+    end
+  end
+
+  assign a_operand_o   = a_bypass_q ? result_o : a_data;
+  assign b_operand_o   = b_bypass_q ? result_o : b_data;
+  assign act_operand_o = positive(act_data);
+
+  // ==========================================================================
+  // Cluster powers and voltage logs
+  // ==========================================================================
+  // Both are read in parallel, so they stay in flops with one clock gate per entry
+  for (genvar c = 0; c < NCL; c++) begin : g_cluster
+    logic       power_clk;
+    logic       volt_clk;
+    chb_lns_t   power_entry;
+    magnitude_t volt_entry;
+
+    chb_clock_gate u_gate_power (
+      .clk      (clk),
+      .en_i     ((power_write_i && power_cluster_i == 3'(c)) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (power_clk)
+    );
+
+    chb_clock_gate u_gate_volt (
+      .clk      (clk),
+      .en_i     ((volt_write_i && log_index_i[2:0] == 3'(c)) || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (volt_clk)
+    );
+
+    always_ff @(posedge power_clk) begin
+      power_entry <= result_i;
+    end
+
+    always_ff @(posedge volt_clk) begin
+      volt_entry <= log_magnitude;
+    end
+
+    assign power_o[c] = power_entry;
+    assign log_v_o[c] = positive(volt_entry);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_one_log_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_write_i && volt_write_i));
+
+  // A voltage log is written alone and never into a word fetched in the same cycle
+  a_volt_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    volt_write_i |-> !a_write_i && !(a_fetch_i && a_word_i == log_index_i));
+
+  a_volt_index :
+  assert property (@(posedge clk) disable iff (!rst_n) volt_write_i |-> log_index_i < 5'(NCL));
+
+  a_writes_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (a_write_i || b_write_i || power_write_i) |-> result_valid_i);
+`endif
+
+endmodule

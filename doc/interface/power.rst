@@ -3,14 +3,16 @@ Power sequencer
 
 The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and
 die power. It is the only client of the log converter, converts every activity sum as it arrives,
-and keeps the log activities in two operand rings. At the boundary that starts a run it samples
+and writes the log activities into a register file. At the boundary that starts a run it samples
 the applied voltage codes and the filtered temperatures. The run then issues a fixed list of 119
-LNS operations from a fixed epoch cycle, software-pipelined across the clusters. Apart from the log
-activities, every value the run holds belongs to a cluster. A core power is written into its
-cluster's store when it returns and is replaced by the pair sum that consumes it, so core powers
-are neither kept nor readable. The cluster and die powers are published at the boundary that ends
-the epoch of the run. The voltage logs are driven straight from their working store, so they take
-the new values during the run.
+LNS operations from a fixed epoch cycle, software-pipelined across the clusters. Every value the
+run computes is written to one of two operand register files, one for operand A and one for
+operand B of the requests, and each request reads at most one word of each. A core power is
+written to the word that its pair sum reads and is neither kept nor readable. The register files
+and the result register are held in ``chb_power_store``. The cluster and die powers are published
+at the boundary that ends the epoch of the run. The voltage logs are driven straight from their
+flops, so they take the new values during the run. ``LOG_C`` and ``LEAK_A`` are read from the
+power model settings file of the register block.
 
 Per cluster c the model is
 
@@ -44,7 +46,7 @@ The ports of the unit are listed in the following table.
    * - ``cfg_i``
      - ``chb_power_cfg_t``
      - in
-     - Active power model settings
+     - Active power model settings. ``log_c`` and ``leak_a`` are not used.
    * - ``epoch_cycle_i``, ``epoch_last_i``
      - 9, 1
      - in
@@ -69,6 +71,14 @@ The ports of the unit are listed in the following table.
      - 1, ``chb_log_rsp_t``
      - in
      - Log converter response
+   * - ``set_read_o``, ``set_addr_o``
+     - 1, 5
+     - out
+     - Read strobe and word number of the power model settings file
+   * - ``set_data_i``
+     - 23
+     - in
+     - Active slot of the word read in the previous cycle
    * - ``lns_req_valid_o``, ``lns_req_ready_i``, ``lns_req_o``
      - 1, 1, ``chb_lns_req_t``
      - out, in, out
@@ -140,13 +150,13 @@ Run start
 
 A run starts at a boundary when at least one activity sum has been received since reset and the
 previous run has completed. The boundary then samples the codes above, and the first LNS request
-is presented in epoch cycle 24 (``S`` below). The run reads the log activities from cycle
-``S + 40``, so the sums of cores 29 to 31, which arrive in cycles 0 to 2, are part of it.
+is presented in epoch cycle 24 (``S`` below). The run fetches the first log activity in cycle
+``S + 39``, so the sums of cores 29 to 31, which arrive in cycles 0 to 2, are part of it.
 
-The log activities are held in two rings of 16, filled in arrival order. Ring 0 takes cores 4c
-and 4c + 1 and ring 1 takes cores 4c + 2 and 4c + 3, and each ring is read at its head in the same
-order. The sums must therefore arrive in core order, exactly 32 between two runs, as the activity
-accumulator sends them. ``act_core_i`` is checked by an assertion only.
+The log activity of core k is written to word k of the activity store when it returns from the
+converter. The sums must therefore arrive exactly once per core between two runs, as the activity
+accumulator sends them. Their order does not matter to the store, and ``act_core_i`` is checked
+against core order by an assertion only.
 
 Operations
 ~~~~~~~~~~
@@ -245,16 +255,141 @@ requests and their cycles are listed in the following table.
      - die power
 
 Every dependent request is presented at least 10 cycles after the request it depends on, and a
-result overwrites a store entry only after the last request that reads the old value has been
+result overwrites a store word only after the last request that reads the old value has been
 presented. The list therefore holds for any LNS latency L from 1 to 8 cycles. The result of the
 last request arrives in cycle ``S + 150 + L``, which is cycle 179 with the product LNS unit
-(L = 5).
+(L = 5). The schedule has no stall, because the high-priority arbiter port accepts every request,
+and an assertion checks that ``lns_req_ready_i`` is high whenever a request is presented.
+
+Operand storage
+~~~~~~~~~~~~~~~
+
+The run holds its operands in three register files behind ``chb_ram_1r1w``, which are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Register file
+     - Words x bits
+     - Contents
+   * - Activity store
+     - 32 x 16
+     - Word k holds ``A_k`` as its zero flag and log field. A log activity has no sign.
+   * - Store A
+     - 32 x 17
+     - Operand A of the requests, and the voltage logs ``L_V``
+   * - Store B
+     - 32 x 17
+     - Operand B of the requests
+
+Each value is written to the store of the operand position in which it is read, at the word
+given in the following table. A word listed with several values takes them in the order given,
+each after the last read of the one before it. Words 16 to 23 of store A are not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Word
+     - Store A
+     - Store B
+   * - c (0 to 7)
+     - ``L_V[c]``, ``u_c``, ``p_4c``, ``p_4c+2``
+     - ``t_c``, ``w_c``, ``p_4c+1``, ``p_4c+3``
+   * - 8 + c
+     - ``x_c``, ``D_c``
+     - ``q_c``, ``K_c``, ``y_c``
+   * - 16 + c
+     - Not used
+     - ``G_c``
+   * - 24 + j (0 to 3)
+     - ``P_2j``
+     - ``P_2j+1``
+   * - 28 + j (0 to 1)
+     - ``d_2j``
+     - ``d_2j+1``
+   * - 30
+     - ``e_0``
+     - ``e_1``
+
+The 7-bit tag of a request names the destination of its result. Bit 6 marks the die power, bit 5
+selects store B over store A and bits 4:0 give the word. A result written to word 24 + j of store
+s is also the cluster power of cluster ``2j + s`` and is written to that cluster's publication
+entry at the same time.
+
+A request that is presented in cycle P is fetched in cycle P - 2 and formed in cycle P - 1. In the
+fetch cycle the sequencer reads operand A from store A, operand B from store B, a log activity
+from the activity store and a setting from the settings file, each at most once. In the next
+cycle the read data, the boundary samples and the settings in ``cfg_i`` form the request, which
+is registered on the edge that ends that cycle. The schedule counters therefore run one cycle
+ahead of the request they describe, and every request keeps the cycle given in the table above.
+The MUL of ``q_c`` reads ``L_V[c]`` once and places it in both operands.
+
+A result that returns in cycle r is written on the edge that ends cycle r, and a fetch in cycle
+r + 1 reads it. A request whose operand returns in its fetch cycle, which happens at L = 8 for
+``y_c``, ``D_c``, ``p_31``, ``d_3`` and ``e_1``, does not read that store. It takes the operand
+from the result register instead, which loads every power result, because a register file must
+never read a word in the cycle in which it is written. No result is written to a word in the
+cycle in which an older value of the same word is fetched, because each overwrite comes from a
+request presented after the last fetch of the old value.
+
+``L_V[c]`` is written to word c of store A in the cycle in which it returns, at the latest in
+cycle 28, and its MUL fetches it in cycle ``S + 2c - 1`` (23 for cluster 0). No LNS result is
+written to store A before cycle ``S + 17``, so a voltage log never meets a result at the write
+port. Log activities are written in cycles 294 to 319 and 0 to 7, and fetched from cycle
+``S + 39`` to ``S + 85``.
+
+Words not written since reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register files have no reset, and a word that has not been written since reset reads as an
+undefined value. The sequencer reads a word of a store only after the same run has written it.
+Every word that a request fetches from store A or store B holds a result of an earlier request of
+the same run, or a voltage log converted in the run epoch. Every word of the activity store holds
+the sum of its core for the window of the run, because a run starts only after a sum has arrived
+since reset, the accumulator sends its first sums from cycle 291 of epoch 0 and every window has
+exactly one sum per core. A reset during a run drops the run, and the next run writes every word
+again before it reads it, so no value of a run before the reset is used.
+
+Settings
+~~~~~~~~
+
+``LOG_C`` and ``LEAK_A`` are read through the read port of the power model settings file in the
+fetch cycle of the request that takes them. The reads of a run are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Cycle
+     - ``set_addr_o``
+     - Request that takes the setting
+   * - ``S + 14 + 3c``
+     - ``PSET_LEAK_A`` (1)
+     - MUL of ``u_c`` in cycle ``S + 16 + 3c``
+   * - ``S + 15 + 3c``
+     - ``PSET_LOG_C`` (0)
+     - MUL of ``K_c`` in cycle ``S + 17 + 3c``
+
+The slot arrives in the cycle after the read, and its bits 16:0 are placed in operand A as the
+LNS word. Bits 22:17 are not used. ``set_read_o`` is low in every other cycle, and ``set_addr_o``
+has no meaning while it is low. The register block returns the slot active in the read cycle, and
+every read falls in cycles 38 to 60 of the run epoch, so a run uses the values of ``LOG_C`` and
+``LEAK_A`` active in the epoch in which it runs. A commit of either setting on the boundary that
+ends epoch n therefore first applies to the run of epoch n + 1, which converts window n, and its
+first powers are published on the boundary that ends epoch n + 1. Unlike ``ACT_EXPONENT``, these
+settings do not belong to the activity window, so no copy is held for them.
 
 Publication
 ~~~~~~~~~~~
 
 A run completes in the cycle after its die power result arrives. ``status_o.finish_cycle`` takes
-the epoch cycle in which that result arrived and holds it until the next run completes.
+the epoch cycle in which that result arrived and holds it until the next run completes. The cluster
+powers wait for publication in eight entries of flops, and the die power waits in the result
+register. No later result reaches that register before the publication, because the next run
+presents its first request in cycle 24 of the epoch after the boundary that publishes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
 that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
@@ -262,7 +397,7 @@ results of that run. ``result_valid_o`` is low in every other cycle.
 
 The published cluster and die powers change only on a boundary edge, all on the same edge, and
 hold for the whole epoch that follows. The limit stage therefore reads one consistent set of
-powers while the next run works in the stores. The top level checks this rule with the assertion
+powers while the next run works in the register files. The top level checks this rule with the assertion
 ``a_powers_change_at_boundary``.
 
 The voltage logs are not held for publication. ``cluster_log_v_o`` holds the previous run up to
@@ -299,6 +434,8 @@ The reset values of the outputs and the run state are listed in the following ta
      - Zero word (bit 16 set)
    * - ``cluster_log_v_o``
      - Not reset, written by the first run before any publication
+   * - Register files, publication entries and result register
+     - Not reset. Every word is written by the run that reads it, as described above.
    * - Window exponent
      - Not reset. It is first read in cycle 0 of epoch 1, after the boundary edge that ends epoch 0
        has loaded it.
@@ -319,8 +456,9 @@ the sequencer does not act on the flags.
 Flop inventory
 ~~~~~~~~~~~~~~
 
-Apart from the 32 log activities, the sequencer holds only values of a cluster or of the die. The
-state is listed in the following table, with the flops that ``make synth-units`` keeps for it.
+The log activities and every operand of the run are held in the three register files, which are
+one macro cell each. The state left in flops is listed in the following table, with the flops
+that synthesis of the unit keeps for it.
 
 .. list-table::
    :header-rows: 1
@@ -328,30 +466,27 @@ state is listed in the following table, with the flops that ``make synth-units``
 
    * - State
      - Bits
-     - Why it is held
-   * - Log activity rings
-     - 512
-     - 32 log activities, which arrive one per cycle before the run and are read by the products
-   * - First, second, cluster and third stores
-     - 544
-     - Four words per cluster for factors, core powers waiting for their pair sum, tree sums and
-       the cluster power until publication, and the die tree sums
+     - Why it is held in flops
+   * - Published powers
+     - 153
+     - Cluster and die powers held for the whole epoch after publication
+   * - Cluster powers
+     - 136
+     - Results waiting for publication, all eight loaded on one edge
+   * - Result register
+     - 17
+     - Latest power result, the operand of a request fetched in the cycle it returns and the die
+       power until publication
    * - Voltage logs
      - 128
-     - ``L_V`` per cluster, an operand of the run and read by the limit controller
+     - ``L_V`` per cluster, read in parallel by the limit controller
+   * - Boundary samples
+     - 144
+     - Voltage code and temperature per cluster, all sampled on one edge
    * - Window exponent
      - 6
      - ``ACT_EXPONENT`` of the epoch that just ended, for the sums of cores 29 to 31 that arrive in
        cycles 0 to 2
-   * - Boundary samples
-     - 144
-     - Voltage code and temperature per cluster, as sampled at the boundary
-   * - Die power
-     - 17
-     - Result of the run until publication
-   * - Published powers
-     - 153
-     - Cluster and die powers held for the whole epoch after publication
    * - LNS request
      - 56
      - Registered request and its valid. The source and extension fields are constant and take
@@ -359,12 +494,16 @@ state is listed in the following table, with the flops that ``make synth-units``
    * - Log converter request
      - 37
      - Registered request and its valid
+   * - Forming stage
+     - 13
+     - Round, cluster, slot and valid of the request being formed, and the result register select
+       of each operand
    * - Run control
-     - 37
-     - Round (one flop per round after synthesis), cluster, slot and gap counters, finish cycle,
-       run state and the voltage conversion flag
+     - 28
+     - Round, cluster, slot and gap counters of the fetch stage, finish cycle, run state and the
+       voltage conversion flag
    * - Total
-     - 1,634
+     - 718
      -
 
 Test cases
@@ -396,3 +535,27 @@ The three cases are ``test_window_settings.WindowRecalibrationTest``, ``WindowEx
 and ``WindowExponentTwoCommitsTest`` of ``make top-spec``, and the unit testbench covers the last
 two in ``test_power_seq.test_act_exponent_commit_on_boundary`` and
 ``test_power_seq.test_act_exponent_consecutive_commits``.
+
+The unit testbench answers the settings read port one cycle after each read, from its own model
+of the settings active in the read cycle, and drives other values on ``set_data_i`` in every
+other cycle and on ``cfg_i.log_c`` and ``cfg_i.leak_a`` always. Besides the operation list at
+every LNS latency, it covers the cases listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Case
+   * - ``test_first_run_after_reset``
+     - The first run after power-up, while no register file word has been written before, and a
+       run on new data after a reset at the end of a run epoch
+   * - ``test_back_to_back_runs``
+     - Runs in five consecutive epochs on changing activity and codes
+   * - ``test_settings_commit_between_runs``
+     - Commits of ``LOG_C`` and ``LEAK_A`` together and alone on consecutive boundaries, each
+       applied from the run of the epoch that the commit starts
+   * - ``test_saturated_activities``
+     - Sums of 2^24 - 1 alone and beside zero sums, and at an exponent where the log activity
+       saturates
+

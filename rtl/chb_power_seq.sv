@@ -398,15 +398,7 @@ module chb_power_seq
           set_addr_o   = PSET_LOG_C;
         end
       end
-      RND_LEAD: begin
-        b_fetch   = 1'b1;
-        a_fetch   = (slot == 3'd0);
-        act_fetch = (slot != 3'd0);
-        if (slot != 3'd0) begin
-          b_fetch_word = WORD_SUM + 5'(cluster);
-        end
-      end
-      RND_TRAIL: begin
+      RND_LEAD, RND_TRAIL: begin
         b_fetch   = 1'b1;
         a_fetch   = (slot == 3'd0);
         act_fetch = (slot != 3'd0);

@@ -286,7 +286,8 @@ the following table.
 
 Each value is written to the store of the operand position in which it is read, at the word
 given in the following table. A word listed with several values takes them in the order given,
-each after the last read of the one before it. Words 16 to 23 of store A are not used.
+each after the last read of the one before it. Words 16 to 23 and 31 of store A and word 31 of
+store B are never written or read.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +303,7 @@ each after the last read of the one before it. Words 16 to 23 of store A are not
      - ``x_c``, ``D_c``
      - ``q_c``, ``K_c``, ``y_c``
    * - 16 + c
-     - Not used
+     - None
      - ``G_c``
    * - 24 + j (0 to 3)
      - ``P_2j``

@@ -1,18 +1,18 @@
 Power sequencer
 ---------------
 
-The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and
-die power. It is the only client of the log converter, converts every activity sum as it arrives,
-and writes the log activities into a register file. At the boundary that starts a run it samples
-the applied voltage codes and the filtered temperatures. The run then issues a fixed list of 119
-LNS operations from a fixed epoch cycle, software-pipelined across the clusters. Every value the
-run computes is written to one of two operand register files, one for operand A and one for
-operand B of the requests, and each request reads at most one word of each. A core power is
-written to the word that its pair sum reads and is neither kept nor readable. The register files,
-the result register and the flops per cluster are held in ``chb_power_store``. The cluster and die powers are published
+The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and die
+power. It is the only client of the log converter, converts every activity sum as it arrives, and
+writes the log activities into a register file. At the boundary that starts a run it samples the
+applied voltage codes and the filtered temperatures. The run then issues a fixed list of 119 LNS
+operations from a fixed epoch cycle, software-pipelined across the clusters. Every value the run
+computes is written to one of two operand register files, one for operand A and one for operand B of
+the requests, and each request reads at most one word of each. A core power is written to the word
+that its pair sum reads and is neither kept nor readable. The register files, the result register
+and the flops per cluster are held in ``chb_power_store``. The cluster and die powers are published
 at the boundary that ends the epoch of the run. The voltage logs are driven straight from their
-flops, so they take the new values during the run. ``LOG_C`` and ``LEAK_A`` are read from the
-power model settings file of the register block.
+flops, so they take the new values during the run. ``LOG_C`` and ``LEAK_A`` are read from the power
+model settings file of the register block.
 
 Per cluster c the model is
 

@@ -55,9 +55,12 @@ module epoch_harness
   chb_alog_req_t alog_req_arb;
   logic          alog_rsp_valid;
   chb_alog_rsp_t alog_rsp;
-  logic          set_read;
-  chb_set_addr_t set_addr;
-  chb_set_data_t set_data;
+  logic          power_set_read;
+  chb_set_addr_t power_set_addr;
+  chb_set_data_t power_set_data;
+  logic          limit_set_read;
+  chb_set_addr_t limit_set_addr;
+  chb_set_data_t limit_set_data;
 
   assign lns_rsp_valid_o  = lns_rsp_valid;
   assign alog_req_valid_o = alog_req_valid;
@@ -87,6 +90,9 @@ module epoch_harness
       .log_req_o      (log_req),
       .log_rsp_valid_i(log_rsp_valid),
       .log_rsp_i      (log_rsp),
+      .set_read_o     (power_set_read),
+      .set_addr_o     (power_set_addr),
+      .set_data_i     (power_set_data),
       .lns_req_valid_o(power_valid),
       .lns_req_ready_i(power_ready),
       .lns_req_o      (power_req),
@@ -98,6 +104,19 @@ module epoch_harness
       .cluster_log_v_o(cluster_log_v_o),
       .status_o       (power_status_o)
   );
+
+  // Power settings file, answered from the settings on the ports one cycle after the read
+  always_ff @(posedge clk) begin
+    if (power_set_read) begin
+      unique case (power_set_addr)
+        PSET_LOG_C:  power_set_data <= SET_SLOT_W'(power_cfg_i.log_c);
+        PSET_LEAK_A: power_set_data <= SET_SLOT_W'(power_cfg_i.leak_a);
+        default:     power_set_data <= 'x;
+      endcase
+    end else begin
+      power_set_data <= 'x;
+    end
+  end
 
   chb_arb_fixed #(
       .req_t(chb_lns_req_t)
@@ -146,9 +165,9 @@ module epoch_harness
       .alog_req_o      (alog_req),
       .alog_rsp_valid_i(alog_rsp_valid),
       .alog_rsp_i      (alog_rsp),
-      .set_read_o      (set_read),
-      .set_addr_o      (set_addr),
-      .set_data_i      (set_data),
+      .set_read_o      (limit_set_read),
+      .set_addr_o      (limit_set_addr),
+      .set_data_i      (limit_set_data),
       .target_valid_o  (target_valid_o),
       .target_ratio_o  (target_ratio_o),
       .status_o        (limit_status_o)
@@ -175,7 +194,7 @@ module epoch_harness
   endfunction
 
   always_ff @(posedge clk) begin
-    set_data <= set_read ? setting_slot(set_addr) : 'x;
+    limit_set_data <= limit_set_read ? setting_slot(limit_set_addr) : 'x;
   end
 
   chb_arb_fixed #(

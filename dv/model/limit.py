@@ -178,6 +178,8 @@ class LimitResult:
     overflow: bool   = False
     underflow: bool  = False
     lns_flags: list  = field(default_factory=list)
+    step_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    step_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
 
 
 # ============================================================================
@@ -200,6 +202,17 @@ def rounded(average: Lns) -> Lns:
         return lns.ZERO
     log = average.log + (average.ext >> (lns.EXT_BITS - 1))
     return Lns(False, average.sign, min(log, lns.LOG_MAX))
+
+
+def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int) -> int:
+    """New log_f after the step of ratio d_c. A step beyond the Q5.10 range goes to a clamp."""
+    step, overflow, underflow = lns.scale(ratio, coef, shift)
+    if underflow:
+        return min(low, high)
+    if overflow:
+        return high
+    moved = log_f + (0 if step.zero else step.log)
+    return min(max(min(max(moved, lns.LOG_MIN), lns.LOG_MAX), low), high)
 
 
 def _sum(words, add=lambda a, b: lns.add(a, b)[0]):
@@ -308,10 +321,8 @@ def log_f_bounds(settings: LimitSettings, log_f: list, averages: list, die_power
             budget = caps[c]
         if not positive(budget):
             return clamp(low)
-        step = word(lns.scale(word(lns.div(budget, cluster_power[c])), settings.gain_coef,
-                              settings.gain_shift))
-        moved = log_f[c] + (0 if step.zero else step.log)
-        return clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
+        ratio = word(lns.div(budget, cluster_power[c]))
+        return stepped(log_f[c], ratio, settings.gain_coef, settings.gain_shift, low, high[c])
 
     bounds = []
     for c in range(NUM_CLUSTERS):
@@ -470,23 +481,26 @@ class LimitModel:
             budget.append(value)
 
         # Frequency law. Every ratio and step is requested, also where the law ignores it.
+        step_over = [False] * NUM_CLUSTERS
+        step_under = [False] * NUM_CLUSTERS
         for c in range(NUM_CLUSTERS):
             clamp = lambda x: min(max(x, low[c]), high[c])
             dividend = lns.ZERO if cluster_power[c].zero else budget[c]
             ratio = op(lns.div, dividend, cluster_power[c], item=60 + c)
-            step = op(lns.scale, ratio, coef=settings.gain_coef, shift=settings.gain_shift,
-                      item=68 + c)
+            op(lns.scale, ratio, coef=settings.gain_coef, shift=settings.gain_shift, item=68 + c)
             if manual or cluster_power[c].zero:
                 state.log_f[c] = clamp(state.log_f[c])
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])
             else:
-                moved = state.log_f[c] + (0 if step.zero else step.log)
-                state.log_f[c] = clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
+                _, step_over[c], step_under[c] = lns.scale(ratio, settings.gain_coef,
+                                                           settings.gain_shift)
+                state.log_f[c] = stepped(state.log_f[c], ratio, settings.gain_coef,
+                                         settings.gain_shift, low[c], high[c])
 
         exact = [2.0 ** (value / 1024.0) for value in state.log_f]
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
                            current_limited, list(state.log_f), list(state.ratio), exact,
                            stages.inexact, cap_tie, per_weight, shifted, flags[0], flags[1],
-                           trace)
+                           trace, step_over, step_under)

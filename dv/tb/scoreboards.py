@@ -6,7 +6,8 @@ from model.dvfs import NUM_CLUSTERS as DVFS_CLUSTERS
 from model.dvfs import (FREQ, TICK_SHIFT, TIMER_MAX, VOLT, DvfsModel, OrderingChecker,
                         dvfs_settings_from)
 from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_settings
-from model.regs import IRQ_ALL, IRQ_LNS_OVERFLOW, IRQ_LOG_DROP, IRQ_LOG_LEVEL, IRQ_SOURCES
+from model.regs import (IRQ_ALL, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LOG_DROP, IRQ_LOG_LEVEL,
+                        IRQ_SOURCES)
 
 from .monitors import Scoreboard
 from .stages import EpochStages
@@ -479,11 +480,12 @@ class IrqScoreboard(Scoreboard):
 
     Sources come from the fast-path, DVFS and telemetry models of the same
     cycle and from the power and limit runs of `EpochStages`. Neither stage
-    can overrun with its fixed request list, so POWER_OVERRUN, LIMIT_OVERRUN
-    and their counters stay 0. A stage source whose value the model cannot
-    tell leaves its bit open, and an open bit is not compared until a clear
-    or a status read settles it. Every status read is compared on its known
-    bits, and the pin in every cycle in which no open bit is enabled.
+    can overrun with its fixed request list, so POWER_OVERRUN and its counter
+    stay 0, and so do LIMIT_OVERRUN and its counter unless a test starves the
+    limit stage. A stage source whose value the model cannot tell leaves its
+    bit open, and an open bit is not compared until a clear or a status read
+    settles it. Every status read is compared on its known bits, and the pin
+    in every cycle in which no open bit is enabled.
     """
 
     def attach(self, tb):
@@ -506,6 +508,7 @@ class IrqScoreboard(Scoreboard):
         self.previous_emergency = [0] * NUM_CLUSTERS
         self.droop_count = [0] * NUM_CLUSTERS
         self.timeout_count = 0
+        self.limit_overruns = 0
         self.stages.reset()
         self.apb_seen = len(self.tb.apb.transfers)
 
@@ -525,7 +528,7 @@ class IrqScoreboard(Scoreboard):
             "LNS_STATUS_OPEN": self.lns_open,
             "DVFS_TIMEOUT_COUNT": self.timeout_count,
             "POWER_OVERRUN_COUNT": 0,
-            "LIMIT_OVERRUN_COUNT": 0,
+            "LIMIT_OVERRUN_COUNT": self.limit_overruns,
         }
         for cluster in range(NUM_CLUSTERS):
             result[f"DROOP_COUNT{cluster}"] = self.droop_count[cluster]
@@ -637,7 +640,7 @@ class IrqScoreboard(Scoreboard):
                 enable = transfer.wdata & STATUS_MASK
             elif transfer.addr == 0x018:
                 clear_lns = transfer.wdata & LNS_MASK
-            elif 0x040 <= transfer.addr <= 0x05C or transfer.addr == 0x060:
+            elif 0x040 <= transfer.addr <= 0x05C or transfer.addr in (0x060, 0x068):
                 clear_counts.add(transfer.addr)
 
         # Next cycle. The pin follows the status and enable of this cycle.
@@ -661,3 +664,8 @@ class IrqScoreboard(Scoreboard):
             self.timeout_count = 0
         else:
             self.timeout_count = min(COUNT_MAX, self.timeout_count + (dvfs >> 24 & 1))
+        if 0x068 in clear_counts:
+            self.limit_overruns = 0
+        else:
+            self.limit_overruns = min(COUNT_MAX, self.limit_overruns
+                                      + (stage_sources >> IRQ_LIMIT_OVERRUN & 1))

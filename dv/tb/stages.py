@@ -7,10 +7,11 @@ import numpy as np
 from model import power as power_model
 from model.limit import LimitModel, LimitState, limit_settings_from, rounded
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
-from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
+from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
 
 EVENT_INC_W   = 3
 EPOCH_LAST    = 319
+EPOCH_CYCLES  = 320
 CLOSE_CYCLE   = 288
 RUN_START     = 24
 LNS_LATENCY   = 5
@@ -23,6 +24,7 @@ WORD_BAND     = 10
 
 LNS_FLAGS     = (1 << IRQ_LNS_OVERFLOW) | (1 << IRQ_LNS_UNDERFLOW)
 EXCEEDED      = 1 << IRQ_LIMIT_EXCEEDED
+OVERRUN       = 1 << IRQ_LIMIT_OVERRUN
 
 # Power requests, in cycles after the run start
 POWER_REQUESTS = frozenset(
@@ -71,12 +73,15 @@ class EpochStages:
     flag falls in the cycle its LNS response arrives. `step` returns the
     sources of a cycle as (certain, open) bit masks of IRQ_STATUS, and
     `limit_exceeded` the limit source of the external throttle output.
+    A limit run that a test starves with `starve` is aborted at its boundary.
     """
 
     def __init__(self, tb):
         self.tb = tb
         self.limit_runs = 0
+        self.aborted_runs = 0
         self.posted = [0, 0]
+        self.starved = {}
         self.reset()
 
     def reset(self):
@@ -92,6 +97,7 @@ class EpochStages:
         self.exceeded_now = [False, False]
         self.exceeded_due = [[], []]
         self.events = {}
+        self.skipped = None
 
     def step(self, cycle):
         clock = self.tb.clock
@@ -103,6 +109,10 @@ class EpochStages:
             self._close(cycle)
         certain, unknown = self.events.pop(cycle, (0, 0))
         return certain, unknown & ~certain
+
+    def starve(self, epoch, epoch_cycle):
+        """No limit item is accepted from `epoch_cycle` of `epoch` to its boundary."""
+        self.starved[epoch] = epoch_cycle
 
     def limit_exceeded(self, cycle):
         """Either exceeded flag as seen in `cycle`, or None where the model cannot tell."""
@@ -165,7 +175,7 @@ class EpochStages:
         if not settings.enable:
             self.state.loaded = False
             return
-        if published is None:
+        if published is None or self.skipped == tb.clock.epoch(cycle):
             return
         self._limit_run(cycle, settings, published)
 
@@ -174,6 +184,7 @@ class EpochStages:
         fast = tb.fast_path.history[-1][1]
         dvfs = tb.dvfs.history[-1][1]["DVFS_STATE"] if tb.dvfs.enabled and tb.dvfs.history else 0
         manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
+        log_f = list(self.state.log_f)
         model = LimitModel(settings, self.state, band=WORD_BAND)
         result = model.step(published.die, published.cluster, published.log_v,
                             hot=[bool(bit) for bit in fast["hot"]],
@@ -183,11 +194,17 @@ class EpochStages:
         self.limit_runs += 1
 
         accepted = item_cycles(self.running is not None)
+        epoch = tb.clock.epoch(cycle)
+        if epoch in self.starved:
+            accepted = self._abort(cycle, epoch, accepted, log_f)
         for item, overflow, underflow, settled in result.lns_flags:
-            self._flags(cycle + accepted[item] + LNS_LATENCY, overflow, underflow, settled)
+            if item in accepted:
+                self._flags(cycle + accepted[item] + LNS_LATENCY, overflow, underflow, settled)
 
         # The headroom sets exceeded as it arrives, and the rise pulse follows a cycle later
         for window in range(2):
+            if 17 + window not in accepted:
+                continue
             now = self._exceeded(result, settings, window)
             before = self.exceeded[window]
             self.exceeded[window] = now
@@ -196,6 +213,24 @@ class EpochStages:
             if now is False or before is True:
                 continue
             self._post(arrival + 2, EXCEEDED, now is True and before is False)
+
+    def _abort(self, cycle, epoch, accepted, log_f):
+        """Items accepted before the starved cycle, with the abort on the boundary.
+
+        A step that arrives by cycle 319 keeps its log_f, and log_f of every
+        other cluster is put back. The overrun pulse comes in cycle 0 after the
+        boundary, and the run due then is skipped.
+        """
+        starved = self.starved.pop(epoch)
+        kept = {item: when for item, when in accepted.items() if when < starved}
+        for c in range(NUM_CLUSTERS):
+            step = kept.get(68 + c)
+            if step is None or step + LNS_LATENCY > EPOCH_LAST:
+                self.state.log_f[c] = log_f[c]
+        self.aborted_runs += 1
+        self.skipped = epoch + 1
+        self._post(cycle + EPOCH_CYCLES, OVERRUN, True)
+        return kept
 
     def _exceeded(self, result, settings, window):
         """exceeded[w] after the run, or None where the model cannot tell."""

@@ -25,7 +25,7 @@ TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-sp
                  top-soak top-review
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
-TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
+TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py dv/tests/test_limit_law.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
@@ -85,8 +85,10 @@ bench-lns:
 top-control:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CONTROL) --build $(TEST_DIR)/top_control
 
+# The limit request handshake is forceable, so a test can starve the limit stage into an overrun
 top-epoch:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EPOCH) --build $(TEST_DIR)/top_epoch
+	$(SIM) --top $(TOP) --sources $(FILELIST) dv/tb/limit_abort.vlt --tests $(TOP_EPOCH) \
+	  --build $(TEST_DIR)/top_epoch
 
 # Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
 top-seed5:

@@ -45,14 +45,18 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
     coverage_file = build_dir / "coverage.dat"
     coverage_file.unlink(missing_ok=True)
     runner = get_runner(simulator)
+    files = expand(Path(rtl_root) if rtl_root else root, sources)
+    # The runner takes HDL files only, so Verilator control files go in as options
+    controls = [str(path) for path in files if path.suffix == ".vlt"]
+    files = [path for path in files if path.suffix != ".vlt"]
     if simulator == "verilator":
-        build_args = VERILATOR_ARGS + ["-j", os.environ.get("SIM_JOBS", "2")]
+        build_args = VERILATOR_ARGS + ["-j", os.environ.get("SIM_JOBS", "2")] + controls
         build_args += ["--coverage-line", "--coverage-user"] if coverage else []
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
     else:
         build_args = []
     runner.build(
-        sources=expand(Path(rtl_root) if rtl_root else root, sources),
+        sources=files,
         hdl_toplevel=top,
         build_dir=build_dir,
         defines=dict(item.split("=", 1) if "=" in item else (item, 1) for item in defines),

@@ -679,7 +679,11 @@ class LimitClampExtremesTest(ChbTest):
         assert capped.current_limited == 0 and capped.clamped == 0xFF
         assert seen["zero budget under crossed clamps"].log_f == [5120] * NUM_CLUSTERS
         assert seen["negative gain"].log_f < seen["zero budget under crossed clamps"].log_f
-        assert seen["step underflow"].log_f == seen["negative gain"].log_f
+        # An underflowed step goes to LOG_F_MIN from above it
+        floor = next(phase["log_f_min"] for phase in case["phases"]
+                     if phase["name"] == "step underflow")
+        assert min(seen["negative gain"].log_f) > floor
+        assert seen["step underflow"].log_f == [floor] * NUM_CLUSTERS
 
 
 async def fault_bits(tb):

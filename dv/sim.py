@@ -47,7 +47,7 @@ def run(top, sources, tests, build, root=ROOT, testcase=None, defines=(), seed="
     runner = get_runner(simulator)
     files = expand(Path(rtl_root) if rtl_root else root, sources)
     # The runner takes HDL files only, so Verilator control files go in as options
-    controls = [str(path) for path in files if path.suffix == ".vlt"]
+    controls = [str(path.resolve()) for path in files if path.suffix == ".vlt"]
     files = [path for path in files if path.suffix != ".vlt"]
     if simulator == "verilator":
         build_args = VERILATOR_ARGS + ["-j", os.environ.get("SIM_JOBS", "2")] + controls

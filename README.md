@@ -263,7 +263,9 @@ Each line below is a missed target or a known weakness.
 - Some rules are checked in the unit benches only, because a top-level test cannot reach them in
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds
-  the antilog converter, and the overrun and abort rules of the power and limit stages.
+  the antilog converter, and the overrun rules of the power stage. A limit run is aborted at the
+  top level only by forcing the LNS handshake of the limit controller, which needs the Verilator
+  control file `dv/tb/limit_abort.vlt` (`test_limit_law.LawFlagsAcrossAbort`, `make top-epoch`).
 - The fast-path scoreboard takes the limit source of the external throttle output from the stage
   model of the interrupt scoreboard. Where that model leaves an `exceeded` flag open, and while the
   interrupt scoreboard is switched off, `ext_throttle_out` is compared only in cycles in which

@@ -184,7 +184,8 @@ class EpochStages:
         fast = tb.fast_path.history[-1][1]
         dvfs = tb.dvfs.history[-1][1]["DVFS_STATE"] if tb.dvfs.enabled and tb.dvfs.history else 0
         manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
-        log_f = list(self.state.log_f)
+        before = LimitState(list(self.state.average), list(self.state.log_f),
+                            list(self.state.ratio), self.state.loaded)
         model = LimitModel(settings, self.state, band=WORD_BAND)
         result = model.step(published.die, published.cluster, published.log_v,
                             hot=[bool(bit) for bit in fast["hot"]],
@@ -196,7 +197,7 @@ class EpochStages:
         accepted = item_cycles(self.running is not None)
         epoch = tb.clock.epoch(cycle)
         if epoch in self.starved:
-            accepted = self._abort(cycle, epoch, accepted, log_f)
+            accepted = self._abort(cycle, epoch, accepted, before)
         for item, overflow, underflow, settled in result.lns_flags:
             if item in accepted:
                 self._flags(cycle + accepted[item] + LNS_LATENCY, overflow, underflow, settled)
@@ -214,19 +215,27 @@ class EpochStages:
                 continue
             self._post(arrival + 2, EXCEEDED, now is True and before is False)
 
-    def _abort(self, cycle, epoch, accepted, log_f):
+    def _abort(self, cycle, epoch, accepted, before):
         """Items accepted before the starved cycle, with the abort on the boundary.
 
-        A step that arrives by cycle 319 keeps its log_f, and log_f of every
-        other cluster is put back. The overrun pulse comes in cycle 0 after the
-        boundary, and the run due then is skipped.
+        An average or step that arrives by cycle 319 keeps its effect, and the
+        state it would have changed is put back otherwise. The overrun pulse
+        comes in cycle 0 after the boundary, and the run due then is skipped.
         """
         starved = self.starved.pop(epoch)
         kept = {item: when for item, when in accepted.items() if when < starved}
+
+        def arrived(item):
+            return item in kept and kept[item] + LNS_LATENCY <= EPOCH_LAST
+
+        for window in range(2):
+            if not arrived(13 + window):
+                self.state.average[window] = before.average[window]
+        if not arrived(14):
+            self.state.loaded = before.loaded
         for c in range(NUM_CLUSTERS):
-            step = kept.get(68 + c)
-            if step is None or step + LNS_LATENCY > EPOCH_LAST:
-                self.state.log_f[c] = log_f[c]
+            if not arrived(68 + c):
+                self.state.log_f[c] = before.log_f[c]
         self.aborted_runs += 1
         self.skipped = epoch + 1
         self._post(cycle + EPOCH_CYCLES, OVERRUN, True)

@@ -8,7 +8,10 @@ module chb_activity_acc
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
   input  logic                                                              clk,
+  // The partial-sum read enable takes rst_n as data
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                                              rst_n,
+  /* verilator lint_on SYNCASYNCNET */
   input  chb_act_cfg_t                                                      cfg_i,
   input  logic         [EPOCH_CYCLE_W-1:0]                                  epoch_cycle_i,
   input  logic         [CFG.num_cores-1:0][NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc_i,
@@ -275,7 +278,10 @@ module chb_activity_acc
 
   // Read for the visit in stage 1, so the word is there when it reaches the update
   assign read_core = visit_core - CORE_W'(1);
-  assign read_en   = !s1_first;
+
+  // A reset held low from power-up reaches s1_first only at the first edge, and
+  // that edge must not read the file, so the read is also held off by rst_n
+  assign read_en   = !s1_first && rst_n;
 
   // The output register doubles as the write-back register, so the word of
   // the core in stage 2 is written one cycle after its update

@@ -10,7 +10,7 @@ from model.limit import limit_settings_from
 from model.lns import LOG_MASK, ZERO_BIT, Lns
 from model.power import power_settings_from
 from model.regs import RegisterMap
-from model.telemetry import LOG_DEPTH, UPDATE_DELAY, DroopLog, antilog_results
+from model.telemetry import LOG_DEPTH, UPDATE_DELAY, UPDATE_PERIOD, DroopLog, antilog_results
 from power_bench import EventDriver
 from tb import EPOCH_CYCLES, ChbTest, test
 from tb.storage import (NUM_CLUSTERS, LimitRuns, PowerHistory, RecordWatch, cluster_counts,
@@ -81,7 +81,8 @@ class EnergyReference:
 
     def seen(self, cluster, epoch, setup_cycle):
         """Counter as a low-word read with its setup phase in this epoch cycle returns it."""
-        return self.counter(cluster, epoch if setup_cycle >= cluster + UPDATE_DELAY else epoch - 1)
+        return self.counter(cluster, epoch if setup_cycle >= UPDATE_PERIOD * cluster + UPDATE_DELAY
+                            else epoch - 1)
 
 
 async def read_pair(tb, cluster):

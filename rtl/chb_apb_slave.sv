@@ -32,6 +32,8 @@ module chb_apb_slave
   output logic [  APB_DATA_W-1:0] bus_wdata_o,
   output logic [APB_DATA_W/8-1:0] bus_wstrb_o,
   input  logic [  APB_DATA_W-1:0] bus_rdata_i,
+  input  logic                    bus_late_i,
+  input  logic [  APB_DATA_W-1:0] bus_late_rdata_i,
   input  logic                    bus_error_i
 );
 
@@ -91,7 +93,8 @@ module chb_apb_slave
     read_data <= bus_rdata_i;
   end
 
-  assign prdata_o = read_data;
+  // A source with a registered read gives its data only in the access phase
+  assign prdata_o = bus_late_i ? bus_late_rdata_i : read_data;
 
   // ==========================================================================
   // Assertions
@@ -126,9 +129,13 @@ module chb_apb_slave
   assert property (@(posedge clk) disable iff (!rst_n) !(bus_write_o && bus_read_o));
 
   a_read_data_of_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel_i && !penable_i |=> prdata_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel_i && !penable_i |=> bus_late_i || prdata_o == $past(
       bus_rdata_i
   ));
+
+  a_late_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_late_i |-> access && !pwrite_i);
 `endif
 
 endmodule

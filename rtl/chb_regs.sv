@@ -24,6 +24,8 @@ module chb_regs
   input  logic [  APB_DATA_W-1:0] bus_wdata_i,
   input  logic [APB_DATA_W/8-1:0] bus_wstrb_i,
   output logic [  APB_DATA_W-1:0] bus_rdata_o,
+  output logic                    bus_late_o,
+  output logic [  APB_DATA_W-1:0] bus_late_rdata_o,
   output logic                    bus_error_o,
 
   output chb_margin_cfg_t                         margin_cfg_o,
@@ -57,6 +59,8 @@ module chb_regs
   output logic [TEL_WORD_W-1:0] telemetry_word_o,
   output logic [APB_DATA_W-1:0] telemetry_wdata_o,
   input  logic [APB_DATA_W-1:0] telemetry_rdata_i,
+  input  logic                  telemetry_late_i,
+  input  logic [APB_DATA_W-1:0] telemetry_late_rdata_i,
   input  logic                  telemetry_error_i,
   input  logic                  log_level_i,
   input  logic                  log_drop_i,
@@ -137,6 +141,11 @@ module chb_regs
   logic  [           7:0] block_select;
   logic  [           7:0] word_select;
   logic                   settings_hit;
+  logic                   files_hit;
+  logic                   files_late;
+  data_t                  files_late_rdata;
+  logic                   telemetry_late;
+  logic                   main_pending;
   logic                   events_hit;
   logic                   status_hit;
   logic                   writable_hit;
@@ -165,7 +174,7 @@ module chb_regs
   // ==========================================================================
   assign full_strobe = &bus_wstrb_i;
   assign write_accept = bus_write_i && full_strobe;
-  assign writable_hit = settings_hit || events_hit;
+  assign writable_hit = settings_hit || files_hit || events_hit;
 
   assign bus_error_o = telemetry_hit
                     ? telemetry_error_i || (bus_write_i && !full_strobe)
@@ -193,6 +202,7 @@ module chb_regs
     .epoch_last_i    (epoch_last_i),
     .commit_hold_i   (commit_hold_i),
     .commit_pending_o(commit_pending_o),
+    .main_pending_o  (main_pending),
     .write_i         (write_accept),
     .page_i          (page_select),
     .block_i         (block_select),
@@ -210,48 +220,40 @@ module chb_regs
   );
 
   // ==========================================================================
-  // Settings read ports
+  // Settings in register files
   // ==========================================================================
-  // One-cycle read of the active settings, with the timing of the settings files
-  chb_set_data_t power_set_word;
-  chb_set_data_t limit_set_word;
+  chb_regs_files u_files (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .epoch_last_i    (epoch_last_i),
+    .main_pending_i  (main_pending),
+    .setup_i         (bus_setup_i),
+    .write_i         (write_accept),
+    .read_i          (bus_read_i),
+    .page_i          (page_select),
+    .block_i         (block_select),
+    .word_i          (word_select),
+    .wdata_i         (bus_wdata_i[SET_SLOT_W-1:0]),
+    .hit_o           (files_hit),
+    .late_o          (files_late),
+    .late_rdata_o    (files_late_rdata),
+    .power_set_read_i(power_set_read_i),
+    .power_set_addr_i(power_set_addr_i),
+    .power_set_data_o(power_set_data_o),
+    .limit_set_read_i(limit_set_read_i),
+    .limit_set_addr_i(limit_set_addr_i),
+    .limit_set_data_o(limit_set_data_o)
+  );
 
-  always_comb begin
-    power_set_word = '0;
-    unique case (power_set_addr_i)
-      PSET_LOG_C:  power_set_word = SET_SLOT_W'(power_cfg_o.log_c);
-      PSET_LEAK_A: power_set_word = SET_SLOT_W'(power_cfg_o.leak_a);
-      default:     ;
-    endcase
-  end
-
-  always_comb begin
-    limit_set_word = '0;
-    unique case (limit_set_addr_i)
-      LSET_LIMIT + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.limit[WIN_SHORT]);
-      LSET_LIMIT + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.limit[WIN_LONG]);
-      LSET_ALPHA + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_alpha[WIN_SHORT]);
-      LSET_ALPHA + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_alpha[WIN_LONG]);
-      LSET_KEEP + 5'd0: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_keep[WIN_SHORT]);
-      LSET_KEEP + 5'd1: limit_set_word = SET_SLOT_W'(limit_cfg_o.log_keep[WIN_LONG]);
-      LSET_CURRENT_MAX: limit_set_word = SET_SLOT_W'(limit_cfg_o.current_max);
-      LSET_GAIN: limit_set_word = SET_SLOT_W'({limit_cfg_o.gain_shift, limit_cfg_o.gain_coef});
-      default: begin
-        if (limit_set_addr_i >= LSET_WEIGHT) begin
-          limit_set_word = SET_SLOT_W'(limit_cfg_o.weight[limit_set_addr_i[2:0]]);
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (power_set_read_i) begin
-      power_set_data_o <= power_set_word;
-    end
-    if (limit_set_read_i) begin
-      limit_set_data_o <= limit_set_word;
-    end
-  end
+  // ==========================================================================
+  // Late read data
+  // ==========================================================================
+  // Sources whose data is registered in the setup phase drive prdata in the
+  // access phase, past the read data flop of the slave
+  assign telemetry_late = telemetry_late_i && telemetry_read_o;
+  assign bus_late_o = files_late || telemetry_late;
+  assign bus_late_rdata_o = files_late_rdata
+                          | ({APB_DATA_W{telemetry_late}} & telemetry_late_rdata_i);
 
   // ==========================================================================
   // Interrupts, counters and clear pulses
@@ -389,8 +391,11 @@ module chb_regs
 
   a_one_region :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {settings_hit, events_hit, status_hit, telemetry_hit}
+      {settings_hit, files_hit, events_hit, status_hit, telemetry_hit}
   ));
+
+  a_late_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_late_o |-> bus_read_i);
 
   a_refused_write_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) bus_write_i && !full_strobe |-> bus_error_o);

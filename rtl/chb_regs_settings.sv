@@ -15,6 +15,7 @@ module chb_regs_settings
   input  logic epoch_last_i,
   input  logic commit_hold_i,
   output logic commit_pending_o,
+  output logic main_pending_o,
 
   input  logic                  write_i,
   input  logic [          15:0] page_i,
@@ -157,6 +158,23 @@ module chb_regs_settings
     return words;
   endfunction
 
+  // Served from the register files, kept here only for the settings structs
+  function automatic logic [NUM_COMP-1:0] file_words();
+    logic [NUM_COMP-1:0] file;
+    file           = '0;
+    file[C_LOG_C]  = 1'b1;
+    file[C_LEAK_A] = 1'b1;
+    for (int k = C_LIMIT; k <= C_LIMIT_GAIN; k++) begin
+      file[k] = 1'b1;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      file[C_WEIGHT+c] = 1'b1;
+    end
+    return file;
+  endfunction
+
+  localparam logic [NUM_COMP-1:0] FILE_WORDS = file_words();
+
   localparam word_t [NUM_FAST-1:0] FAST = fast_words();
   localparam word_t [NUM_COMP-1:0] COMP = comp_words();
 
@@ -207,7 +225,7 @@ module chb_regs_settings
     .select_o({comp_select, fast_select, ctrl_select})
   );
 
-  assign hit_o = ctrl_select || (|fast_select) || (|comp_select);
+  assign hit_o = ctrl_select || (|fast_select) || (|(comp_select & ~FILE_WORDS));
 
   // ==========================================================================
   // Fast-path words
@@ -311,6 +329,7 @@ module chb_regs_settings
   end
 
   assign commit_pending_o = table_pending;
+  assign main_pending_o   = main_pending;
 
   // ==========================================================================
   // Active copies
@@ -358,7 +377,7 @@ module chb_regs_settings
       rdata_o |= {APB_DATA_W{fast_select[k]}} & fast_value[k];
     end
     for (int k = 0; k < NUM_COMP; k++) begin
-      rdata_o |= {APB_DATA_W{comp_select[k]}} & program_value[k];
+      rdata_o |= {APB_DATA_W{comp_select[k] && !FILE_WORDS[k]}} & program_value[k];
     end
   end
 
@@ -502,10 +521,6 @@ module chb_regs_settings
   c_table_held_main_committed :
   cover property (@(posedge clk) disable iff (!rst_n)
     main_pending && table_pending && epoch_last_i && commit_hold_i);
-
-  c_limit_written_mid_epoch :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    write_i && (comp_select[C_LIMIT] || comp_select[C_LIMIT+1]) && !epoch_last_i);
 `endif
 
 endmodule

@@ -149,6 +149,8 @@ module chb_top
   logic                [  APB_DATA_W-1:0] bus_wdata;
   logic                [APB_DATA_W/8-1:0] bus_wstrb;
   logic                [  APB_DATA_W-1:0] bus_rdata;
+  logic                                   bus_late;
+  logic                [  APB_DATA_W-1:0] bus_late_rdata;
   logic                                   bus_error;
 
   chb_margin_cfg_t                        margin_cfg;
@@ -177,6 +179,8 @@ module chb_top
   logic                [  APB_DATA_W-1:0] telemetry_wdata;
   logic                [  APB_DATA_W-1:0] telemetry_rdata;
   logic                                   telemetry_error;
+  logic                                   telemetry_late;
+  logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
   logic                                   log_level;
   logic                                   log_drop;
 
@@ -188,10 +192,14 @@ module chb_top
   chb_set_data_t                          limit_set_data;
 
   // Settings read ports not yet used by their units
-  assign power_set_read = 1'b0;
-  assign power_set_addr = '0;
-  assign limit_set_read = 1'b0;
-  assign limit_set_addr = '0;
+  assign power_set_read       = 1'b0;
+  assign power_set_addr       = '0;
+  assign limit_set_read       = 1'b0;
+  assign limit_set_addr       = '0;
+
+  // Telemetry gives all of its read data in the setup phase
+  assign telemetry_late       = 1'b0;
+  assign telemetry_late_rdata = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   chb_set_data_t unused_set_data;
@@ -199,77 +207,83 @@ module chb_top
   // verilator lint_on UNUSEDSIGNAL
 
   chb_apb_slave u_apb_slave (
-    .clk        (clk),
-    .rst_n      (rst_sync_n),
-    .paddr_i    (paddr),
-    .psel_i     (psel),
-    .penable_i  (penable),
-    .pwrite_i   (pwrite),
-    .pwdata_i   (pwdata),
-    .pstrb_i    (pstrb),
-    .pprot_i    (pprot),
-    .pready_o   (pready),
-    .prdata_o   (prdata),
-    .pslverr_o  (pslverr),
-    .bus_setup_o(bus_setup),
-    .bus_write_o(bus_write),
-    .bus_read_o (bus_read),
-    .bus_addr_o (bus_addr),
-    .bus_wdata_o(bus_wdata),
-    .bus_wstrb_o(bus_wstrb),
-    .bus_rdata_i(bus_rdata),
-    .bus_error_i(bus_error)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .paddr_i         (paddr),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .pwdata_i        (pwdata),
+    .pstrb_i         (pstrb),
+    .pprot_i         (pprot),
+    .pready_o        (pready),
+    .prdata_o        (prdata),
+    .pslverr_o       (pslverr),
+    .bus_setup_o     (bus_setup),
+    .bus_write_o     (bus_write),
+    .bus_read_o      (bus_read),
+    .bus_addr_o      (bus_addr),
+    .bus_wdata_o     (bus_wdata),
+    .bus_wstrb_o     (bus_wstrb),
+    .bus_rdata_i     (bus_rdata),
+    .bus_late_i      (bus_late),
+    .bus_late_rdata_i(bus_late_rdata),
+    .bus_error_i     (bus_error)
   );
 
   chb_regs #(
     .CFG(CFG)
   ) u_regs (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .epoch_last_i     (epoch_last),
-    .commit_hold_i    (commit_hold),
-    .commit_pending_o (commit_pending),
-    .timestamp_i      (timestamp),
-    .bus_setup_i      (bus_setup),
-    .bus_write_i      (bus_write),
-    .bus_read_i       (bus_read),
-    .bus_addr_i       (bus_addr),
-    .bus_wdata_i      (bus_wdata),
-    .bus_wstrb_i      (bus_wstrb),
-    .bus_rdata_o      (bus_rdata),
-    .bus_error_o      (bus_error),
-    .margin_cfg_o     (margin_cfg),
-    .droop_cfg_o      (droop_cfg),
-    .thermal_cfg_o    (thermal_cfg),
-    .act_cfg_o        (act_cfg),
-    .power_cfg_o      (power_cfg),
-    .limit_cfg_o      (limit_cfg),
-    .dvfs_cfg_o       (dvfs_cfg),
-    .sensor_clear_o   (sensor_clear),
-    .fault_clear_o    (fault_clear),
-    .power_set_read_i (power_set_read),
-    .power_set_addr_i (power_set_addr),
-    .power_set_data_o (power_set_data),
-    .limit_set_read_i (limit_set_read),
-    .limit_set_addr_i (limit_set_addr),
-    .limit_set_data_o (limit_set_data),
-    .margin_status_i  (margin_status),
-    .droop_status_i   (droop_status),
-    .thermal_status_i (thermal_status),
-    .power_status_i   (power_status),
-    .limit_status_i   (limit_status),
-    .dvfs_status_i    (dvfs_status),
-    .lns_status_i     (lns_status),
-    .telemetry_setup_o(telemetry_setup),
-    .telemetry_read_o (telemetry_read),
-    .telemetry_write_o(telemetry_write),
-    .telemetry_word_o (telemetry_word),
-    .telemetry_wdata_o(telemetry_wdata),
-    .telemetry_rdata_i(telemetry_rdata),
-    .telemetry_error_i(telemetry_error),
-    .log_level_i      (log_level),
-    .log_drop_i       (log_drop),
-    .irq_o            (irq)
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .epoch_last_i          (epoch_last),
+    .commit_hold_i         (commit_hold),
+    .commit_pending_o      (commit_pending),
+    .timestamp_i           (timestamp),
+    .bus_setup_i           (bus_setup),
+    .bus_write_i           (bus_write),
+    .bus_read_i            (bus_read),
+    .bus_addr_i            (bus_addr),
+    .bus_wdata_i           (bus_wdata),
+    .bus_wstrb_i           (bus_wstrb),
+    .bus_rdata_o           (bus_rdata),
+    .bus_late_o            (bus_late),
+    .bus_late_rdata_o      (bus_late_rdata),
+    .bus_error_o           (bus_error),
+    .margin_cfg_o          (margin_cfg),
+    .droop_cfg_o           (droop_cfg),
+    .thermal_cfg_o         (thermal_cfg),
+    .act_cfg_o             (act_cfg),
+    .power_cfg_o           (power_cfg),
+    .limit_cfg_o           (limit_cfg),
+    .dvfs_cfg_o            (dvfs_cfg),
+    .sensor_clear_o        (sensor_clear),
+    .fault_clear_o         (fault_clear),
+    .power_set_read_i      (power_set_read),
+    .power_set_addr_i      (power_set_addr),
+    .power_set_data_o      (power_set_data),
+    .limit_set_read_i      (limit_set_read),
+    .limit_set_addr_i      (limit_set_addr),
+    .limit_set_data_o      (limit_set_data),
+    .margin_status_i       (margin_status),
+    .droop_status_i        (droop_status),
+    .thermal_status_i      (thermal_status),
+    .power_status_i        (power_status),
+    .limit_status_i        (limit_status),
+    .dvfs_status_i         (dvfs_status),
+    .lns_status_i          (lns_status),
+    .telemetry_setup_o     (telemetry_setup),
+    .telemetry_read_o      (telemetry_read),
+    .telemetry_write_o     (telemetry_write),
+    .telemetry_word_o      (telemetry_word),
+    .telemetry_wdata_o     (telemetry_wdata),
+    .telemetry_rdata_i     (telemetry_rdata),
+    .telemetry_late_i      (telemetry_late),
+    .telemetry_late_rdata_i(telemetry_late_rdata),
+    .telemetry_error_i     (telemetry_error),
+    .log_level_i           (log_level),
+    .log_drop_i            (log_drop),
+    .irq_o                 (irq)
   );
 
   // ==========================================================================

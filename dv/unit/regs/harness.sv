@@ -65,6 +65,8 @@ module chb_regs_harness
   logic [APB_DATA_W-1:0]   bus_wdata;
   logic [APB_DATA_W/8-1:0] bus_wstrb;
   logic [APB_DATA_W-1:0]   bus_rdata;
+  logic                    bus_late;
+  logic [APB_DATA_W-1:0]   bus_late_rdata;
   logic                    bus_error;
   logic                    telemetry_read;
   logic                    telemetry_write;
@@ -107,6 +109,8 @@ module chb_regs_harness
     .bus_wdata_o(bus_wdata),
     .bus_wstrb_o(bus_wstrb),
     .bus_rdata_i(bus_rdata),
+    .bus_late_i (bus_late),
+    .bus_late_rdata_i(bus_late_rdata),
     .bus_error_i(bus_error)
   );
 
@@ -126,6 +130,8 @@ module chb_regs_harness
     .bus_wdata_i     (bus_wdata),
     .bus_wstrb_i     (bus_wstrb),
     .bus_rdata_o     (bus_rdata),
+    .bus_late_o      (bus_late),
+    .bus_late_rdata_o(bus_late_rdata),
     .bus_error_o     (bus_error),
     .margin_cfg_o    (margin_cfg),
     .droop_cfg_o     (droop_cfg),
@@ -155,6 +161,8 @@ module chb_regs_harness
     .telemetry_word_o (),
     .telemetry_wdata_o(),
     .telemetry_rdata_i('0),
+    .telemetry_late_i (1'b0),
+    .telemetry_late_rdata_i('0),
     .telemetry_error_i(telemetry_error),
     .log_level_i     (log_level),
     .log_drop_i      (log_drop),

@@ -323,3 +323,56 @@ class CommitModel:
         self.table_pending = (self.table_pending and not table_commit) or (commit_write and written)
         self.main_pending = (self.main_pending and not epoch_last) or commit_write
         self.table_written = written or table_write
+
+
+# ============================================================================
+# Settings register files
+# ============================================================================
+POWER_FILE_OFFSETS = (BY_NAME["POWER_LOG_C"].offset, BY_NAME["POWER_LEAK_A"].offset)
+LIMIT_FILE_OFFSETS = tuple(
+    [BY_NAME[name].offset for name in ("LIMIT_SHORT", "LIMIT_LONG", "ALPHA_SHORT", "ALPHA_LONG",
+                                       "KEEP_SHORT", "KEEP_LONG", "CURRENT_MAX", "LIMIT_GAIN")]
+    + list(BY_NAME["WEIGHT"].offsets()))
+
+
+class SettingsFile:
+    """Two-slot settings file of one reader, one step per clock edge.
+
+    Per word a slot select, a written flag and a valid flag, as the register
+    block holds them. The write buffer of the design is not modelled, because
+    it must never change what a read returns.
+    """
+
+    def __init__(self, offsets):
+        self.offsets = offsets
+        self.resets = [reset_image()[offset] for offset in offsets]
+        self.assert_reset()
+
+    def assert_reset(self):
+        words = len(self.offsets)
+        self.select = [0] * words
+        self.written = [False] * words
+        self.valid = [False] * words
+        self.slots = [[None, None] for _ in range(words)]
+        self.program = list(self.resets)
+
+    def word(self, offset):
+        return self.offsets.index(offset) if offset in self.offsets else None
+
+    def unit_read(self, word):
+        """Data a unit read in this cycle returns in the next."""
+        if not self.valid[word]:
+            return self.resets[word]
+        return self.slots[word][self.select[word]]
+
+    def step(self, commit, word=None, data=0):
+        """Advance over one edge. word is the word of a write accepted in the ending cycle."""
+        for index in range(len(self.offsets)):
+            if commit and self.written[index]:
+                self.select[index] ^= 1
+                self.valid[index] = True
+                self.written[index] = False
+        if word is not None:
+            self.slots[word][1 - self.select[word]] = data
+            self.written[word] = True
+            self.program[word] = data

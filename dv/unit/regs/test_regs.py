@@ -18,7 +18,16 @@ SEED_COMMIT = 0x5EED_0A03
 SEED_BANKS = 0x5EED_0A04
 
 EPOCH_CYCLES = 320
+
+# Word numbers of the settings files
+PSET_LOG_C = 0
+PSET_LEAK_A = 1
+LSET_LIMIT = 0
+LSET_GAIN = 7
+LSET_WEIGHT = 8
 CLOCK_NS = 10
+
+SET_PORTS = ("power", "limit")
 
 STATUS_PORTS = ("margin_status", "droop_status", "thermal_status", "power_status", "limit_status",
                 "dvfs_status", "lns_status", "log_level", "log_drop")
@@ -39,6 +48,9 @@ class Bench:
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         dut.pprot.value = 0
         dut.commit_hold.value = 0
+        for port in SET_PORTS:
+            getattr(dut, f"{port}_set_read").value = 0
+            getattr(dut, f"{port}_set_addr").value = 0
         for name in STATUS_PORTS:
             getattr(dut, name).value = 0
         await self.reset()
@@ -109,6 +121,24 @@ class Bench:
 
     def output(self, name):
         return int(getattr(self.dut, name).value)
+
+    def epoch_cycle(self):
+        return int(self.dut.epoch_cycle.value)
+
+    async def unit_read(self, port, word):
+        """Read a settings file word through a unit port in the current cycle.
+
+        Called in the middle of a cycle, returns in the middle of the next one."""
+        dut = self.dut
+        getattr(dut, f"{port}_set_read").value = 1
+        getattr(dut, f"{port}_set_addr").value = word
+        await RisingEdge(dut.clk)
+        getattr(dut, f"{port}_set_read").value = 0
+        await FallingEdge(dut.clk)
+        return int(getattr(dut, f"{port}_set_data").value)
+
+    async def limit(self, window):
+        return await self.unit_read("limit", LSET_LIMIT + window)
 
 
 def settings_offsets(access):
@@ -308,9 +338,6 @@ async def test_commit_timing(dut):
     limit_short = BY_NAME["LIMIT_SHORT"].offset
     limit_long = BY_NAME["LIMIT_LONG"].offset
 
-    def limits():
-        return model.LIMIT_CFG.unpack(bench.output("limit_cfg"))["limit"]
-
     # Commit written mid-epoch
     first = rng.getrandbits(17)
     await bench.write(limit_short, first)
@@ -320,9 +347,9 @@ async def test_commit_timing(dut):
     value, _ = await bench.read(ctrl)
     assert value == 1
     await bench.wait_epoch_cycle(319)
-    assert limits()[0] == regmap.LNS_ZERO, "active copy holds until the boundary"
-    assert await bench.cycle() == 0
-    assert limits()[0] == first, "active copy loads on the boundary edge"
+    assert await bench.limit(0) == regmap.LNS_ZERO, "active copy holds until the boundary"
+    assert bench.epoch_cycle() == 0
+    assert await bench.limit(0) == first, "active copy loads on the boundary edge"
     value, _ = await bench.read(ctrl)
     assert value == 0
 
@@ -333,13 +360,13 @@ async def test_commit_timing(dut):
     _, _, cycle = await bench.transfer(ctrl, True, 1)
     assert cycle == 319
     assert await bench.cycle() == 0
-    assert limits()[0] == first, "a commit accepted in cycle 319 skips this boundary"
+    assert await bench.limit(0) == first, "a commit accepted in cycle 319 skips this boundary"
     value, _ = await bench.read(ctrl)
     assert value == 1
     await bench.wait_epoch_cycle(319)
-    assert limits()[0] == first
-    assert await bench.cycle() == 0
-    assert limits()[0] == second
+    assert await bench.limit(0) == first
+    assert bench.epoch_cycle() == 0
+    assert await bench.limit(0) == second
 
     # Programming write in cycle 319 with a commit pending joins the next commit
     third = rng.getrandbits(17)
@@ -350,7 +377,7 @@ async def test_commit_timing(dut):
     _, _, cycle = await bench.transfer(limit_long, True, fourth)
     assert cycle == 319
     assert await bench.cycle() == 0
-    assert limits()[1] == third, "a programming write in cycle 319 is not copied"
+    assert await bench.limit(1) == third, "a programming write in cycle 319 is not copied"
     value, _ = await bench.read(limit_long)
     assert value == fourth
     value, _ = await bench.read(ctrl)
@@ -362,7 +389,7 @@ async def test_commit_timing(dut):
     _, _, cycle = await bench.transfer(ctrl, True, 1)
     assert cycle == 319
     assert await bench.cycle() == 0
-    assert limits()[1] == fourth
+    assert await bench.limit(1) == fourth
     value, _ = await bench.read(ctrl)
     assert value == 1, "the commit written in cycle 319 is still pending"
 
@@ -696,13 +723,23 @@ async def test_clear_pulses(dut):
 # Commit banks
 # ============================================================================
 class CommitMonitor:
-    """Checks the computation settings and commit_pending against the commit model every cycle."""
+    """Checks the settings, commit_pending and every settings read against the models every cycle.
+
+    The commit model holds the programming and active copies of every register.
+    The settings file models check each unit read port and are checked in turn
+    against the active copies of the commit model.
+    """
 
     def __init__(self, dut):
         self.dut = dut
         self.model = model.CommitModel()
+        self.files = {"power": model.SettingsFile(model.POWER_FILE_OFFSETS),
+                      "limit": model.SettingsFile(model.LIMIT_FILE_OFFSETS)}
+        self.expected_data = {port: None for port in SET_PORTS}
         self.cycles = 0
         self.ctrl_reads = 0
+        self.settings_reads = 0
+        self.unit_reads = 0
 
     def check(self):
         dut = self.dut
@@ -713,32 +750,87 @@ class CommitMonitor:
         assert int(dut.commit_pending.value) == int(self.model.table_pending), \
             f"commit_pending differs from the commit model after {self.cycles} cycles"
 
+    def check_unit_reads(self, in_reset):
+        """Data of the reads issued in the previous cycle, then the reads of this cycle."""
+        dut = self.dut
+        for port, settings_file in self.files.items():
+            expected = self.expected_data[port]
+            self.expected_data[port] = None
+            # A read whose data falls in reset returns nothing defined
+            if expected is not None and not in_reset:
+                data = int(getattr(dut, f"{port}_set_data").value)
+                word, value = expected
+                assert data == value, \
+                    f"{port} read of word {word} gives 0x{data:06X}, model 0x{value:06X} " \
+                    f"after {self.cycles} cycles"
+                self.unit_reads += 1
+            if int(getattr(dut, f"{port}_set_read").value):
+                word = int(getattr(dut, f"{port}_set_addr").value)
+                value = settings_file.unit_read(word)
+                # The flop active copies load their reset values on the edges in reset
+                assert in_reset or value == self.model.active[settings_file.offsets[word]], \
+                    "the two-slot model differs from the active copy of the commit model"
+                self.expected_data[port] = (word, value)
+
+    def setup_value(self, offset):
+        if offset == model.CTRL_OFFSET:
+            return self.model.ctrl()
+        return self.model.program.get(offset)
+
     async def run(self):
         dut = self.dut
         setup_ctrl = self.model.ctrl()
+        setup_read = None
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
             in_reset = not int(dut.rst_n.value)
             if in_reset:
                 self.model.assert_reset()
+                for settings_file in self.files.values():
+                    settings_file.assert_reset()
             self.check()
+            self.check_unit_reads(in_reset)
 
             # Read data is taken in the setup phase, one cycle before the access phase
             offset = None
             data = 0
             access = int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value)
-            if access and not int(dut.pwrite.value) and int(dut.paddr.value) == model.CTRL_OFFSET:
+            read_access = access and not int(dut.pwrite.value)
+            if read_access and int(dut.paddr.value) == model.CTRL_OFFSET:
                 assert int(dut.prdata.value) == setup_ctrl, \
                     f"CTRL read differs from the commit model after {self.cycles} cycles"
                 self.ctrl_reads += 1
+            if read_access and setup_read is not None and not in_reset:
+                setup_offset, value = setup_read
+                assert int(dut.paddr.value) == setup_offset
+                assert int(dut.prdata.value) == value, \
+                    f"read of 0x{setup_offset:03X} gives 0x{int(dut.prdata.value):08X}, " \
+                    f"model 0x{value:08X} after {self.cycles} cycles"
+                self.settings_reads += 1
             setup_ctrl = self.model.ctrl()
+            setup_read = None
+            if (not in_reset and int(dut.psel.value) and not int(dut.penable.value)
+                    and not int(dut.pwrite.value)):
+                setup_offset = int(dut.paddr.value)
+                if self.setup_value(setup_offset) is not None:
+                    setup_read = (setup_offset, self.setup_value(setup_offset))
             if access and int(dut.pwrite.value) and int(dut.pstrb.value) == model.FULL_STROBE:
                 offset = int(dut.paddr.value)
                 data = int(dut.pwdata.value)
+
+            commit = self.model.main_pending and bool(int(dut.epoch_last.value))
+            for settings_file in self.files.values():
+                word = None if in_reset or offset is None else settings_file.word(offset)
+                settings_file.step(commit and not in_reset, word,
+                                   data & BY_NAME_OFFSET[offset].mask() if word is not None else 0)
             self.model.step(in_reset, bool(int(dut.epoch_last.value)),
                             bool(int(dut.commit_hold.value)), offset, data)
             self.cycles += 1
+
+
+BY_NAME_OFFSET = {offset: register for register in regmap.REGISTERS
+                  for offset in register.offsets()}
 
 
 class BankBench(Bench):
@@ -772,9 +864,6 @@ class BankBench(Bench):
     async def pending(self):
         await FallingEdge(self.dut.clk)
         return int(self.dut.commit_pending.value)
-
-    def limits(self):
-        return model.LIMIT_CFG.unpack(self.output("limit_cfg"))["limit"]
 
     def dvfs(self):
         return model.DVFS_CFG.unpack(self.output("dvfs_cfg"))
@@ -819,7 +908,7 @@ async def test_main_commit_while_held(dut):
     assert await bench.ctrl_reads() == COMMIT
 
     await bench.hold_at_boundary(held=True)
-    assert bench.limits()[0] == limit, "main bank loads while the hold is high"
+    assert await bench.limit(0) == limit, "main bank loads while the hold is high"
     assert bench.dvfs()["volt_timeout"] == timeout & 0xFFFF
     assert bench.dvfs()["pll_timeout"] == timeout >> 16
     assert await bench.pending() == 0
@@ -846,7 +935,7 @@ async def test_table_commit_held(dut):
     # Held in cycle 319 only, then throughout, then in cycle 319 only again
     for others in (True, False, True):
         await bench.hold_at_boundary(held=True, others=others)
-        assert bench.limits()[1] == limit, "main bank loads at the first boundary"
+        assert await bench.limit(1) == limit, "main bank loads at the first boundary"
         assert bench.op_point(3) == OP_RESET, "table bank waits while held"
         assert await bench.pending() == 1
         assert await bench.ctrl_reads() == TABLE, "TABLE reads 1 until the table commits"
@@ -856,7 +945,7 @@ async def test_table_commit_held(dut):
     assert bench.op_point(3) == point
     assert await bench.pending() == 0
     assert await bench.ctrl_reads() == 0
-    assert bench.limits()[1] == limit
+    assert await bench.limit(1) == limit
 
 
 @cocotb.test()
@@ -876,12 +965,12 @@ async def test_commit_in_boundary_cycle(dut):
     await bench.write(limit_short, first_limit)
     await bench.write_in_cycle(319, ctrl, 1)
     assert await bench.cycle() == 0
-    assert bench.limits()[0] == regmap.LNS_ZERO
+    assert await bench.limit(0) == regmap.LNS_ZERO
     assert bench.op_point(0) == OP_RESET
     assert await bench.pending() == 1
     assert await bench.ctrl_reads() == COMMIT | TABLE
     await bench.hold_at_boundary(held=False)
-    assert bench.limits()[0] == first_limit
+    assert await bench.limit(0) == first_limit
     assert bench.op_point(0) == first_point
     assert await bench.pending() == 0
     assert await bench.ctrl_reads() == 0
@@ -895,7 +984,7 @@ async def test_commit_in_boundary_cycle(dut):
     assert await bench.pending() == 1
     await bench.write_in_cycle(319, ctrl, 1)
     assert await bench.cycle() == 0
-    assert bench.limits()[0] == second_limit
+    assert await bench.limit(0) == second_limit
     assert bench.op_point(1) == second_point
     assert await bench.pending() == 0, "the table bank was loaded after its last OP_POINT write"
     assert await bench.ctrl_reads() == COMMIT, "the main commit written in cycle 319 is pending"
@@ -913,7 +1002,7 @@ async def test_commit_in_boundary_cycle(dut):
     await bench.write_in_cycle(319, ctrl, 1)
     assert await bench.cycle() == 0
     dut.commit_hold.value = 0
-    assert bench.limits()[1] == third_limit
+    assert await bench.limit(1) == third_limit
     assert bench.op_point(2) == OP_RESET
     assert await bench.pending() == 1
     assert await bench.ctrl_reads() == COMMIT | TABLE
@@ -986,7 +1075,7 @@ async def test_op_point_waits_for_commit(dut):
     assert await bench.ctrl_reads() == COMMIT
 
     await bench.hold_at_boundary(held=False)
-    assert bench.limits()[0] == limit
+    assert await bench.limit(0) == limit
     assert bench.op_point(6) == OP_RESET
     assert await bench.pending() == 0
     assert await bench.ctrl_reads() == 0
@@ -1021,7 +1110,7 @@ async def test_reset_with_table_pending(dut):
     await bench.write(BY_NAME["LIMIT_SHORT"].offset, limit)
     await bench.write(ctrl, 1)
     await bench.hold_at_boundary(held=True)
-    assert bench.limits()[0] == limit
+    assert await bench.limit(0) == limit
     assert await bench.pending() == 1
 
     await bench.wait_epoch_cycle(150)
@@ -1048,3 +1137,352 @@ async def test_reset_with_table_pending(dut):
     assert await bench.ctrl_reads() == 0
     assert bench.monitor.cycles > 3 * EPOCH_CYCLES
     assert bench.monitor.ctrl_reads == 3
+
+
+# ============================================================================
+# Settings register files
+# ============================================================================
+SEED_FILES_RANDOM = 0x5EED_0B01
+SEED_FILES_DIRECTED = 0x5EED_0B02
+
+LNS_ZERO = regmap.LNS_ZERO
+LNS_ONE = 0
+FILE_OFFSETS = {"power": model.POWER_FILE_OFFSETS, "limit": model.LIMIT_FILE_OFFSETS}
+
+
+class UnitReader:
+    """Drives one settings read port from just after each clock edge and records its data."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.word = None
+        self.log = []
+
+    def drive(self, word):
+        dut = self.bench.dut
+        getattr(dut, f"{self.port}_set_read").value = int(word is not None)
+        getattr(dut, f"{self.port}_set_addr").value = 0 if word is None else word
+        self.word = word
+
+    async def hold(self, word, first_cycle, last_cycle):
+        """Read word in every epoch cycle from first_cycle to last_cycle, both included.
+
+        Returns (epoch cycle of the read, data) per read."""
+        bench = self.bench
+        await bench.wait_epoch_cycle((first_cycle - 1) % EPOCH_CYCLES)
+        await RisingEdge(bench.dut.clk)
+        self.drive(word)
+        reads = []
+        while True:
+            await FallingEdge(bench.dut.clk)
+            cycle = bench.epoch_cycle()
+            if reads:
+                reads[-1] = (reads[-1][0], int(getattr(bench.dut, f"{self.port}_set_data").value))
+            if self.word is None:
+                return reads
+            reads.append((cycle, None))
+            await RisingEdge(bench.dut.clk)
+            if cycle == last_cycle:
+                self.drive(None)
+
+    async def random_run(self, rng, cycles, words, share):
+        """Random reads, holding a word for runs of cycles, for the given number of cycles."""
+        dut = self.bench.dut
+        word = 0
+        run = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            if run == 0:
+                word = rng.randrange(words)
+                run = rng.choice((1, 1, 2, 3, 6, 12))
+            run -= 1
+            self.drive(word if rng.random() < share else None)
+            share_word = word
+            self.current = share_word
+        await RisingEdge(dut.clk)
+        self.drive(None)
+
+
+def data_of(reads, cycle):
+    return [data for read_cycle, data in reads if read_cycle == cycle]
+
+
+async def commit_now(bench):
+    error, _ = await bench.write(BY_NAME["CTRL"].offset, 1)
+    assert error == 0
+
+
+@cocotb.test()
+async def test_files_random(dut):
+    """Random APB traffic and commits with random unit reads on both ports, checked against the models."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_RANDOM)
+    readers = {port: UnitReader(bench, port) for port in SET_PORTS}
+    for reader in readers.values():
+        reader.current = 0
+    other_settings = [offset for register, offset in settings_offsets(("RW", "RWS"))
+                      if offset not in model.POWER_FILE_OFFSETS + model.LIMIT_FILE_OFFSETS
+                      and register.name != "IRQ_ENABLE"]
+    cycles = 14 * EPOCH_CYCLES
+    tasks = [cocotb.start_soon(readers["power"].random_run(rng, cycles, 2, 0.5)),
+             cocotb.start_soon(readers["limit"].random_run(rng, cycles, 16, 0.8))]
+
+    def file_offset():
+        # Mostly the word that a unit reads now, so writes meet reads
+        port = rng.choice(SET_PORTS)
+        if rng.random() < 0.6:
+            return FILE_OFFSETS[port][readers[port].current]
+        return rng.choice(FILE_OFFSETS[port])
+
+    resets = 0
+    while bench.monitor.cycles < cycles - 40:
+        # Reset twice in mid-traffic, with both ports reading
+        if bench.monitor.cycles > (resets + 1) * 5 * EPOCH_CYCLES:
+            await bench.reset(cycles=rng.randrange(1, 4))
+            resets += 1
+        # Aim some transfers at cycles 318 and 319
+        if 290 <= bench.epoch_cycle() < 314 and rng.random() < 0.2:
+            await bench.wait_epoch_cycle(rng.choice((315, 316, 317)))
+        choice = rng.random()
+        if choice < 0.40:
+            await bench.write(file_offset(), rng.getrandbits(32))
+        elif choice < 0.62:
+            await bench.read(file_offset())
+        elif choice < 0.70:
+            await commit_now(bench)
+        elif choice < 0.76:
+            await bench.read(rng.choice(other_settings + [model.CTRL_OFFSET]))
+        elif choice < 0.80:
+            await bench.write(rng.choice(other_settings), rng.getrandbits(32))
+        elif choice < 0.84:
+            error, _ = await bench.write(file_offset(), rng.getrandbits(32),
+                                         strb=rng.choice((0x0, 0x3, 0x7, 0xE)))
+            assert error == 1
+        else:
+            await ClockCycles(dut.clk, rng.randrange(1, 6))
+    for task in tasks:
+        await task
+
+    assert resets == 2
+    dut._log.info("%d unit reads and %d settings reads checked", bench.monitor.unit_reads,
+                  bench.monitor.settings_reads)
+    assert bench.monitor.unit_reads > cycles, "both ports read throughout"
+    assert bench.monitor.settings_reads > 250
+
+
+@cocotb.test()
+async def test_file_write_meets_unit_read(dut):
+    """A write that meets a unit read of its word changes nothing a unit or firmware reads."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_DIRECTED)
+    reader = UnitReader(bench, "limit")
+    limit_short = BY_NAME["LIMIT_SHORT"].offset
+    values = [rng.getrandbits(17) for _ in range(6)]
+
+    # Mid-epoch, no commit pending: the unit keeps the reset value
+    task = cocotb.start_soon(reader.hold(LSET_LIMIT, 100, 110))
+    await bench.write_in_cycle(104, limit_short, values[0])
+    reads = await task
+    assert all(data == LNS_ZERO for _, data in reads)
+    assert await bench.read(limit_short) == (values[0], 0)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.limit(0) == values[0]
+
+    # Access in cycle 318 with a commit pending, read in 317 to 2
+    await commit_now(bench)
+    task = cocotb.start_soon(reader.hold(LSET_LIMIT, 317, 2))
+    await bench.write_in_cycle(318, limit_short, values[1])
+    reads = await task
+    for cycle in (317, 318, 319):
+        assert data_of(reads, cycle) == [values[0]], f"old value read in cycle {cycle}"
+    for cycle in (0, 1, 2):
+        assert data_of(reads, cycle) == [values[1]], f"committed value read in cycle {cycle}"
+    assert await bench.read(limit_short) == (values[1], 0)
+
+    # Access in cycle 319 with a commit pending for an earlier write of the same word
+    await bench.write(limit_short, values[2])
+    await commit_now(bench)
+    task = cocotb.start_soon(reader.hold(LSET_LIMIT, 318, 3))
+    await bench.write_in_cycle(319, limit_short, values[3])
+    reads = await task
+    assert data_of(reads, 319) == [values[1]], "the ending epoch's setting is read in cycle 319"
+    for cycle in (0, 1, 2, 3):
+        assert data_of(reads, cycle) == [values[2]], "the write in cycle 319 joins the next commit"
+    assert await bench.read(limit_short) == (values[3], 0)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.limit(0) == values[3]
+
+    # Access in cycle 319 without a commit pending
+    task = cocotb.start_soon(reader.hold(LSET_LIMIT, 318, 1))
+    await bench.write_in_cycle(319, limit_short, values[4])
+    reads = await task
+    assert all(data == values[3] for _, data in reads)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.limit(0) == values[4]
+    assert bench.monitor.unit_reads > 25
+
+
+@cocotb.test()
+async def test_file_consecutive_reads(dut):
+    """A unit reads one word for many cycles while second writes arrive, also across a commit."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_DIRECTED + 1)
+    reader = UnitReader(bench, "limit")
+    weight = BY_NAME["WEIGHT"].offset + 4 * 3
+    values = [rng.getrandbits(17) for _ in range(5)]
+
+    # Two writes while the word is read without a break, then a commit
+    task = cocotb.start_soon(reader.hold(LSET_WEIGHT + 3, 200, 215))
+    await bench.write_in_cycle(203, weight, values[0])
+    await bench.write_in_cycle(207, weight, values[1])
+    reads = await task
+    assert all(data == LNS_ONE for _, data in reads)
+    assert await bench.read(weight) == (values[1], 0)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", LSET_WEIGHT + 3) == values[1]
+
+    # Buffered across the boundary, then a write to the other slot
+    await commit_now(bench)
+    task = cocotb.start_soon(reader.hold(LSET_WEIGHT + 3, 316, 12))
+    await bench.write_in_cycle(317, weight, values[2])
+    await bench.write_in_cycle(3, weight, values[3])
+    await bench.write_in_cycle(7, weight, values[4])
+    reads = await task
+    for cycle in (316, 317, 318, 319):
+        assert data_of(reads, cycle) == [values[1]]
+    for cycle in range(0, 13):
+        assert data_of(reads, cycle) == [values[2]], f"forwarded active slot in cycle {cycle}"
+    assert await bench.read(weight) == (values[4], 0)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", LSET_WEIGHT + 3) == values[4]
+
+    # Power file, written in cycle 319 while read with a commit pending
+    power = UnitReader(bench, "power")
+    log_c = BY_NAME["POWER_LOG_C"].offset
+    await bench.write(log_c, values[0])
+    await commit_now(bench)
+    task = cocotb.start_soon(power.hold(PSET_LOG_C, 319, 1))
+    await bench.write_in_cycle(319, log_c, values[1])
+    reads = await task
+    assert data_of(reads, 319) == [LNS_ZERO]
+    assert data_of(reads, 0) == data_of(reads, 1) == [values[0]]
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("power", PSET_LOG_C) == values[1]
+    assert await bench.unit_read("power", PSET_LEAK_A) == LNS_ZERO
+
+
+@cocotb.test()
+async def test_file_reset_values(dut):
+    """Words never written read their reset values, and two writes before a commit keep the second."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_DIRECTED + 2)
+
+    for port, offsets in FILE_OFFSETS.items():
+        for word, offset in enumerate(offsets):
+            reset = BY_NAME_OFFSET[offset].reset()
+            assert await bench.unit_read(port, word) == reset, f"{port} word {word} after reset"
+            assert await bench.read(offset) == (reset, 0)
+
+    gain = BY_NAME["LIMIT_GAIN"].offset
+    first, second, third = (rng.getrandbits(32) for _ in range(3))
+    await bench.write(gain, first)
+    await bench.write(gain, second)
+    assert await bench.read(gain) == (second & 0xFFF, 0)
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", LSET_GAIN) == second & 0xFFF
+    await bench.write(gain, third)
+    assert await bench.read(gain) == (third & 0xFFF, 0)
+    assert await bench.unit_read("limit", LSET_GAIN) == second & 0xFFF
+    for word in range(16):
+        if word != LSET_GAIN:
+            offset = model.LIMIT_FILE_OFFSETS[word]
+            assert await bench.unit_read("limit", word) == BY_NAME_OFFSET[offset].reset()
+
+
+@cocotb.test()
+async def test_file_reset_mid_traffic(dut):
+    """Reset with a write buffered and reads in flight leaves only reset values."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_DIRECTED + 3)
+    reader = UnitReader(bench, "limit")
+    alpha = BY_NAME["ALPHA_LONG"].offset
+    word = 3
+    values = [rng.getrandbits(17) for _ in range(3)]
+
+    await bench.write(alpha, values[0])
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", word) == values[0]
+
+    # A second write waits in the buffer while the word is read, then reset
+    await commit_now(bench)
+    task = cocotb.start_soon(reader.hold(word, 50, 70))
+    await bench.write_in_cycle(55, alpha, values[1])
+    await bench.wait_epoch_cycle(60)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 1
+    await task
+    reader.drive(None)
+    assert await bench.unit_read("limit", word) == LNS_ZERO
+    assert await bench.read(alpha) == (LNS_ZERO, 0)
+    assert await bench.ctrl_reads() == 0
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", word) == LNS_ZERO, "no write survives reset"
+
+    await bench.write(alpha, values[2])
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await bench.unit_read("limit", word) == values[2]
+
+
+@cocotb.test()
+async def test_file_first_cycle_after_reset(dut):
+    """A unit read and an APB transfer in the first cycle out of reset."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_FILES_DIRECTED + 4)
+    keep = BY_NAME["KEEP_SHORT"].offset
+    leak = BY_NAME["POWER_LEAK_A"].offset
+    values = [rng.getrandbits(17) for _ in range(2)]
+
+    await bench.write(keep, values[0])
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+
+    # A unit read and an APB write set up in the first cycle out
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert bench.epoch_cycle() == 0
+    assert int(dut.pready.value) == 0
+    read_task = cocotb.start_soon(bench.unit_read("limit", 4))
+    _, error, cycle = await bench.transfer(leak, True, values[1])
+    assert (error, cycle) == (0, 1)
+    assert await read_task == LNS_ONE
+    assert await bench.read(leak) == (values[1], 0)
+    assert await bench.read(keep) == (LNS_ONE, 0)
+
+    # An APB read set up in the first cycle out
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    data, error, cycle = await bench.transfer(leak, False)
+    assert (data, error, cycle) == (LNS_ZERO, 0, 1)
+    assert await bench.unit_read("power", PSET_LEAK_A) == LNS_ZERO

@@ -1,0 +1,235 @@
+// ============================================================================
+// chb_regs_files.sv : settings held in register files
+// ============================================================================
+
+module chb_regs_files
+  import chb_pkg::*;
+(
+  input logic clk,
+  // The assertion samplers read rst_n as data
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  input logic epoch_last_i,
+  input logic main_pending_i,
+
+  input  logic                           setup_i,
+  input  logic                           write_i,
+  input  logic                           read_i,
+  input  logic          [          15:0] page_i,
+  input  logic          [           7:0] block_i,
+  input  logic          [           7:0] word_i,
+  input  chb_set_data_t                  wdata_i,
+  output logic                           hit_o,
+  output logic                           late_o,
+  output logic          [APB_DATA_W-1:0] late_rdata_o,
+
+  input  logic          power_set_read_i,
+  input  chb_set_addr_t power_set_addr_i,
+  output chb_set_data_t power_set_data_o,
+  input  logic          limit_set_read_i,
+  input  chb_set_addr_t limit_set_addr_i,
+  output chb_set_data_t limit_set_data_o
+);
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+
+  typedef struct packed {
+    addr_t         addr;
+    chb_set_data_t mask;
+    chb_set_data_t reset;
+  } word_t;
+
+  // ==========================================================================
+  // Word layout
+  // ==========================================================================
+  // Power file words first, then the limit file, as in the APB read file
+  localparam int unsigned NUM_WORDS = NUM_POWER_SET + NUM_LIMIT_SET;
+  localparam int unsigned INDEX_W = $clog2(NUM_WORDS);
+  localparam int unsigned POWER_W = $clog2(NUM_POWER_SET);
+  localparam int unsigned LIMIT_W = $clog2(NUM_LIMIT_SET);
+
+  localparam chb_set_data_t LNS_MASK = 23'h01_FFFF;
+  localparam chb_set_data_t GAIN_MASK = 23'h00_0FFF;
+  localparam chb_set_data_t LNS_ZERO_W = 23'h01_0000;
+  localparam chb_set_data_t LNS_ONE_W = 23'h00_0000;
+
+  function automatic word_t [NUM_WORDS-1:0] file_words();
+    word_t [NUM_WORDS-1:0] words;
+    words[PSET_LOG_C]  = '{addr: 12'h320, mask: LNS_MASK, reset: LNS_ZERO_W};
+    words[PSET_LEAK_A] = '{addr: 12'h340, mask: LNS_MASK, reset: LNS_ZERO_W};
+    for (int w = 0; w < 2; w++) begin
+      words[NUM_POWER_SET+32'(LSET_LIMIT)+w] = '{
+          addr: 12'h404 + addr_t'(4 * w),
+          mask: LNS_MASK,
+          reset: LNS_ZERO_W
+      };
+      words[NUM_POWER_SET+32'(LSET_ALPHA)+w] = '{
+          addr: 12'h40C + addr_t'(4 * w),
+          mask: LNS_MASK,
+          reset: LNS_ZERO_W
+      };
+      words[NUM_POWER_SET+32'(LSET_KEEP)+w] = '{
+          addr: 12'h414 + addr_t'(4 * w),
+          mask: LNS_MASK,
+          reset: LNS_ONE_W
+      };
+    end
+    words[NUM_POWER_SET+32'(LSET_CURRENT_MAX)] = '{
+        addr: 12'h41C,
+        mask: LNS_MASK,
+        reset: LNS_ZERO_W
+    };
+    words[NUM_POWER_SET+32'(LSET_GAIN)] = '{addr: 12'h420, mask: GAIN_MASK, reset: '0};
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      words[NUM_POWER_SET+32'(LSET_WEIGHT)+c] = '{
+          addr: 12'h440 + addr_t'(4 * c),
+          mask: LNS_MASK,
+          reset: LNS_ONE_W
+      };
+    end
+    return words;
+  endfunction
+
+  localparam word_t [NUM_WORDS-1:0] WORDS = file_words();
+
+  function automatic addr_t [NUM_WORDS-1:0] file_addresses();
+    addr_t [NUM_WORDS-1:0] address;
+    for (int k = 0; k < NUM_WORDS; k++) begin
+      address[k] = WORDS[k].addr;
+    end
+    return address;
+  endfunction
+
+  function automatic chb_set_data_t [NUM_WORDS-1:0] file_resets();
+    chb_set_data_t [NUM_WORDS-1:0] value;
+    for (int k = 0; k < NUM_WORDS; k++) begin
+      value[k] = WORDS[k].reset;
+    end
+    return value;
+  endfunction
+
+  localparam chb_set_data_t [NUM_WORDS-1:0] RESETS = file_resets();
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  logic                          commit;
+  logic          [NUM_WORDS-1:0] select;
+  logic          [  INDEX_W-1:0] index;
+  logic                          power_hit;
+  logic                          limit_hit;
+  logic          [  POWER_W-1:0] power_word;
+  logic          [  LIMIT_W-1:0] limit_word;
+  chb_set_data_t                 write_data;
+
+  chb_regs_decode #(
+    .NUM_WORDS(NUM_WORDS),
+    .ADDR     (file_addresses())
+  ) u_decode (
+    .page_i  (page_i),
+    .block_i (block_i),
+    .word_i  (word_i),
+    .select_o(select)
+  );
+
+  always_comb begin
+    index      = '0;
+    write_data = '0;
+    for (int k = 0; k < NUM_WORDS; k++) begin
+      index |= {INDEX_W{select[k]}} & INDEX_W'(k);
+      write_data |= {SET_SLOT_W{select[k]}} & WORDS[k].mask & wdata_i;
+    end
+  end
+
+  assign power_hit  = |select[NUM_POWER_SET-1:0];
+  assign limit_hit  = |select[NUM_WORDS-1:NUM_POWER_SET];
+  assign power_word = index[POWER_W-1:0];
+  assign limit_word = LIMIT_W'(index - INDEX_W'(NUM_POWER_SET));
+  assign hit_o      = power_hit || limit_hit;
+  assign commit     = main_pending_i && epoch_last_i;
+
+  // ==========================================================================
+  // Unit files
+  // ==========================================================================
+  logic [NUM_POWER_SET-1:0] power_programmed;
+  logic [NUM_LIMIT_SET-1:0] limit_programmed;
+
+  chb_regs_setfile #(
+    .NUM_WORDS(NUM_POWER_SET),
+    .RESET    (RESETS[NUM_POWER_SET-1:0])
+  ) u_power_file (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .commit_i    (commit),
+    .write_i     (write_i && power_hit),
+    .write_word_i(power_word),
+    .write_data_i(write_data),
+    .programmed_o(power_programmed),
+    .read_i      (power_set_read_i),
+    .read_addr_i (power_set_addr_i),
+    .read_data_o (power_set_data_o)
+  );
+
+  chb_regs_setfile #(
+    .NUM_WORDS(NUM_LIMIT_SET),
+    .RESET    (RESETS[NUM_WORDS-1:NUM_POWER_SET])
+  ) u_limit_file (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .commit_i    (commit),
+    .write_i     (write_i && limit_hit),
+    .write_word_i(limit_word),
+    .write_data_i(write_data),
+    .programmed_o(limit_programmed),
+    .read_i      (limit_set_read_i),
+    .read_addr_i (limit_set_addr_i),
+    .read_data_o (limit_set_data_o)
+  );
+
+  // ==========================================================================
+  // APB read file
+  // ==========================================================================
+  // Written by every accepted write and read in the setup phase of a read,
+  // which never meets a write, so the units' read ports are never blocked.
+  // Its registered data is driven onto prdata in the access phase.
+  logic          [NUM_WORDS-1:0] programmed;
+  chb_set_data_t                 read_file_data;
+  chb_set_data_t                 late_word;
+
+  chb_ram_1r1w #(
+    .WIDTH(SET_SLOT_W),
+    .DEPTH(NUM_WORDS)
+  ) u_read_file (
+    .clk         (clk),
+    .write_en_i  (write_i && hit_o),
+    .write_addr_i(index),
+    .write_mask_i('1),
+    .write_data_i(write_data),
+    .read_en_i   (setup_i && hit_o),
+    .read_addr_i (index),
+    .read_data_o (read_file_data)
+  );
+
+  assign programmed   = {limit_programmed, power_programmed};
+  assign late_o       = read_i && hit_o;
+  assign late_word    = programmed[index] ? read_file_data : RESETS[index];
+  assign late_rdata_o = {APB_DATA_W{late_o}} & APB_DATA_W'(late_word);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select));
+
+  a_late_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_i && hit_o |=> !read_i || late_o);
+
+  c_limit_written_mid_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    write_i && (select[NUM_POWER_SET+32'(LSET_LIMIT)] || select[NUM_POWER_SET+32'(LSET_LIMIT)+1])
+    && !epoch_last_i);
+`endif
+
+endmodule

@@ -23,9 +23,11 @@ read data is not defined. Such a transfer writes nothing, removes no droop log e
 holding register, because the state those effects depend on was lost in reset.
 
 A write takes effect on the clock edge that ends its access phase, so the new value is seen by the
-units and by a following read from the next cycle. The read data of a transfer is sampled on the
-clock edge that ends its setup phase, so a read returns the contents of the register during the
-setup phase. ``prdata`` is defined only in the access phase of a read.
+units and by a following read from the next cycle. A read returns the contents of the register
+during its setup phase. Most read data is sampled on the clock edge that ends the setup phase. A
+register held in a register file is read in the setup phase instead, and the registered data of the
+file is driven onto ``prdata`` in the access phase (see late read data below). ``prdata`` is
+defined only in the access phase of a read.
 
 ``pprot`` is ignored, and ``pstrb`` is ignored on reads. The following table gives the outcome of
 each kind of transfer.
@@ -62,18 +64,49 @@ Port                       Dir    Description
 ``droop_cfg_o``            out    Droop settings, single copy
 ``thermal_cfg_o``          out    Thermal settings, single copy
 ``act_cfg_o``              out    Activity settings, active copy
-``power_cfg_o``            out    Power model settings, active copy
-``limit_cfg_o``            out    Limit controller settings, active copy
+``power_cfg_o``            out    Power model settings held in flops, active copy
+``limit_cfg_o``            out    Limit controller settings held in flops, active copy
 ``dvfs_cfg_o``             out    DVFS settings, active copy
+``power_set_read_i``       in     Power model sequencer reads a word of the power settings file
+``power_set_addr_i``       in     Word number, 0 or 1 (``PSET_*``)
+``power_set_data_o``       out    23-bit active slot of the word read in the previous cycle
+``limit_set_read_i``       in     Limit controller reads a word of the limit settings file
+``limit_set_addr_i``       in     Word number, 0 to 15 (``LSET_*``)
+``limit_set_data_o``       out    23-bit active slot of the word read in the previous cycle
 ``sensor_clear_o``         out    One-cycle clear of the invalid state per sensor
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
 ``telemetry_*``            both   Setup, read and write strobes, word offset, write data, read data and
                                   PSLVERR of the telemetry page
+``telemetry_late_i``       in     High in the access phase of a telemetry read whose data comes late
+``telemetry_late_rdata_i`` in     Late read data of telemetry, valid in that access phase
 ``log_level_i``            in     Interrupt source ``LOG_LEVEL`` of telemetry
 ``log_drop_i``             in     Interrupt source ``LOG_DROP`` of telemetry
 ``irq_o``                  out    Interrupt, drives ``irq``
 ========================== ====== ===================================================================
+
+The power and limit settings held in register files are not part of ``power_cfg_o`` and
+``limit_cfg_o``. Their units read them one word at a time through the two read ports, as described
+under settings in register files below. The settings structures keep only the fields listed as
+settings in the computation settings table.
+
+Late read data
+~~~~~~~~~~~~~~
+
+``chb_apb_slave`` registers the read data of ``chb_regs`` on the clock edge that ends the setup
+phase, and that flop drives ``prdata`` in the access phase. A source whose data is a registered
+read issued in the setup phase (a register file) has it only in the access phase. The register
+block then raises ``bus_late_o`` in the access phase and drives the data on ``bus_late_rdata_o``,
+and the slave selects it onto ``prdata`` in place of the flop. The contents are those of the
+register in the setup phase, so the transfer keeps zero wait states and the rules of APB transfers
+hold unchanged. PSLVERR is decided as for every other register.
+
+Two sources use the late path. The register block raises it for every granted read of a setting
+held in the APB read file. Telemetry raises ``telemetry_late_i`` with ``telemetry_late_rdata_i`` in
+the access phase of a read of its page whose data comes late, and the register block takes it only
+while its telemetry read strobe is high. Telemetry must give the contents of the register in the
+setup phase on this path too. ``chb_top`` ties both telemetry inputs to 0 until telemetry uses
+them. The slave asserts that the late select is high only in the access phase of a read.
 
 Access types
 ~~~~~~~~~~~~
@@ -200,11 +233,12 @@ an applied write counts as an ``OP_POINT`` write, so a write refused with PSLVER
 clears both pending commits and the record of ``OP_POINT`` writes.
 
 A main commit takes place at the first boundary after the write. Every active copy of the main bank
-loads its programming copy on the boundary edge, so the units see the new values from cycle 0 of
-the next epoch. A table commit takes place at the first boundary at which ``commit_hold_i`` is low
-in cycle 319, and the table bank is loaded on that boundary edge. While ``commit_hold_i`` is high in
-cycle 319 the table bank is not copied and the table commit stays pending, and the main commit is
-made as usual.
+held in flops loads its programming copy on the boundary edge, and every word of the settings files
+with its written flag set changes its active slot on the same edge, so the units see the new values
+from cycle 0 of the next epoch. A table commit takes place at the first boundary at which
+``commit_hold_i`` is low in cycle 319, and the table bank is loaded on that boundary edge. While
+``commit_hold_i`` is high in cycle 319 the table bank is not copied and the table commit stays
+pending, and the main commit is made as usual.
 
 ``commit_pending_o`` is ``CTRL.TABLE`` and ``commit_hold_i`` comes from the DVFS sequencer, which
 starts no voltage lower and no frequency raise while a table commit is pending and holds the table
@@ -227,9 +261,56 @@ next write of ``COMMIT``. Firmware must therefore wait for ``COMMIT`` to read 0 
 next main-bank group, and for ``TABLE`` to read 0 before it writes ``OP_POINT`` registers again, so
 that a half-written group never meets a pending commit.
 
-The active copies have no reset of their own. They load the programming copies on every clock edge
-while ``rst_n`` is low, so they hold the reset values when reset is released. The reset
-synchronizer of the top level always gives at least one such edge.
+The active copies in flops have no reset of their own. They load the programming copies on every
+clock edge while ``rst_n`` is low, so they hold the reset values when reset is released. The reset
+synchronizer of the top level always gives at least one such edge. The settings files are not
+loaded in reset, and their words read as reset values through the flags that reset clears.
+
+Settings in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The power model and limit controller settings that their units read one at a time are held in
+register files (``chb_regs_files``), with the words, slots and commit rules given under settings in
+register files in the register-file storage section. There is one two-slot file per reader
+(``chb_regs_setfile``, 2 x 46 for the power model sequencer and 16 x 46 for the limit
+controller) and one APB read file of 18 x 23 that holds the programming copies. Power words come
+first in the APB read file, followed by the 16 limit words.
+
+Each word of a two-slot file has a slot select, a written flag and a valid flag in flops that reset
+clears. A write accepted in the access phase of an APB transfer is given the slot that will not be
+active after the clock edge ending that cycle, and sets the written flag on that edge. A main commit
+flips the select of every word with its written flag set, sets its valid flag and clears its written
+flag. A write in cycle 319 therefore goes to the slot that is not active after the flip, and its
+written flag stays set for the next commit. A unit read of word ``w`` in cycle ``t`` returns, in
+cycle ``t + 1``, the reset value of the setting while the valid flag of ``w`` is clear and the slot
+named by the select in cycle ``t`` otherwise.
+
+The file is never written at a word that its unit reads in the same cycle, because the macro gives
+no defined data for it. Each two-slot file has a one-word write buffer, holding both slots of the
+word, a slot flag per slot and the word number. The buffer slot flags are cleared by reset, and the
+buffer data is not reset. The write port of the file takes, in each cycle, the following actions.
+
+* The buffer is written to the file in the first cycle in which the unit does not read its word.
+* A write to the buffered word is merged into the buffer, in the slot given to it. It replaces an
+  earlier buffered value of the same slot and joins a value of the other slot, which is the case of
+  a buffered write that a commit made active. The merged word is written with the buffer.
+* A write to another word goes straight to the file unless the unit reads its word in that cycle or
+  the buffer is written in that cycle, and in either case it waits in the buffer.
+
+A unit read of a word and slot held in the buffer returns the buffered value, so the buffer never
+changes what a unit reads. The APB read file is written by every accepted write and read only in
+the setup phase of a read, which never falls in the access phase of a write, so it needs no buffer.
+
+An APB read of one of these settings returns the data of the APB read file, or the reset value of
+the setting while the written and valid flags of its word are both clear, which is the case for a
+word not written since reset. The flags cannot change between the setup and the access phase of a
+read. The data goes to ``prdata`` through the late read path.
+
+The register block asserts that the power model sequencer reads only words 0 and 1 and the limit
+controller only words 0 to 15, and that no word of a file is written in a cycle in which it is read.
+A reset in mid-traffic clears the flags and the buffer, so a buffered write is dropped and every
+word reads its reset value until it is written and committed again. The contents of the files are not
+reset and are never read before they are written again.
 
 Interrupts
 ~~~~~~~~~~
@@ -294,6 +375,8 @@ W1C of a ``LNS_STATUS`` bit and its source      The bit stays set
 Clear of a counter and its source               The counter is 0, and the event is not counted
 Write of ``COMMIT`` in cycle 319                As given in the settings commit rules
 Write of a programming copy in cycle 319        As given in the settings commit rules
+Write of a file word that its unit reads        The write waits in the buffer, and every read returns
+                                                what it would without the wait
 =============================================== =========================================================
 
 Global registers
@@ -352,9 +435,9 @@ point. The meaning of the shadowed settings is given in the sections of the acti
 power sequencer, limit controller and DVFS sequencer. Their fields are listed in the following
 table.
 
-========================== ============== ==================== ====== ======== ===================================
+========================== ============== ==================== ====== ======== =======================================
 Register                   Bits           Field                Access Reset    Setting
-========================== ============== ==================== ====== ======== ===================================
+========================== ============== ==================== ====== ======== =======================================
 ``ACT_MANTISSA``           4e+3:4e        ``MANTISSA_e``       RWS    0        ``act_cfg.mantissa[e]``
 ``ACT_SHIFT``              4e+2:4e        ``SHIFT_e``          RWS    0        ``act_cfg.shift[e]``
 ``POWER_SCALE``            5:0            ``ACT_EXPONENT``     RWS    0        ``power_cfg.act_exponent`` (signed)
@@ -364,22 +447,22 @@ Register                   Bits           Field                Access Reset    S
 ``POWER_LEAK``             11:8           ``B_SHIFT``          RWS    0        ``power_cfg.leak_b_shift``
 ``POWER_LEAK``             23:16          ``C_COEF``           RWS    0        ``power_cfg.leak_c_coef`` (signed)
 ``POWER_LEAK``             27:24          ``C_SHIFT``          RWS    0        ``power_cfg.leak_c_shift``
-``POWER_LOG_C``            16:0           ``LNS``              RWS    zero     ``power_cfg.log_c``
-``POWER_LEAK_A``           16:0           ``LNS``              RWS    zero     ``power_cfg.leak_a``
+``POWER_LOG_C``            16:0           ``LNS``              RWS    zero     Power file word ``PSET_LOG_C``
+``POWER_LEAK_A``           16:0           ``LNS``              RWS    zero     Power file word ``PSET_LEAK_A``
 ``LIMIT_CTRL``             0              ``ENABLE``           RWS    0        ``limit_cfg.enable``
-``LIMIT_SHORT``            16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[0]``
-``LIMIT_LONG``             16:0           ``LNS``              RWS    zero     ``limit_cfg.limit[1]``
-``ALPHA_SHORT``            16:0           ``LNS``              RWS    zero     ``limit_cfg.log_alpha[0]``
-``ALPHA_LONG``             16:0           ``LNS``              RWS    zero     ``limit_cfg.log_alpha[1]``
-``KEEP_SHORT``             16:0           ``LNS``              RWS    1.0      ``limit_cfg.log_keep[0]``
-``KEEP_LONG``              16:0           ``LNS``              RWS    1.0      ``limit_cfg.log_keep[1]``
-``CURRENT_MAX``            16:0           ``LNS``              RWS    zero     ``limit_cfg.current_max``
-``LIMIT_GAIN``             7:0            ``COEF``             RWS    0        ``limit_cfg.gain_coef`` (signed)
-``LIMIT_GAIN``             11:8           ``SHIFT``            RWS    0        ``limit_cfg.gain_shift``
+``LIMIT_SHORT``            16:0           ``LNS``              RWS    zero     Limit file word ``LSET_LIMIT``
+``LIMIT_LONG``             16:0           ``LNS``              RWS    zero     Limit file word ``LSET_LIMIT`` + 1
+``ALPHA_SHORT``            16:0           ``LNS``              RWS    zero     Limit file word ``LSET_ALPHA``
+``ALPHA_LONG``             16:0           ``LNS``              RWS    zero     Limit file word ``LSET_ALPHA`` + 1
+``KEEP_SHORT``             16:0           ``LNS``              RWS    1.0      Limit file word ``LSET_KEEP``
+``KEEP_LONG``              16:0           ``LNS``              RWS    1.0      Limit file word ``LSET_KEEP`` + 1
+``CURRENT_MAX``            16:0           ``LNS``              RWS    zero     Limit file word ``LSET_CURRENT_MAX``
+``LIMIT_GAIN``             7:0            ``COEF``             RWS    0        ``LSET_GAIN`` bits 7:0 (signed)
+``LIMIT_GAIN``             11:8           ``SHIFT``            RWS    0        ``LSET_GAIN`` bits 11:8
 ``LOG_F_HOT``              14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_hot``
 ``LOG_F_EXT``              14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_ext``
 ``LOG_F_SAFE``             14:0           ``LOG``              RWS    4.0      ``limit_cfg.log_f_safe``
-``WEIGHTn``                16:0           ``LNS``              RWS    1.0      ``limit_cfg.weight[n]``
+``WEIGHTn``                16:0           ``LNS``              RWS    1.0      Limit file word ``LSET_WEIGHT`` + n
 ``LOG_F_MIN``              14:0           ``LOG``              RWS    0.0      ``limit_cfg.log_f_min``
 ``LOG_F_MAX``              14:0           ``LOG``              RWS    8.0      ``limit_cfg.log_f_max``
 ``DVFS_CTRL``              0              ``MANUAL_ENABLE``    RWS    0        ``dvfs_cfg.manual_enable``
@@ -394,7 +477,7 @@ Register                   Bits           Field                Access Reset    S
 ``MANUAL_RATIO_HI``        8n-25:8n-32    ``RATIO_n``          RWS    16       ``dvfs_cfg.manual_ratio[n]``, n = 4 to 7
 ``OP_POINTi``              7:0            ``RATIO``            RWS    255      ``dvfs_cfg.op_ratio[i]``
 ``OP_POINTi``              15:8           ``VCODE``            RWS    64       ``dvfs_cfg.op_vcode[i]``
-========================== ============== ==================== ====== ======== ===================================
+========================== ============== ==================== ====== ======== =======================================
 
 An LNS reset value of zero is the word 0x10000 (zero flag set) and 1.0 is 0x00000. A ``LOG`` reset
 value of 4.0 is 0x1000 and 8.0 is 0x2000. The ratio and voltage code resets are the boot ratio and
@@ -466,20 +549,29 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 2,223 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 1,826 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
-the slave is flattened.
+the slave is flattened. The 18 settings held in register files (301 bits of each copy) are not
+flops. They take three register-file macros, the power settings file (2 x 46), the limit settings
+file (16 x 46) and the APB read file (18 x 23).
 
 =============================== ====== ==============================================================
 State                           Bits   Why it is held
 =============================== ====== ==============================================================
 Fast-path words                 209    Single-copy settings, read back and driven to the units
-Programming copies              873    Shadowed settings as written, returned by reads
-Active copies, main bank        617    Main-bank settings in force, loaded only by a main commit
+Programming copies              572    Shadowed settings in flops as written, returned by reads
+Active copies, main bank        316    Main-bank settings in flops in force, loaded only by a main
+                                       commit
 Active copies, table bank       256    Operating-point table in force, loaded only by a table commit
 ``CTRL.COMMIT``                 1      Main commit request until the next boundary
 ``CTRL.TABLE``                  1      Table commit request until a boundary without a hold
 ``OP_POINT`` written            1      An ``OP_POINT`` write since the last table commit
+Settings file flags             54     Slot select, written and valid flag of each of the 18 file
+                                       words
+Settings write buffers          101    One waiting write per two-slot file, both slots of one word
+                                       with their slot flags and the word number (49 and 52 bits)
+Settings read ports             50     Reset value or forwarded slot of each read port, and whether
+                                       the next cycle takes the file data and from which slot
 ``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
 ``irq``                         1      Registered interrupt output
 ``LNS_STATUS``                  2      Sticky overflow and underflow
@@ -490,5 +582,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           2,223
+Total                           1,826
 =============================== ====== ==============================================================

@@ -144,7 +144,6 @@ module chb_regs
   logic                   files_hit;
   logic                   files_late;
   data_t                  files_late_rdata;
-  logic                   telemetry_late;
   logic                   main_pending;
   logic                   events_hit;
   logic                   status_hit;
@@ -229,7 +228,6 @@ module chb_regs
     .main_pending_i  (main_pending),
     .setup_i         (bus_setup_i),
     .write_i         (write_accept),
-    .read_i          (bus_read_i),
     .page_i          (page_select),
     .block_i         (block_select),
     .word_i          (word_select),
@@ -250,10 +248,9 @@ module chb_regs
   // ==========================================================================
   // Sources whose data is registered in the setup phase drive prdata in the
   // access phase, past the read data flop of the slave
-  assign telemetry_late = telemetry_late_i && telemetry_read_o;
-  assign bus_late_o = files_late || telemetry_late;
+  assign bus_late_o = files_late || telemetry_late_i;
   assign bus_late_rdata_o = files_late_rdata
-                          | ({APB_DATA_W{telemetry_late}} & telemetry_late_rdata_i);
+      | ({APB_DATA_W{telemetry_late_i}} & telemetry_late_rdata_i);
 
   // ==========================================================================
   // Interrupts, counters and clear pulses
@@ -396,6 +393,9 @@ module chb_regs
 
   a_late_in_read :
   assert property (@(posedge clk) disable iff (!rst_n) bus_late_o |-> bus_read_i);
+
+  a_telemetry_late_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) telemetry_late_i |-> telemetry_read_o);
 
   a_refused_write_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) bus_write_i && !full_strobe |-> bus_error_o);

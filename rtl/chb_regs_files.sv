@@ -15,7 +15,6 @@ module chb_regs_files
 
   input  logic                           setup_i,
   input  logic                           write_i,
-  input  logic                           read_i,
   input  logic          [          15:0] page_i,
   input  logic          [           7:0] block_i,
   input  logic          [           7:0] word_i,
@@ -196,6 +195,9 @@ module chb_regs_files
   logic          [NUM_WORDS-1:0] programmed;
   chb_set_data_t                 read_file_data;
   chb_set_data_t                 late_word;
+  logic                          late_read;
+  logic          [  INDEX_W-1:0] late_index;
+  logic                          late_programmed;
 
   chb_ram_1r1w #(
     .WIDTH(SET_SLOT_W),
@@ -211,10 +213,28 @@ module chb_regs_files
     .read_data_o (read_file_data)
   );
 
-  assign programmed   = {limit_programmed, power_programmed};
-  assign late_o       = read_i && hit_o;
-  assign late_word    = programmed[index] ? read_file_data : RESETS[index];
-  assign late_rdata_o = {APB_DATA_W{late_o}} & APB_DATA_W'(late_word);
+  assign programmed = {limit_programmed, power_programmed};
+
+  // The access phase takes its selects from flops, so no path runs from the
+  // APB inputs to prdata. The flags of a word cannot change between the setup
+  // and the access phase of a read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_read       <= 1'b0;
+      late_index      <= '0;
+      late_programmed <= 1'b0;
+    end else begin
+      late_read <= setup_i && hit_o;
+      if (setup_i) begin
+        late_index      <= index;
+        late_programmed <= programmed[index];
+      end
+    end
+  end
+
+  assign late_o       = late_read;
+  assign late_word    = late_programmed ? read_file_data : RESETS[late_index];
+  assign late_rdata_o = {APB_DATA_W{late_read}} & APB_DATA_W'(late_word);
 
   // ==========================================================================
   // Assertions
@@ -223,8 +243,9 @@ module chb_regs_files
   a_one_word :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select));
 
-  a_late_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup_i && hit_o |=> !read_i || late_o);
+  a_flags_held_into_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_read |-> programmed[late_index] == late_programmed);
 
   c_limit_written_mid_epoch :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -101,12 +101,14 @@ and the slave selects it onto ``prdata`` in place of the flop. The contents are 
 register in the setup phase, so the transfer keeps zero wait states and the rules of APB transfers
 hold unchanged. PSLVERR is decided as for every other register.
 
-Two sources use the late path. The register block raises it for every granted read of a setting
-held in the APB read file. Telemetry raises ``telemetry_late_i`` with ``telemetry_late_rdata_i`` in
-the access phase of a read of its page whose data comes late, and the register block takes it only
-while its telemetry read strobe is high. Telemetry must give the contents of the register in the
-setup phase on this path too. ``chb_top`` ties both telemetry inputs to 0 until telemetry uses
-them. The slave asserts that the late select is high only in the access phase of a read.
+Two sources use the late path. The register block raises it in the access phase of every read of a
+setting held in the APB read file, from flops loaded in the setup phase, so that no path runs from
+the APB inputs to ``prdata``. Telemetry raises ``telemetry_late_i`` with ``telemetry_late_rdata_i``
+in the access phase of a read of its page whose data comes late. It must raise it only in the
+access phase of a granted read of its page, which the register block asserts, and it must give the
+contents of the register in the setup phase on this path too. ``chb_top`` ties both telemetry
+inputs to 0 until telemetry uses them. The slave asserts that the late select is high only in the
+access phase of a read.
 
 Access types
 ~~~~~~~~~~~~
@@ -549,7 +551,7 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 1,826 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 1,833 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
 the slave is flattened. The 18 settings held in register files (301 bits of each copy) are not
 flops. They take three register-file macros, the power settings file (2 x 46), the limit settings
@@ -572,6 +574,8 @@ Settings write buffers          101    One waiting write per two-slot file, both
                                        with their slot flags and the word number (49 and 52 bits)
 Settings read ports             50     Reset value or forwarded slot of each read port, and whether
                                        the next cycle takes the file data and from which slot
+Late read select                7      A settings file read in the setup phase, its APB read file
+                                       word and whether that word has been written since reset
 ``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
 ``irq``                         1      Registered interrupt output
 ``LNS_STATUS``                  2      Sticky overflow and underflow
@@ -582,5 +586,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           1,826
+Total                           1,833
 =============================== ====== ==============================================================

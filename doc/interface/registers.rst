@@ -311,8 +311,8 @@ read. The data goes to ``prdata`` through the late read path.
 The register block asserts that the power model sequencer reads only words 0 and 1 and the limit
 controller only words 0 to 15, and that no word of a file is written in a cycle in which it is read.
 A reset in mid-traffic clears the flags and the buffer, so a buffered write is dropped and every
-word reads its reset value until it is written and committed again. The contents of the files are not
-reset and are never read before they are written again.
+word reads its reset value until it is written and committed again. The contents of the files are
+not reset and are never read before they are written again.
 
 Interrupts
 ~~~~~~~~~~

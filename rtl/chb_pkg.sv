@@ -202,8 +202,6 @@ package chb_pkg;
     logic signed [LOG_EXP_W-1:0] act_exponent;
     logic [VCODE_W-1:0]          volt_offset;
     logic signed [LOG_EXP_W-1:0] volt_exponent;
-    logic [LNS_W-1:0]            log_c;
-    logic [LNS_W-1:0]            leak_a;
     logic signed [7:0]           leak_b_coef;
     logic [3:0]                  leak_b_shift;
     logic signed [7:0]           leak_c_coef;
@@ -211,19 +209,12 @@ package chb_pkg;
   } chb_power_cfg_t;
 
   typedef struct packed {
-    logic                               enable;
-    logic [1:0][LNS_W-1:0]              limit;
-    logic [1:0][LNS_W-1:0]              log_alpha;
-    logic [1:0][LNS_W-1:0]              log_keep;
-    logic [LNS_W-1:0]                   current_max;
-    logic [NUM_CLUSTERS-1:0][LNS_W-1:0] weight;
-    logic signed [7:0]                  gain_coef;
-    logic [3:0]                         gain_shift;
-    logic [LNS_LOG_W-1:0]               log_f_min;
-    logic [LNS_LOG_W-1:0]               log_f_max;
-    logic [LNS_LOG_W-1:0]               log_f_hot;
-    logic [LNS_LOG_W-1:0]               log_f_ext;
-    logic [LNS_LOG_W-1:0]               log_f_safe;
+    logic                 enable;
+    logic [LNS_LOG_W-1:0] log_f_min;
+    logic [LNS_LOG_W-1:0] log_f_max;
+    logic [LNS_LOG_W-1:0] log_f_hot;
+    logic [LNS_LOG_W-1:0] log_f_ext;
+    logic [LNS_LOG_W-1:0] log_f_safe;
   } chb_limit_cfg_t;
 
   // ==========================================================================

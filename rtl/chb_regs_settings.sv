@@ -64,19 +64,11 @@ module chb_regs_settings
   localparam int unsigned C_ACT_SHIFT = 1;
   localparam int unsigned C_POWER_SCALE = 2;
   localparam int unsigned C_POWER_LEAK = 3;
-  localparam int unsigned C_LOG_C = 4;
-  localparam int unsigned C_LEAK_A = C_LOG_C + 1;
-  localparam int unsigned C_LIMIT_CTRL = C_LEAK_A + 1;
-  localparam int unsigned C_LIMIT = C_LIMIT_CTRL + 1;
-  localparam int unsigned C_ALPHA = C_LIMIT + 2;
-  localparam int unsigned C_KEEP = C_ALPHA + 2;
-  localparam int unsigned C_CURRENT_MAX = C_KEEP + 2;
-  localparam int unsigned C_LIMIT_GAIN = C_CURRENT_MAX + 1;
-  localparam int unsigned C_LOG_F_HOT = C_LIMIT_GAIN + 1;
+  localparam int unsigned C_LIMIT_CTRL = 4;
+  localparam int unsigned C_LOG_F_HOT = C_LIMIT_CTRL + 1;
   localparam int unsigned C_LOG_F_EXT = C_LOG_F_HOT + 1;
   localparam int unsigned C_LOG_F_SAFE = C_LOG_F_EXT + 1;
-  localparam int unsigned C_WEIGHT = C_LOG_F_SAFE + 1;
-  localparam int unsigned C_LOG_F_MIN = C_WEIGHT + NUM_CLUSTERS;
+  localparam int unsigned C_LOG_F_MIN = C_LOG_F_SAFE + 1;
   localparam int unsigned C_LOG_F_MAX = C_LOG_F_MIN + 1;
   localparam int unsigned C_DVFS_CTRL = C_LOG_F_MAX + 1;
   localparam int unsigned C_DVFS_TIMEOUT = C_DVFS_CTRL + 1;
@@ -91,10 +83,7 @@ module chb_regs_settings
   // ==========================================================================
   // Masks and reset values
   // ==========================================================================
-  localparam data_t LNS_MASK = 32'h0001_FFFF;
   localparam data_t LOG_MASK = 32'h0000_7FFF;
-  localparam data_t LNS_ZERO_W = 32'h0001_0000;
-  localparam data_t LNS_ONE_W = 32'h0000_0000;
 
   localparam data_t BOOT_RATIO = data_t'(CFG.boot_ratio);
   localparam data_t BOOT_VCODE = data_t'(CFG.boot_vcode);
@@ -127,22 +116,10 @@ module chb_regs_settings
     words[C_ACT_SHIFT]    = '{addr: 12'h204, mask: 32'h7777_7777, reset: '0};
     words[C_POWER_SCALE]  = '{addr: 12'h300, mask: 32'h00FF_3F3F, reset: '0};
     words[C_POWER_LEAK]   = '{addr: 12'h304, mask: 32'h0FFF_0FFF, reset: '0};
-    words[C_LOG_C]        = '{addr: 12'h320, mask: LNS_MASK, reset: LNS_ZERO_W};
-    words[C_LEAK_A]       = '{addr: 12'h340, mask: LNS_MASK, reset: LNS_ZERO_W};
     words[C_LIMIT_CTRL]   = '{addr: 12'h400, mask: 32'h0000_0001, reset: '0};
-    for (int w = 0; w < 2; w++) begin
-      words[C_LIMIT+w] = '{addr: 12'h404 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
-      words[C_ALPHA+w] = '{addr: 12'h40C + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ZERO_W};
-      words[C_KEEP+w]  = '{addr: 12'h414 + addr_t'(4 * w), mask: LNS_MASK, reset: LNS_ONE_W};
-    end
-    words[C_CURRENT_MAX] = '{addr: 12'h41C, mask: LNS_MASK, reset: LNS_ZERO_W};
-    words[C_LIMIT_GAIN]  = '{addr: 12'h420, mask: 32'h0000_0FFF, reset: '0};
-    words[C_LOG_F_HOT]   = '{addr: 12'h424, mask: LOG_MASK, reset: LOG_F_BOOT};
-    words[C_LOG_F_EXT]   = '{addr: 12'h428, mask: LOG_MASK, reset: LOG_F_BOOT};
-    words[C_LOG_F_SAFE]  = '{addr: 12'h42C, mask: LOG_MASK, reset: LOG_F_BOOT};
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      words[C_WEIGHT+c] = '{addr: 12'h440 + addr_t'(4 * c), mask: LNS_MASK, reset: LNS_ONE_W};
-    end
+    words[C_LOG_F_HOT]    = '{addr: 12'h424, mask: LOG_MASK, reset: LOG_F_BOOT};
+    words[C_LOG_F_EXT]    = '{addr: 12'h428, mask: LOG_MASK, reset: LOG_F_BOOT};
+    words[C_LOG_F_SAFE]   = '{addr: 12'h42C, mask: LOG_MASK, reset: LOG_F_BOOT};
     words[C_LOG_F_MIN]    = '{addr: 12'h460, mask: LOG_MASK, reset: '0};
     words[C_LOG_F_MAX]    = '{addr: 12'h480, mask: LOG_MASK, reset: LOG_F_TOP};
     words[C_DVFS_CTRL]    = '{addr: 12'h500, mask: 32'h0000_0071, reset: '0};
@@ -157,23 +134,6 @@ module chb_regs_settings
     end
     return words;
   endfunction
-
-  // Served from the register files, kept here only for the settings structs
-  function automatic logic [NUM_COMP-1:0] file_words();
-    logic [NUM_COMP-1:0] file;
-    file           = '0;
-    file[C_LOG_C]  = 1'b1;
-    file[C_LEAK_A] = 1'b1;
-    for (int k = C_LIMIT; k <= C_LIMIT_GAIN; k++) begin
-      file[k] = 1'b1;
-    end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      file[C_WEIGHT+c] = 1'b1;
-    end
-    return file;
-  endfunction
-
-  localparam logic [NUM_COMP-1:0] FILE_WORDS = file_words();
 
   localparam word_t [NUM_FAST-1:0] FAST = fast_words();
   localparam word_t [NUM_COMP-1:0] COMP = comp_words();
@@ -225,7 +185,7 @@ module chb_regs_settings
     .select_o({comp_select, fast_select, ctrl_select})
   );
 
-  assign hit_o = ctrl_select || (|fast_select) || (|(comp_select & ~FILE_WORDS));
+  assign hit_o = ctrl_select || (|fast_select) || (|comp_select);
 
   // ==========================================================================
   // Fast-path words
@@ -377,7 +337,7 @@ module chb_regs_settings
       rdata_o |= {APB_DATA_W{fast_select[k]}} & fast_value[k];
     end
     for (int k = 0; k < NUM_COMP; k++) begin
-      rdata_o |= {APB_DATA_W{comp_select[k] && !FILE_WORDS[k]}} & program_value[k];
+      rdata_o |= {APB_DATA_W{comp_select[k]}} & program_value[k];
     end
   end
 
@@ -430,28 +390,15 @@ module chb_regs_settings
     power_cfg_o.leak_b_shift  = active_value[C_POWER_LEAK][11:8];
     power_cfg_o.leak_c_coef   = active_value[C_POWER_LEAK][23:16];
     power_cfg_o.leak_c_shift  = active_value[C_POWER_LEAK][27:24];
-    power_cfg_o.log_c         = active_value[C_LOG_C][LNS_W-1:0];
-    power_cfg_o.leak_a        = active_value[C_LEAK_A][LNS_W-1:0];
   end
 
   always_comb begin
-    limit_cfg_o.enable = active_value[C_LIMIT_CTRL][0];
-    for (int w = 0; w < 2; w++) begin
-      limit_cfg_o.limit[w]     = active_value[C_LIMIT+w][LNS_W-1:0];
-      limit_cfg_o.log_alpha[w] = active_value[C_ALPHA+w][LNS_W-1:0];
-      limit_cfg_o.log_keep[w]  = active_value[C_KEEP+w][LNS_W-1:0];
-    end
-    limit_cfg_o.current_max = active_value[C_CURRENT_MAX][LNS_W-1:0];
-    limit_cfg_o.gain_coef   = active_value[C_LIMIT_GAIN][7:0];
-    limit_cfg_o.gain_shift  = active_value[C_LIMIT_GAIN][11:8];
-    limit_cfg_o.log_f_hot   = active_value[C_LOG_F_HOT][LNS_LOG_W-1:0];
-    limit_cfg_o.log_f_ext   = active_value[C_LOG_F_EXT][LNS_LOG_W-1:0];
-    limit_cfg_o.log_f_safe  = active_value[C_LOG_F_SAFE][LNS_LOG_W-1:0];
-    limit_cfg_o.log_f_min   = active_value[C_LOG_F_MIN][LNS_LOG_W-1:0];
-    limit_cfg_o.log_f_max   = active_value[C_LOG_F_MAX][LNS_LOG_W-1:0];
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      limit_cfg_o.weight[c] = active_value[C_WEIGHT+c][LNS_W-1:0];
-    end
+    limit_cfg_o.enable     = active_value[C_LIMIT_CTRL][0];
+    limit_cfg_o.log_f_hot  = active_value[C_LOG_F_HOT][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_ext  = active_value[C_LOG_F_EXT][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_safe = active_value[C_LOG_F_SAFE][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_min  = active_value[C_LOG_F_MIN][LNS_LOG_W-1:0];
+    limit_cfg_o.log_f_max  = active_value[C_LOG_F_MAX][LNS_LOG_W-1:0];
   end
 
   always_comb begin

@@ -58,11 +58,9 @@ THERMAL_CFG = Layout([("filter_shift", 3, 1), ("hot_set", 10, 1), ("hot_clear", 
                       ("ext_in_enable", 1, 1), ("ext_out_select", 4, 1)])
 ACT_CFG = Layout([("mantissa", 4, 8), ("shift", 3, 8)])
 POWER_CFG = Layout([("act_exponent", 6, 1), ("volt_offset", 8, 1), ("volt_exponent", 6, 1),
-                    ("log_c", 17, 1), ("leak_a", 17, 1), ("leak_b_coef", 8, 1),
-                    ("leak_b_shift", 4, 1), ("leak_c_coef", 8, 1), ("leak_c_shift", 4, 1)])
-LIMIT_CFG = Layout([("enable", 1, 1), ("limit", 17, 2), ("log_alpha", 17, 2), ("log_keep", 17, 2),
-                    ("current_max", 17, 1), ("weight", 17, 8), ("gain_coef", 8, 1),
-                    ("gain_shift", 4, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
+                    ("leak_b_coef", 8, 1), ("leak_b_shift", 4, 1), ("leak_c_coef", 8, 1),
+                    ("leak_c_shift", 4, 1)])
+LIMIT_CFG = Layout([("enable", 1, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
                     ("log_f_hot", 15, 1), ("log_f_ext", 15, 1), ("log_f_safe", 15, 1)])
 DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16), ("volt_slew", 3, 1),
                    ("volt_timeout", 16, 1), ("pll_timeout", 16, 1), ("drain_time", 16, 1),
@@ -159,21 +157,12 @@ def expected_settings(image):
         "leak_b_shift": field(reg("POWER_LEAK"), "POWER_LEAK", "B_SHIFT"),
         "leak_c_coef": field(reg("POWER_LEAK"), "POWER_LEAK", "C_COEF"),
         "leak_c_shift": field(reg("POWER_LEAK"), "POWER_LEAK", "C_SHIFT"),
-        "log_c": reg("POWER_LOG_C"),
-        "leak_a": reg("POWER_LEAK_A"),
     }
     limit = {
         "enable": field(reg("LIMIT_CTRL"), "LIMIT_CTRL", "ENABLE"),
-        "limit": [reg("LIMIT_SHORT"), reg("LIMIT_LONG")],
-        "log_alpha": [reg("ALPHA_SHORT"), reg("ALPHA_LONG")],
-        "log_keep": [reg("KEEP_SHORT"), reg("KEEP_LONG")],
-        "current_max": reg("CURRENT_MAX"),
-        "gain_coef": field(reg("LIMIT_GAIN"), "LIMIT_GAIN", "COEF"),
-        "gain_shift": field(reg("LIMIT_GAIN"), "LIMIT_GAIN", "SHIFT"),
         "log_f_hot": reg("LOG_F_HOT"),
         "log_f_ext": reg("LOG_F_EXT"),
         "log_f_safe": reg("LOG_F_SAFE"),
-        "weight": [reg("WEIGHT", c) for c in range(NUM_CLUSTERS)],
         "log_f_min": reg("LOG_F_MIN"),
         "log_f_max": reg("LOG_F_MAX"),
     }

@@ -20,9 +20,9 @@ PKG          := rtl/chb_pkg.sv
 # Unit and top-level testbenches
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
-                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry
+                 bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
-                 top-soak top-review
+                 top-soak top-review top-storage
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py
@@ -34,6 +34,7 @@ TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/
 TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 TOP_REVIEW    := dv/tests/test_review_cases.py
+TOP_STORAGE   := dv/tests/test_storage.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -44,13 +45,14 @@ REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv rtl/chb_apb_slave.s
             rtl/chb_regs_decode.sv rtl/chb_regs_settings.sv rtl/chb_regs_events.sv \
             rtl/chb_regs_setfile.sv rtl/chb_regs_files.sv rtl/chb_regs.sv
 
-LIMIT_RTL := rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
+LIMIT_RTL := rtl/chb_ram_1r1w.sv rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
 
 ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
              rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
 
 bench-power:
-	$(SIM) --top chb_power_seq --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_power_seq.sv \
+	$(SIM) --top chb_power_seq --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
+	  rtl/chb_power_store.sv rtl/chb_power_seq.sv \
 	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
 
 bench-limit:
@@ -59,7 +61,8 @@ bench-limit:
 
 bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
-	  rtl/chb_power_seq.sv $(LIMIT_RTL) dv/unit/limit/epoch_harness.sv \
+	  rtl/chb_power_store.sv rtl/chb_power_seq.sv $(LIMIT_RTL) \
+	  dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 
 bench-margin bench-droop bench-thermal: bench-%:
@@ -75,7 +78,7 @@ bench-conv:
 
 bench-activity:
 	$(SIM) --top activity_harness --sources $(PKG) rtl/chb_full_adder.sv rtl/chb_ripple_adder.sv \
-	  rtl/chb_activity_acc.sv dv/unit/activity/activity_harness.sv \
+	  rtl/chb_ram_1r1w.sv rtl/chb_activity_acc.sv dv/unit/activity/activity_harness.sv \
 	  --tests dv/unit/activity/test_activity.py \
 	  --build $(TEST_DIR)/activity
 
@@ -115,6 +118,9 @@ top-soak:
 top-review:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_REVIEW) --build $(TEST_DIR)/top_review
 
+top-storage:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_STORAGE) --build $(TEST_DIR)/top_storage
+
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
 	  rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
@@ -123,6 +129,20 @@ bench-dvfs:
 bench-telemetry:
 	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
 	  rtl/chb_telemetry.sv --tests dv/unit/telemetry/test_telemetry.py --build $(TEST_DIR)/telemetry
+
+# The X rule needs a four-state simulator. Icarus cannot parse the wrapper's
+# concurrent assertions, so its build takes a copy without them, and the
+# same-word assertion is checked in the Verilator build.
+
+bench-ram:
+	$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram
+	-$(SIM) --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram_collision.py \
+	  --build $(TEST_DIR)/ram/collision > $(TEST_DIR)/ram/collision.log 2>&1
+	$(PYTHON) dv/unit/ram/expect_stop.py $(TEST_DIR)/ram/collision.log $(TEST_DIR)/ram/collision/results.xml \
+	  chb_ram_1r1w.a_no_read_during_write
+	$(SIM) --simulator icarus --top chb_ram_1r1w --sources rtl/chb_ram_1r1w.sv --tests dv/unit/ram/test_ram.py \
+	  --build $(TEST_DIR)/ram/icarus
 
 bench-regs:
 	$(SIM) --top chb_regs_harness --sources $(REGS_RTL) dv/unit/regs/harness.sv \
@@ -242,6 +262,9 @@ GATE_TEST  ?= dv/tests/test_fast_path.py
 GATE_CASE  ?= EmergencyEveryChannel
 GATE_DIR   := $(BUILD)/gate/$(basename $(notdir $(NETLIST)))
 GATE_PLAN  := dv/tests/cases/gate_settings.txt
+# The netlist instantiates the register file macro, and the platform's model
+# of it ORs written data into the word
+GATE_RAM   := dv/gate/fakeregfile_32x46.v
 
 gate: gate-x gate-test
 
@@ -250,7 +273,8 @@ gate: gate-x gate-test
 gate-x: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(CELLS)
+	iverilog -g2012 -o $(GATE_DIR)/x_check.vvp -s chb_gate_tb dv/gate/chb_gate_tb.sv $(NETLIST) $(GATE_RAM) \
+	  $(CELLS)
 	vvp -n $(GATE_DIR)/x_check.vvp > $(GATE_DIR)/x_reset.log 2>&1; reset=$$?; \
 	  cat $(GATE_DIR)/x_reset.log; \
 	  vvp -n $(GATE_DIR)/x_check.vvp +settings=$(GATE_PLAN) > $(GATE_DIR)/x_programmed.log 2>&1; \
@@ -262,7 +286,7 @@ gate-x: $(NETLIST)
 gate-test: $(NETLIST)
 	@test -f $(CELL_DIR)/empty.v || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	SIM_JOBS=$(SIM_JOBS) $(PYTHON) dv/sim.py --simulator icarus --top $(TOP) \
-	  --sources $(NETLIST) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
+	  --sources $(NETLIST) $(GATE_RAM) $(CELLS) --tests $(GATE_TEST) --testcase $(GATE_CASE) \
 	  --build $(GATE_DIR)/test
 
 clean:

@@ -152,6 +152,7 @@ module chb_top
   logic                                   bus_late;
   logic                [  APB_DATA_W-1:0] bus_late_rdata;
   logic                                   bus_error;
+  logic                [  APB_DATA_W-1:0] apb_prdata;
 
   chb_margin_cfg_t                        margin_cfg;
   chb_thermal_cfg_t                       thermal_cfg;
@@ -178,9 +179,10 @@ module chb_top
   logic                [  TEL_WORD_W-1:0] telemetry_word;
   logic                [  APB_DATA_W-1:0] telemetry_wdata;
   logic                [  APB_DATA_W-1:0] telemetry_rdata;
-  logic                                   telemetry_error;
-  logic                                   telemetry_late;
   logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
+  logic                                   telemetry_late;
+  logic                [  APB_DATA_W-1:0] telemetry_late_data;
+  logic                                   telemetry_error;
   logic                                   log_level;
   logic                                   log_drop;
 
@@ -191,20 +193,9 @@ module chb_top
   chb_set_addr_t                          limit_set_addr;
   chb_set_data_t                          limit_set_data;
 
-  // Settings read ports not yet used by their units
-  assign power_set_read       = 1'b0;
-  assign power_set_addr       = '0;
-  assign limit_set_read       = 1'b0;
-  assign limit_set_addr       = '0;
-
-  // Telemetry gives all of its read data in the setup phase
-  assign telemetry_late       = 1'b0;
-  assign telemetry_late_rdata = '0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  chb_set_data_t unused_set_data;
-  assign unused_set_data = power_set_data ^ limit_set_data;
-  // verilator lint_on UNUSEDSIGNAL
+  // Telemetry words that come late reach prdata through the OR below
+  assign telemetry_late      = 1'b0;
+  assign telemetry_late_data = '0;
 
   chb_apb_slave u_apb_slave (
     .clk             (clk),
@@ -217,7 +208,7 @@ module chb_top
     .pstrb_i         (pstrb),
     .pprot_i         (pprot),
     .pready_o        (pready),
-    .prdata_o        (prdata),
+    .prdata_o        (apb_prdata),
     .pslverr_o       (pslverr),
     .bus_setup_o     (bus_setup),
     .bus_write_o     (bus_write),
@@ -230,6 +221,10 @@ module chb_top
     .bus_late_rdata_i(bus_late_rdata),
     .bus_error_i     (bus_error)
   );
+
+  // Telemetry gives its counter words in the access phase, after the slave's
+  // read data flop, and drives 0 in every other cycle
+  assign prdata = apb_prdata | telemetry_late_rdata;
 
   chb_regs #(
     .CFG(CFG)
@@ -279,7 +274,7 @@ module chb_top
     .telemetry_wdata_o     (telemetry_wdata),
     .telemetry_rdata_i     (telemetry_rdata),
     .telemetry_late_i      (telemetry_late),
-    .telemetry_late_rdata_i(telemetry_late_rdata),
+    .telemetry_late_rdata_i(telemetry_late_data),
     .telemetry_error_i     (telemetry_error),
     .log_level_i           (log_level),
     .log_drop_i            (log_drop),
@@ -433,6 +428,9 @@ module chb_top
     .log_req_o      (log_req),
     .log_rsp_valid_i(log_rsp_valid),
     .log_rsp_i      (log_rsp),
+    .set_read_o     (power_set_read),
+    .set_addr_o     (power_set_addr),
+    .set_data_i     (power_set_data),
     .lns_req_valid_o(power_lns_valid),
     .lns_req_ready_i(power_lns_ready),
     .lns_req_o      (power_lns_req),
@@ -516,6 +514,9 @@ module chb_top
     .alog_req_o      (limit_alog_req),
     .alog_rsp_valid_i(alog_rsp_valid),
     .alog_rsp_i      (alog_rsp),
+    .set_read_o      (limit_set_read),
+    .set_addr_o      (limit_set_addr),
+    .set_data_i      (limit_set_data),
     .target_valid_o  (target_valid),
     .target_ratio_o  (target_ratio),
     .status_o        (limit_status)
@@ -593,6 +594,7 @@ module chb_top
     .bus_word_i      (telemetry_word),
     .bus_wdata_i     (telemetry_wdata),
     .bus_rdata_o     (telemetry_rdata),
+    .bus_late_rdata_o(telemetry_late_rdata),
     .bus_error_o     (telemetry_error),
     .log_level_o     (log_level),
     .log_drop_o      (log_drop)

@@ -55,6 +55,12 @@ module epoch_harness
   chb_alog_req_t alog_req_arb;
   logic          alog_rsp_valid;
   chb_alog_rsp_t alog_rsp;
+  logic          power_set_read;
+  chb_set_addr_t power_set_addr;
+  chb_set_data_t power_set_data;
+  logic          limit_set_read;
+  chb_set_addr_t limit_set_addr;
+  chb_set_data_t limit_set_data;
 
   assign lns_rsp_valid_o  = lns_rsp_valid;
   assign alog_req_valid_o = alog_req_valid;
@@ -84,6 +90,9 @@ module epoch_harness
       .log_req_o      (log_req),
       .log_rsp_valid_i(log_rsp_valid),
       .log_rsp_i      (log_rsp),
+      .set_read_o     (power_set_read),
+      .set_addr_o     (power_set_addr),
+      .set_data_i     (power_set_data),
       .lns_req_valid_o(power_valid),
       .lns_req_ready_i(power_ready),
       .lns_req_o      (power_req),
@@ -95,6 +104,19 @@ module epoch_harness
       .cluster_log_v_o(cluster_log_v_o),
       .status_o       (power_status_o)
   );
+
+  // Power settings file, answered from the settings on the ports one cycle after the read
+  always_ff @(posedge clk) begin
+    if (power_set_read) begin
+      unique case (power_set_addr)
+        PSET_LOG_C:  power_set_data <= SET_SLOT_W'(power_cfg_i.log_c);
+        PSET_LEAK_A: power_set_data <= SET_SLOT_W'(power_cfg_i.leak_a);
+        default:     power_set_data <= 'x;
+      endcase
+    end else begin
+      power_set_data <= 'x;
+    end
+  end
 
   chb_arb_fixed #(
       .req_t(chb_lns_req_t)
@@ -143,10 +165,37 @@ module epoch_harness
       .alog_req_o      (alog_req),
       .alog_rsp_valid_i(alog_rsp_valid),
       .alog_rsp_i      (alog_rsp),
+      .set_read_o      (limit_set_read),
+      .set_addr_o      (limit_set_addr),
+      .set_data_i      (limit_set_data),
       .target_valid_o  (target_valid_o),
       .target_ratio_o  (target_ratio_o),
       .status_o        (limit_status_o)
   );
+
+  // Limit settings file, answered from the settings the test drives, one cycle after the read
+  function automatic chb_set_data_t setting_slot(input chb_set_addr_t address);
+    chb_set_data_t slot;
+    slot = '0;
+    if (address < LSET_ALPHA) begin
+      slot[LNS_W-1:0] = limit_cfg_i.limit[address[0]];
+    end else if (address < LSET_KEEP) begin
+      slot[LNS_W-1:0] = limit_cfg_i.log_alpha[address[0]];
+    end else if (address < LSET_CURRENT_MAX) begin
+      slot[LNS_W-1:0] = limit_cfg_i.log_keep[address[0]];
+    end else if (address == LSET_CURRENT_MAX) begin
+      slot[LNS_W-1:0] = limit_cfg_i.current_max;
+    end else if (address == LSET_GAIN) begin
+      slot[11:0] = {limit_cfg_i.gain_shift, limit_cfg_i.gain_coef};
+    end else begin
+      slot[LNS_W-1:0] = limit_cfg_i.weight[address[2:0]];
+    end
+    return slot;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    limit_set_data <= limit_set_read ? setting_slot(limit_set_addr) : 'x;
+  end
 
   chb_arb_fixed #(
       .req_t(chb_alog_req_t)

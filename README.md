@@ -134,7 +134,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Antilog converter, every LNS input: maximum error, share correctly rounded | 1 ulp, 85% | 0.771 ulp, 93.92% | `make bench-conv` |
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
 | Power stage finish cycle | 200 | 179 | `make top-control` |
-| Limit stage finish cycle | before 319 | 266 | `make top-epoch` |
+| Limit stage finish cycle | before 319 | 273 | `make top-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
@@ -226,16 +226,9 @@ Each line below is a missed target or a known weakness.
 - Coverage excludes 21 lines of constant functions that run only at elaboration
   (`dv/coverage_waivers.txt`). Verilator 5.052 never counts a case item that returns from a
   function. No RTL uses that form now, and a new one would show as unhit lines although it runs.
-- The activity accumulator keeps its partial sums in a ring that shifts every cycle, and the energy
-  counters move one ring place on each of the eight updates of an epoch. Both save select logic but
-  toggle many flops (768 every cycle, 512 per update) in the always-on island.
-- The energy counter ring takes antilog responses in request order. The converter answers in order
-  by design, and only a simulation assertion checks it.
 - The limit stage ends a run only when a step or antilog response is missing at the boundary. A
   lost response to an earlier item of the run would go unseen, and the run would post on time with
   a stale working word. The LNS unit has no drop path, so either needs a fault of that unit.
-- After an aborted limit run the `clamped` and `current_limited` status flags mix the aborted run
-  and the run before it.
 - The DVFS table invariants in simulation (`a_lower_sufficient`, `a_raise_supported`) skip a request
   during which the table changed, because the unit bench writes tables freely. At the top level
   the register block keeps the table under the hold, so they check every request there. The fall
@@ -269,11 +262,6 @@ Each line below is a missed target or a known weakness.
   interrupt scoreboard is switched off, `ext_throttle_out` is compared only in cycles in which
   another selected source holds it high. The soak test still draws `EXT_OUT_SELECT` without the
   limit bit.
-- With a large positive `LIMIT_GAIN` (coefficient 127) a downward frequency step underflows to the
-  zero word and leaves `log_f` unchanged, while an upward step saturates, so the limit loop can
-  only raise the frequency. This follows the specification's step rule, and firmware must keep
-  the gain within the range where both steps are representable
-  (`test_spec_edges.EdgesMeetInOneRun`, `make top-edges`).
 - `test_reset.TransferAcrossReset` checks the refused `ENERGY_LO` read only through PSLVERR and its
   timing, because every counter is still 0 just after reset.
 - The programmed X check of `make gate` replays one write schedule with one traffic seed

@@ -9,6 +9,8 @@ module epoch_harness
     input  logic                                                 rst_n,
     input  chb_power_cfg_t                                       power_cfg_i,
     input  chb_limit_cfg_t                                       limit_cfg_i,
+    input  chb_set_data_t     [NUM_POWER_SET-1:0]                power_set_words_i,
+    input  chb_set_data_t     [NUM_LIMIT_SET-1:0]                limit_set_words_i,
     input  logic                                                 manual_i,
     input  logic              [EPOCH_CYCLE_W-1:0]                epoch_cycle_i,
     input  logic                                                 epoch_last_i,
@@ -109,8 +111,8 @@ module epoch_harness
   always_ff @(posedge clk) begin
     if (power_set_read) begin
       unique case (power_set_addr)
-        PSET_LOG_C:  power_set_data <= SET_SLOT_W'(power_cfg_i.log_c);
-        PSET_LEAK_A: power_set_data <= SET_SLOT_W'(power_cfg_i.leak_a);
+        PSET_LOG_C:  power_set_data <= power_set_words_i[PSET_LOG_C];
+        PSET_LEAK_A: power_set_data <= power_set_words_i[PSET_LEAK_A];
         default:     power_set_data <= 'x;
       endcase
     end else begin
@@ -174,27 +176,8 @@ module epoch_harness
   );
 
   // Limit settings file, answered from the settings the test drives, one cycle after the read
-  function automatic chb_set_data_t setting_slot(input chb_set_addr_t address);
-    chb_set_data_t slot;
-    slot = '0;
-    if (address < LSET_ALPHA) begin
-      slot[LNS_W-1:0] = limit_cfg_i.limit[address[0]];
-    end else if (address < LSET_KEEP) begin
-      slot[LNS_W-1:0] = limit_cfg_i.log_alpha[address[0]];
-    end else if (address < LSET_CURRENT_MAX) begin
-      slot[LNS_W-1:0] = limit_cfg_i.log_keep[address[0]];
-    end else if (address == LSET_CURRENT_MAX) begin
-      slot[LNS_W-1:0] = limit_cfg_i.current_max;
-    end else if (address == LSET_GAIN) begin
-      slot[11:0] = {limit_cfg_i.gain_shift, limit_cfg_i.gain_coef};
-    end else begin
-      slot[LNS_W-1:0] = limit_cfg_i.weight[address[2:0]];
-    end
-    return slot;
-  endfunction
-
   always_ff @(posedge clk) begin
-    limit_set_data <= limit_set_read ? setting_slot(limit_set_addr) : 'x;
+    limit_set_data <= limit_set_read ? limit_set_words_i[limit_set_addr[3:0]] : 'x;
   end
 
   chb_arb_fixed #(

@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from limit_reference import LimitInputs, LimitModel, item_cycles
 from model.telemetry import antilog_results
 from test_limit_ctrl import LIMIT_CFG_FIELDS, POWER_BUSY, STATUS_FIELDS as LIMIT_STATUS_FIELDS
-from test_limit_ctrl import base_config
+from test_limit_ctrl import SettingsFile, base_config
 from unit.power.lns_float import (ZERO_WORD, from_float, log_convert, pack, pack_array,
                                   split, unpack, unpack_array, word)
 from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
@@ -24,8 +24,8 @@ ALOG_LATENCY_MAX = 4
 SEED_EPOCH_PATH = 0x5EED_0901
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
-                    ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
-                    ("leak_c_coef", 8), ("leak_c_shift", 4)]
+                    ("leak_b_coef", 8), ("leak_b_shift", 4), ("leak_c_coef", 8),
+                    ("leak_c_shift", 4)]
 POWER_STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9),
                        ("overrun", 1)]
 
@@ -74,15 +74,10 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         "act_exponent": power_cfg["act_exponent"] & 0x3F,
         "volt_exponent": power_cfg["volt_exponent"] & 0x3F,
     })
+    dut.power_set_words_i.value = pack_array([power_cfg["log_c"], power_cfg["leak_a"]], 23)
+    dut.limit_set_words_i.value = pack_array(SettingsFile.slots(limit_cfg), 23)
     dut.limit_cfg_i.value = pack(LIMIT_CFG_FIELDS, {
         "enable": 1,
-        "limit": pack_array(limit_cfg.limit, 17),
-        "log_alpha": pack_array(limit_cfg.log_alpha, 17),
-        "log_keep": pack_array(limit_cfg.log_keep, 17),
-        "current_max": limit_cfg.current_max,
-        "weight": pack_array(limit_cfg.weight, 17),
-        "gain_coef": limit_cfg.gain_coef & 0xFF,
-        "gain_shift": limit_cfg.gain_shift,
         "log_f_min": limit_cfg.log_f_min & 0x7FFF,
         "log_f_max": limit_cfg.log_f_max & 0x7FFF,
         "log_f_hot": limit_cfg.log_f_hot,

@@ -41,12 +41,8 @@ POWER_BUSY = {request[0] for request in model_run(
      "log_c": ZERO_WORD, "leak_a": ZERO_WORD},
     [ZERO_WORD] * 32, [ZERO_WORD] * CLUSTERS, [0] * CLUSTERS, [0] * CLUSTERS)[0]}
 
-LIMIT_CFG_FIELDS = [("enable", 1), ("limit", 34), ("log_alpha", 34), ("log_keep", 34),
-                    ("current_max", 17), ("weight", 136), ("gain_coef", 8), ("gain_shift", 4),
-                    ("log_f_min", 15), ("log_f_max", 15), ("log_f_hot", 15), ("log_f_ext", 15),
-                    ("log_f_safe", 15)]
-# Moved settings fields of cfg_i, a word of log 23.3 that no test programs
-MOVED_FIELD = 0x05D4C
+LIMIT_CFG_FIELDS = [("enable", 1), ("log_f_min", 15), ("log_f_max", 15), ("log_f_hot", 15),
+                    ("log_f_ext", 15), ("log_f_safe", 15)]
 
 STATUS_FIELDS = [("average", 46), ("headroom", 34), ("exceeded", 2), ("log_f", 120),
                  ("clamped", 8), ("current_limited", 8), ("finish_cycle", 9), ("overrun", 1),
@@ -209,19 +205,11 @@ class LimitBench:
                                       "res": antilog(request["value"])})
 
     def drive_cfg(self):
-        """Loads the settings file and drives the clamps. The fields of cfg_i that moved to
-        the settings file carry a pattern that no test uses."""
+        """Loads the settings file and drives the clamps."""
         cfg = self.cfg
         self.settings.load(cfg)
         self.dut.cfg_i.value = pack(LIMIT_CFG_FIELDS, {
             "enable": cfg.enable,
-            "limit": pack_array([MOVED_FIELD] * 2, 17),
-            "log_alpha": pack_array([MOVED_FIELD] * 2, 17),
-            "log_keep": pack_array([MOVED_FIELD] * 2, 17),
-            "current_max": MOVED_FIELD,
-            "weight": pack_array([MOVED_FIELD] * CLUSTERS, 17),
-            "gain_coef": MOVED_FIELD & 0xFF,
-            "gain_shift": MOVED_FIELD & 0xF,
             "log_f_min": cfg.log_f_min & 0x7FFF,
             "log_f_max": cfg.log_f_max & 0x7FFF,
             "log_f_hot": cfg.log_f_hot & 0x7FFF,

@@ -39,8 +39,8 @@ ACTIVITY_MAX = (1 << 24) - 1
 SETTING_WORDS = {SET_LOG_C: "log_c", SET_LEAK_A: "leak_a"}
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
-                    ("log_c", 17), ("leak_a", 17), ("leak_b_coef", 8), ("leak_b_shift", 4),
-                    ("leak_c_coef", 8), ("leak_c_shift", 4)]
+                    ("leak_b_coef", 8), ("leak_b_shift", 4), ("leak_c_coef", 8),
+                    ("leak_c_shift", 4)]
 STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9), ("overrun", 1)]
 
 

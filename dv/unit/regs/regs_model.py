@@ -58,11 +58,9 @@ THERMAL_CFG = Layout([("filter_shift", 3, 1), ("hot_set", 10, 1), ("hot_clear", 
                       ("ext_in_enable", 1, 1), ("ext_out_select", 4, 1)])
 ACT_CFG = Layout([("mantissa", 4, 8), ("shift", 3, 8)])
 POWER_CFG = Layout([("act_exponent", 6, 1), ("volt_offset", 8, 1), ("volt_exponent", 6, 1),
-                    ("log_c", 17, 1), ("leak_a", 17, 1), ("leak_b_coef", 8, 1),
-                    ("leak_b_shift", 4, 1), ("leak_c_coef", 8, 1), ("leak_c_shift", 4, 1)])
-LIMIT_CFG = Layout([("enable", 1, 1), ("limit", 17, 2), ("log_alpha", 17, 2), ("log_keep", 17, 2),
-                    ("current_max", 17, 1), ("weight", 17, 8), ("gain_coef", 8, 1),
-                    ("gain_shift", 4, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
+                    ("leak_b_coef", 8, 1), ("leak_b_shift", 4, 1), ("leak_c_coef", 8, 1),
+                    ("leak_c_shift", 4, 1)])
+LIMIT_CFG = Layout([("enable", 1, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
                     ("log_f_hot", 15, 1), ("log_f_ext", 15, 1), ("log_f_safe", 15, 1)])
 DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16), ("volt_slew", 3, 1),
                    ("volt_timeout", 16, 1), ("pll_timeout", 16, 1), ("drain_time", 16, 1),
@@ -159,21 +157,12 @@ def expected_settings(image):
         "leak_b_shift": field(reg("POWER_LEAK"), "POWER_LEAK", "B_SHIFT"),
         "leak_c_coef": field(reg("POWER_LEAK"), "POWER_LEAK", "C_COEF"),
         "leak_c_shift": field(reg("POWER_LEAK"), "POWER_LEAK", "C_SHIFT"),
-        "log_c": reg("POWER_LOG_C"),
-        "leak_a": reg("POWER_LEAK_A"),
     }
     limit = {
         "enable": field(reg("LIMIT_CTRL"), "LIMIT_CTRL", "ENABLE"),
-        "limit": [reg("LIMIT_SHORT"), reg("LIMIT_LONG")],
-        "log_alpha": [reg("ALPHA_SHORT"), reg("ALPHA_LONG")],
-        "log_keep": [reg("KEEP_SHORT"), reg("KEEP_LONG")],
-        "current_max": reg("CURRENT_MAX"),
-        "gain_coef": field(reg("LIMIT_GAIN"), "LIMIT_GAIN", "COEF"),
-        "gain_shift": field(reg("LIMIT_GAIN"), "LIMIT_GAIN", "SHIFT"),
         "log_f_hot": reg("LOG_F_HOT"),
         "log_f_ext": reg("LOG_F_EXT"),
         "log_f_safe": reg("LOG_F_SAFE"),
-        "weight": [reg("WEIGHT", c) for c in range(NUM_CLUSTERS)],
         "log_f_min": reg("LOG_F_MIN"),
         "log_f_max": reg("LOG_F_MAX"),
     }
@@ -323,3 +312,56 @@ class CommitModel:
         self.table_pending = (self.table_pending and not table_commit) or (commit_write and written)
         self.main_pending = (self.main_pending and not epoch_last) or commit_write
         self.table_written = written or table_write
+
+
+# ============================================================================
+# Settings register files
+# ============================================================================
+POWER_FILE_OFFSETS = (BY_NAME["POWER_LOG_C"].offset, BY_NAME["POWER_LEAK_A"].offset)
+LIMIT_FILE_OFFSETS = tuple(
+    [BY_NAME[name].offset for name in ("LIMIT_SHORT", "LIMIT_LONG", "ALPHA_SHORT", "ALPHA_LONG",
+                                       "KEEP_SHORT", "KEEP_LONG", "CURRENT_MAX", "LIMIT_GAIN")]
+    + list(BY_NAME["WEIGHT"].offsets()))
+
+
+class SettingsFile:
+    """Two-slot settings file of one reader, one step per clock edge.
+
+    Per word a slot select, a written flag and a valid flag, as the register
+    block holds them. The write buffer of the design is not modelled, because
+    it must never change what a read returns.
+    """
+
+    def __init__(self, offsets):
+        self.offsets = offsets
+        self.resets = [reset_image()[offset] for offset in offsets]
+        self.assert_reset()
+
+    def assert_reset(self):
+        words = len(self.offsets)
+        self.select = [0] * words
+        self.written = [False] * words
+        self.valid = [False] * words
+        self.slots = [[None, None] for _ in range(words)]
+        self.program = list(self.resets)
+
+    def word(self, offset):
+        return self.offsets.index(offset) if offset in self.offsets else None
+
+    def unit_read(self, word):
+        """Data a unit read in this cycle returns in the next."""
+        if not self.valid[word]:
+            return self.resets[word]
+        return self.slots[word][self.select[word]]
+
+    def step(self, commit, word=None, data=0):
+        """Advance over one edge. word is the word of a write accepted in the ending cycle."""
+        for index in range(len(self.offsets)):
+            if commit and self.written[index]:
+                self.select[index] ^= 1
+                self.valid[index] = True
+                self.written[index] = False
+        if word is not None:
+            self.slots[word][1 - self.select[word]] = data
+            self.written[word] = True
+            self.program[word] = data

@@ -38,6 +38,7 @@ module chb_telemetry
   input  logic [APB_DATA_W-1:0] bus_wdata_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic [APB_DATA_W-1:0] bus_rdata_o,
+  output logic                  bus_late_o,
   output logic [APB_DATA_W-1:0] bus_late_rdata_o,
   output logic                  bus_error_o,
 
@@ -520,10 +521,27 @@ module chb_telemetry
     bus_rdata_o |= {APB_DATA_W{level_hit}} & data_t'(level);
   end
 
+  // Late read selects are loaded in the setup phase, so no path runs from the
+  // APB inputs to prdata
+  logic late_low;
+  logic late_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_low  <= 1'b0;
+      late_high <= 1'b0;
+    end else begin
+      late_low  <= bus_setup_i && energy_low_hit;
+      late_high <= bus_setup_i && energy_high_hit;
+    end
+  end
+
+  assign bus_late_o = late_low || late_high;
+
   always_comb begin
     bus_late_rdata_o = '0;
-    bus_late_rdata_o |= {APB_DATA_W{bus_read_i && energy_low_hit}} & data_t'(stored);
-    bus_late_rdata_o |= {APB_DATA_W{bus_read_i && energy_high_hit}} & data_t'(hold_value);
+    bus_late_rdata_o |= {APB_DATA_W{late_low}} & data_t'(stored);
+    bus_late_rdata_o |= {APB_DATA_W{late_high}} & data_t'(hold_value);
   end
 
   // ==========================================================================

@@ -152,7 +152,6 @@ module chb_top
   logic                                   bus_late;
   logic                [  APB_DATA_W-1:0] bus_late_rdata;
   logic                                   bus_error;
-  logic                [  APB_DATA_W-1:0] apb_prdata;
 
   chb_margin_cfg_t                        margin_cfg;
   chb_thermal_cfg_t                       thermal_cfg;
@@ -179,9 +178,8 @@ module chb_top
   logic                [  TEL_WORD_W-1:0] telemetry_word;
   logic                [  APB_DATA_W-1:0] telemetry_wdata;
   logic                [  APB_DATA_W-1:0] telemetry_rdata;
-  logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
   logic                                   telemetry_late;
-  logic                [  APB_DATA_W-1:0] telemetry_late_data;
+  logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
   logic                                   telemetry_error;
   logic                                   log_level;
   logic                                   log_drop;
@@ -192,10 +190,6 @@ module chb_top
   logic                                   limit_set_read;
   chb_set_addr_t                          limit_set_addr;
   chb_set_data_t                          limit_set_data;
-
-  // Telemetry words that come late reach prdata through the OR below
-  assign telemetry_late      = 1'b0;
-  assign telemetry_late_data = '0;
 
   chb_apb_slave u_apb_slave (
     .clk             (clk),
@@ -208,7 +202,7 @@ module chb_top
     .pstrb_i         (pstrb),
     .pprot_i         (pprot),
     .pready_o        (pready),
-    .prdata_o        (apb_prdata),
+    .prdata_o        (prdata),
     .pslverr_o       (pslverr),
     .bus_setup_o     (bus_setup),
     .bus_write_o     (bus_write),
@@ -224,7 +218,6 @@ module chb_top
 
   // Telemetry gives its counter words in the access phase, after the slave's
   // read data flop, and drives 0 in every other cycle
-  assign prdata = apb_prdata | telemetry_late_rdata;
 
   chb_regs #(
     .CFG(CFG)
@@ -274,7 +267,7 @@ module chb_top
     .telemetry_wdata_o     (telemetry_wdata),
     .telemetry_rdata_i     (telemetry_rdata),
     .telemetry_late_i      (telemetry_late),
-    .telemetry_late_rdata_i(telemetry_late_data),
+    .telemetry_late_rdata_i(telemetry_late_rdata),
     .telemetry_error_i     (telemetry_error),
     .log_level_i           (log_level),
     .log_drop_i            (log_drop),
@@ -594,6 +587,7 @@ module chb_top
     .bus_word_i      (telemetry_word),
     .bus_wdata_i     (telemetry_wdata),
     .bus_rdata_o     (telemetry_rdata),
+    .bus_late_o      (telemetry_late),
     .bus_late_rdata_o(telemetry_late_rdata),
     .bus_error_o     (telemetry_error),
     .log_level_o     (log_level),

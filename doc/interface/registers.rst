@@ -106,10 +106,8 @@ setting held in the APB read file, from flops loaded in the setup phase, so that
 the APB inputs to ``prdata``. Telemetry raises ``telemetry_late_i`` with ``telemetry_late_rdata_i``
 in the access phase of a read of its page whose data comes late. It must raise it only in the access
 phase of a granted read of its page, which the register block asserts, and it must give the contents
-of the register in the setup phase on this path too. Telemetry gives its late words on its own port
-instead, which the top level ORs into ``prdata`` behind the slave (see the telemetry section), so
-``chb_top`` ties both inputs to 0. The slave asserts that the late select is high only in the access
-phase of a read.
+of the register in the setup phase on this path too. The slave asserts that the late select is high
+only in the access phase of a read.
 
 Access types
 ~~~~~~~~~~~~

@@ -102,8 +102,8 @@ active in cycle ``t``, so a read in cycle 319 returns the setting of the ending 
 read a defined word in any cycle, including a word that firmware writes in the same cycle. The power
 model sequencer reads only words 0 and 1 and the limit controller only words 0 to 15, which the
 register block asserts. The register block never writes a word of a file in the cycle in which the
-unit reads it. A write that meets a read of its word waits in a buffer until a cycle without such a
-read, and a read of the buffered word and slot returns the buffered value, so the wait never changes
+unit reads it. A write that meets a read of its word, or that arrives in a cycle in which an earlier
+buffered write is written, waits in a one-word buffer until a cycle without a read of its word, and a read of the buffered word and slot returns the buffered value, so the wait never changes
 what the unit or firmware reads. Its ports are listed in the following table.
 
 ========================== ====== ====== ============================================================

@@ -263,6 +263,10 @@ in the following table.
      - out
      - Read data of the addressed word in the setup phase, 0 for a counter word and an undefined
        word
+   * - ``bus_late_o``
+     - 1
+     - out
+     - High in the access phase of a counter word read, from a flop loaded in its setup phase
    * - ``bus_late_rdata_o``
      - 32
      - out
@@ -279,8 +283,11 @@ in the following table.
 ``bus_setup_i`` comes from ``chb_apb_slave`` (``bus_setup_o``), which raises it in the setup phase
 of a read. It lets a counter read issue its register file read, and the holding register and the
 pop decision use the same cycle as the read data. The counter words come from the register file one
-cycle after the read, so telemetry gives them on ``bus_late_rdata_o`` in the access phase, and the
-top level ORs that port into ``prdata`` behind the read data flop of ``chb_apb_slave``. Every other
+cycle after the read, so telemetry raises ``bus_late_o`` and gives them on ``bus_late_rdata_o`` in
+the access phase, and the register block selects them onto ``prdata`` in place of the read data
+flop of ``chb_apb_slave`` (``telemetry_late_i`` and ``telemetry_late_rdata_i`` of the register
+block). Both are driven from flops loaded in the setup phase and the register file's read data, so
+no path runs from the APB inputs to ``prdata``. Every other
 word is given on ``bus_rdata_o`` in the setup phase and passes through that flop as before, so all
 telemetry reads complete without wait states.
 

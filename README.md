@@ -118,8 +118,12 @@ The cover points below are written as `cover property` in the assertion section 
 | `c_db_equal_operands` | `chb_lns_unit` | Subtraction of equal operands (x - x) |
 | `c_all_cores_saturated` | `chb_activity_acc` | Last window of all 32 cores saturated |
 | `c_invalid_at_critical` | `chb_thermal` | Invalid code while critical at exactly the critical set threshold |
-| `c_limit_written_mid_epoch` | `chb_regs_settings` | Power limit written outside the boundary cycle |
+| `c_limit_written_mid_epoch` | `chb_regs_files` | Power limit written outside the boundary cycle |
 | `c_table_held_main_committed` | `chb_regs_settings` | Main bank committed while the table commit is held |
+| `c_write_buffered` | `chb_regs_setfile` | Settings write in a cycle in which its unit reads the word |
+| `c_buffer_across_commit` | `chb_regs_setfile` | Buffered settings write held by a unit read on a commit edge |
+| `c_merge_other_slot` | `chb_regs_setfile` | Second write to a buffered word, in its other slot |
+| `c_forward` | `chb_regs_setfile` | Unit read of a buffered active slot |
 
 ## Measured results
 

@@ -122,7 +122,10 @@ def prove_equivalent(row, copy):
     script = script.replace("GOLD/", f"{ROOT / 'rtl'}/").replace("GATE/", f"{copy / 'rtl'}/")
     (copy / "mutant.eqy").write_text(script)
     try:
-        result = subprocess.run(["eqy", "-f", "-d", str(copy / "eqy"), str(copy / "mutant.eqy")],
+        # Partitions of one proof are independent, so they take every core
+        jobs = str(os.cpu_count() or 1)
+        result = subprocess.run(["eqy", "-f", "-j", jobs, "-d", str(copy / "eqy"),
+                                 str(copy / "mutant.eqy")],
                                 capture_output=True, text=True, timeout=WALL_LIMIT_SECONDS)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", "equivalence check did not finish"

@@ -815,7 +815,9 @@ class CommitMonitor:
                 setup_offset = int(dut.paddr.value)
                 if self.setup_value(setup_offset) is not None:
                     setup_read = (setup_offset, self.setup_value(setup_offset))
-            if access and int(dut.pwrite.value) and int(dut.pstrb.value) == model.FULL_STROBE:
+            # A write refused with PSLVERR, such as one that spans a reset, changes nothing
+            if (access and int(dut.pwrite.value) and int(dut.pstrb.value) == model.FULL_STROBE
+                    and not int(dut.pslverr.value)):
                 offset = int(dut.paddr.value)
                 data = int(dut.pwdata.value)
 

@@ -632,3 +632,114 @@ covers it.
      - cosmetic
      - None. The first visit of every cluster reloads the counter.
      - ``make bench-droop``
+
+Review of the register-file storage
+===================================
+
+The move of the serially accessed arrays and settings into register files was first read in the
+plan, where it broke in three places, and then in its specification, before the RTL, with only the
+requirements and the specification. The following table gives each finding with the test or run
+that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-22
+     - Energy counters in a register file without reset. A low-word read in the first cycle after
+       reset returns X, and the first update adds the cluster power to X, so the counter stays X.
+     - high
+     - A written flag per half-word in reset flops, and a half-word never written reads as 0.
+       Every array states how a word not written since reset is read.
+     - ``test_storage.EnergyFirstReadsAndUpdates`` (``make top-storage``),
+       ``test_telemetry.test_energy_reads_from_reset`` (``make bench-telemetry``), and the X checks
+       of ``make gate`` with the project's macro model
+   * - DR-23
+     - The unit guidance summed to 43,400 cells hierarchical, about 39,500 flat, against a cap of
+       37,000, and per-core voltage domains add about 2,500 more.
+     - high
+     - The computation settings read one word at a time also move into two-slot register files,
+       and the guidance is rebuilt to 39,250 hierarchical (about 35,800 flat) against a cap of
+       36,500 for the release-1.0 features.
+     - ``make synth`` and ``make synth-units`` (results in the README)
+   * - DR-24
+     - Empty droop log with both pointers at word 5. A pop reads word 5 in its setup phase while
+       the aggregator's record is written to word 5, so the pop returns X and removes the entry,
+       and the event gives neither an entry nor a drop.
+     - high
+     - The oldest entry sits in a head register, a record goes straight there when the head will
+       be empty and the register file holds nothing, and the register file is never read at a word
+       that is being written.
+     - ``test_storage.LogPopMeetsRecord`` (``make top-storage``),
+       ``test_telemetry.test_pop_meets_record`` and ``test_pop_refill_phases`` (``make
+       bench-telemetry``), and the wrapper's ``a_no_read_during_write`` in every run
+   * - RV-38
+     - Energy counters in one 16 x 32 register file. A low-word read set up between the low-half
+       and high-half writes of an update would return the new low half and load the old high half
+       into the holding register, a value 2^32 units from the truth. The update needs the read port
+       twice per counter while a low-word read needs both halves in its setup phase.
+     - high
+     - The low-word read takes the port in its setup phase, and the high half is fetched into the
+       holding register afterwards, by the update's own high-half read or a free cycle, or in the
+       setup phase of the high-word read, which then returns the fetched word. A step of the update
+       waits at most one cycle, and counter ``n`` is updated by the edge that ends cycle ``4n + 5``.
+     - ``test_telemetry.test_energy_read_in_update_cycles`` and ``test_energy_read_stream``
+       (``make bench-telemetry``), ``test_storage.EnergyFirstReadsAndUpdates`` (``make
+       top-storage``), ``make top-telemetry``
+   * - RV-39
+     - A settings write held back by a unit read across a boundary. The written flag set only when
+       the file is written misses the commit, and a slot chosen when the file is written picks the
+       wrong slot after the flip, so a stale value stays active.
+     - medium
+     - The slot of a write is fixed and its written flag set when the write is accepted. A write
+       that meets a read of its word waits in a one-word buffer, and a read of the buffered word and
+       slot returns the buffered value.
+     - ``test_regs`` buffer tests of ``make bench-regs`` (cycles 318 and 319, with and without a
+       pending commit, consecutive reads while a second write arrives),
+       ``test_storage.LimitWritesMeetReads`` and ``PowerWritesMeetReads`` (``make top-storage``)
+   * - RV-40
+     - A register file read in the setup phase gives its data in the access phase, but the APB
+       slave sampled read data at the end of the setup phase.
+     - medium
+     - A late read path in the slave puts register-file data on ``prdata`` in the access phase, with
+       its select from flops loaded in the setup phase. The settings read file and telemetry's
+       counter words use it.
+     - ``make bench-regs``, ``make bench-telemetry``, ``make top-telemetry``, ``make top-storage``
+   * - RV-41
+     - The unit sections named no settings read port, and two weights that one item of the limit
+       controller adds could not both be read in one cycle.
+     - medium
+     - The read ports are in the power and limit sections with the cycle of every read, the moved
+       fields left the settings structures, and the first weight of a pair is held in a register.
+     - ``make bench-power``, ``make bench-limit``, ``make bench-epoch``,
+       ``test_storage.LimitSettingsFromFiles`` and ``PowerSettingsFromFiles``
+   * - RV-42
+     - The flop inventories of the register block, telemetry, activity and power sections still
+       listed the moved arrays as flops.
+     - medium
+     - Every inventory lists the register files and the flops that remain.
+     - ``make synth-units`` (README)
+   * - RV-43
+     - The partial-sum row read one visit ahead and wrote one visit behind, which does not match the
+       two-stage activity pipeline.
+     - low
+     - A partial sum is read in the cycle after its core's visit and written two cycles later.
+     - ``make bench-activity`` (every read and write checked against the model's schedule)
+   * - RV-44
+     - Reads of a settings file at a word number outside the file had no outcome.
+     - low
+     - The power model reads words 0 and 1 only and the limit controller words 0 to 15, and the
+       register block asserts it.
+     - Assertions of ``chb_regs_setfile`` in every run
+   * - RV-45
+     - With reset low from power-up, the activity accumulator's first-visit flag takes its reset
+       value only at the first clock edge, which therefore read the partial-sum file at the word it
+       wrote (simulator seed 29).
+     - low
+     - The read enable is also held off by ``rst_n``.
+     - ``make bench-activity`` at seed 29 (fails before the fix), ``a_no_read_during_write``

@@ -8,9 +8,13 @@ cluster's frequency and voltage in a safe order, and keeps energy counters and a
 firmware. It is synthesizable SystemVerilog on one 320 MHz clock, built for the ASAP7 reference
 flow.
 
-This is release 1.0. Every feature below is built and tested, and the whole block, flat and at
-full size, passes `make pnr` at 320 MHz. The missed area target and the other known weaknesses are
-listed at the end.
+Release 1.0 held every array in flops. This tree keeps the serially accessed arrays and settings
+(droop log, energy counters, activity partial sums, the power model's log activities and stores,
+the limit controller's banks, and the settings that the power model and the limit controller read
+one word at a time) in one-write one-read register files, which the ASAP7 build maps to the
+platform's `fakeregfile_32x46` macro. Every feature below is built and tested. The layout of this
+tree has not yet run to the end, so it is not a release. That, the area figures against the plan
+and the other known weaknesses are listed at the end.
 
 ## Block diagram
 
@@ -41,7 +45,9 @@ listed at the end.
 - One shared, pipelined LNS arithmetic unit (MUL, DIV, ADD, SUB, SCALE, with an extended fraction for
   the running averages), log and antilog converters, all table-interpolated.
 - Power model, two running-average limits, current limit, weighted budget split with a returned and
-  possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state.
+  possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state. A
+  law step beyond the log range takes the cluster to its clamp in the step's direction, and the
+  status flags firmware reads are those of the last completed run.
 - DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
   down, four-phase handshakes, timeouts on a shared timebase, one retry, fault and stuck-acknowledge
   detection, rails that follow the running ratio down, and an operating-point table that never
@@ -50,7 +56,11 @@ listed at the end.
   read through a pop register, a saturating lost-record counter that accounts for every ended droop
   event, and log-level and lost-record interrupts.
 - APB4 register block with shadowed computation settings that change only at a committed epoch
-  boundary, and a C header generated from the same register list.
+  boundary, the settings read one word at a time in two-slot register files whose commit flips a
+  slot select, zero-wait-state transfers, and a C header generated from the same register list.
+- Register-file storage behind one wrapper (`chb_ram_1r1w`), with the project's own model of the
+  macro for simulation and for the gate-level run, and a stated rule for every word not written
+  since reset.
 
 ## Layout
 
@@ -77,16 +87,21 @@ directed test each, `make top-edges` runs the block with its settings at the end
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 600 epochs at two named seeds with every checker on. `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
 soak at another seed name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of
-its two profiles. `make top-review` runs the cases found in a review of the RTL.
-Verilator 5.052, Yosys with the slang front end, slang, SymbiYosys with eqy, the yices and
-bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with
+its two profiles. `make top-review` runs the cases found in a review of the RTL, and
+`make top-storage` the register-file cases (a pop meeting a record on an empty, one-entry and full
+log, energy reads from the first cycle after reset, settings writes that meet the units' reads and
+commits, and resets in mid-traffic with an access in the first cycle after them). `make bench-ram`
+checks the wrapper's model against a Python model, once in Icarus Verilog so that its X rule is
+seen. Verilator 5.052, Icarus Verilog 13, Yosys with the slang front end, slang, SymbiYosys with
+eqy, the yices and bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with
 `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
 `make pnr` (the stock OpenROAD flow to a routed block, whole and flat at full size, then
 `syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of
-`make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models, zero-delay and with every flop
-starting at X. It checks that every output is known after reset, once with the reset settings and
+`make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models and the project's model of the
+register-file macro (`dv/gate/fakeregfile_32x46.v`, because the platform's model merges written
+data into the word), zero-delay and with every flop and macro word starting at X. It checks that every output is known after reset, once with the reset settings and
 once while it replays the APB writes of `dv/tests/cases/gate_settings.txt` under traffic on every
 input, and then runs one top-level test. The programmed run takes 10 to 12 minutes.
 `dv/gate/gate_settings.py` writes that schedule from the register, power and limit models, and

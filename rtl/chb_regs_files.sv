@@ -151,8 +151,15 @@ module chb_regs_files
   // ==========================================================================
   // Unit files
   // ==========================================================================
-  logic [NUM_POWER_SET-1:0] power_programmed;
-  logic [NUM_LIMIT_SET-1:0] limit_programmed;
+  // Both files store a write in the cycle after acceptance, and take its data
+  // from one register because a write goes to one file only
+  logic          [NUM_POWER_SET-1:0] power_programmed;
+  logic          [NUM_LIMIT_SET-1:0] limit_programmed;
+  chb_set_data_t                     store_data;
+
+  always_ff @(posedge clk) begin
+    store_data <= write_data;
+  end
 
   chb_regs_setfile #(
     .NUM_WORDS(NUM_POWER_SET),
@@ -163,7 +170,7 @@ module chb_regs_files
     .commit_i    (commit),
     .write_i     (write_i && power_hit),
     .write_word_i(power_word),
-    .write_data_i(write_data),
+    .store_data_i(store_data),
     .programmed_o(power_programmed),
     .read_i      (power_set_read_i),
     .read_addr_i (power_set_addr_i),
@@ -179,7 +186,7 @@ module chb_regs_files
     .commit_i    (commit),
     .write_i     (write_i && limit_hit),
     .write_word_i(limit_word),
-    .write_data_i(write_data),
+    .store_data_i(store_data),
     .programmed_o(limit_programmed),
     .read_i      (limit_set_read_i),
     .read_addr_i (limit_set_addr_i),

@@ -18,7 +18,8 @@ module chb_regs_setfile
 
   input  logic                          write_i,
   input  logic          [   WORD_W-1:0] write_word_i,
-  input  chb_set_data_t                 write_data_i,
+  // Data of the write accepted in the previous cycle
+  input  chb_set_data_t                 store_data_i,
   output logic          [NUM_WORDS-1:0] programmed_o,
 
   input  logic          read_i,
@@ -30,31 +31,24 @@ module chb_regs_setfile
 );
 
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned WIDTH = SLOTS * SET_SLOT_W;
+  localparam int unsigned RAM_ADDR_W = WORD_W + $clog2(SLOTS);
 
   typedef logic [WORD_W-1:0] word_t;
-  typedef logic [SLOTS-1:0] slots_t;
-  typedef chb_set_data_t [SLOTS-1:0] pair_t;
+  typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
 
   // ==========================================================================
   // Slot select, written and valid flags
   // ==========================================================================
-  logic   [NUM_WORDS-1:0] select;
-  logic   [NUM_WORDS-1:0] written;
-  logic   [NUM_WORDS-1:0] valid;
-  logic   [NUM_WORDS-1:0] flip;
-  logic   [NUM_WORDS-1:0] write_hit;
-  logic                   write_slot;
-  slots_t                 write_slots;
+  logic [NUM_WORDS-1:0] select;
+  logic [NUM_WORDS-1:0] written;
+  logic [NUM_WORDS-1:0] valid;
+  logic [NUM_WORDS-1:0] flip;
+  logic [NUM_WORDS-1:0] write_hit;
 
   for (genvar k = 0; k < NUM_WORDS; k++) begin : g_word
     assign flip[k]      = commit_i && written[k];
     assign write_hit[k] = write_i && (write_word_i == word_t'(k));
   end
-
-  // A write in cycle 319 takes the slot that is free after this edge's flips
-  assign write_slot  = !(select[write_word_i] ^ flip[write_word_i]);
-  assign write_slots = slots_t'(1) << write_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,125 +65,77 @@ module chb_regs_setfile
   assign programmed_o = valid | written;
 
   // ==========================================================================
-  // Write buffer
+  // Store of an accepted write
   // ==========================================================================
-  // The macro gives no defined data for a word that is read and written in
-  // the same cycle, so a write that meets a unit read of its word waits here.
-  // A second write to the buffered word merges into it, which covers the
-  // other slot after a commit.
-  word_t  buffer_word;
-  slots_t buffer_slots;
-  pair_t  buffer_data;
-  word_t  read_word;
-  logic   buffer_busy;
-  logic   buffer_blocked;
-  logic   write_blocked;
-  logic   merge;
-  logic   drain;
-  logic   direct;
-  logic   load;
-
-  assign read_word      = read_addr_i[WORD_W-1:0];
-  assign buffer_busy    = |buffer_slots;
-  assign buffer_blocked = read_i && (read_word == buffer_word);
-  assign write_blocked  = read_i && (read_word == write_word_i);
-  assign merge          = write_i && buffer_busy && (write_word_i == buffer_word);
-  assign drain          = buffer_busy && !buffer_blocked;
-  assign direct         = write_i && !merge && !drain && !write_blocked;
-  assign load           = write_i && !direct && !(merge && drain);
+  // Each slot is a word of its own in the macro, and every write is stored in
+  // the cycle after acceptance. The slot given at acceptance is the one not
+  // named by the select after that edge, so the store never meets the unit's
+  // read of the active slot, including a write in cycle 319 with its word
+  // flipping on the same edge.
+  logic  store;
+  word_t store_word;
+  logic  store_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buffer_slots <= '0;
-      buffer_word  <= '0;
-    end else if (load) begin
-      buffer_slots <= merge ? (buffer_slots | write_slots) : write_slots;
-      buffer_word  <= write_word_i;
-    end else if (drain) begin
-      buffer_slots <= '0;
+      store      <= 1'b0;
+      store_word <= '0;
+    end else begin
+      store      <= write_i;
+      store_word <= write_word_i;
     end
   end
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_buffer_slot
-    always_ff @(posedge clk) begin
-      if (load && write_slots[s]) begin
-        buffer_data[s] <= write_data_i;
-      end
-    end
-  end
+  assign store_slot = !select[store_word];
 
   // ==========================================================================
   // Register file
   // ==========================================================================
-  logic               ram_write;
-  word_t              ram_word;
-  slots_t             ram_slots;
-  pair_t              ram_data;
-  logic   [WIDTH-1:0] ram_mask;
-  pair_t              ram_rdata;
+  word_t         read_word;
+  logic          active_slot;
+  ram_addr_t     ram_write_addr;
+  ram_addr_t     ram_read_addr;
+  chb_set_data_t ram_rdata;
 
-  assign ram_write = drain || direct;
-  assign ram_word  = direct ? write_word_i : buffer_word;
-
-  always_comb begin
-    ram_slots = buffer_slots;
-    if (direct) begin
-      ram_slots = write_slots;
-    end else if (merge) begin
-      ram_slots = buffer_slots | write_slots;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      ram_data[s] = ((direct || merge) && write_slots[s]) ? write_data_i : buffer_data[s];
-      ram_mask[s*SET_SLOT_W+:SET_SLOT_W] = {SET_SLOT_W{ram_slots[s]}};
-    end
-  end
+  assign read_word      = read_addr_i[WORD_W-1:0];
+  assign active_slot    = select[read_word];
+  assign ram_write_addr = {store_slot, store_word};
+  assign ram_read_addr  = {active_slot, read_word};
 
   chb_ram_1r1w #(
-    .WIDTH(WIDTH),
-    .DEPTH(NUM_WORDS)
+    .WIDTH(SET_SLOT_W),
+    .DEPTH(SLOTS * NUM_WORDS)
   ) u_ram (
     .clk         (clk),
-    .write_en_i  (ram_write),
-    .write_addr_i(ram_word),
-    .write_mask_i(ram_mask),
-    .write_data_i(ram_data),
+    .write_en_i  (store),
+    .write_addr_i(ram_write_addr),
+    .write_mask_i('1),
+    .write_data_i(store_data_i),
     .read_en_i   (read_i),
-    .read_addr_i (read_word),
+    .read_addr_i (ram_read_addr),
     .read_data_o (ram_rdata)
   );
 
   // ==========================================================================
   // Unit read
   // ==========================================================================
-  // The active slot of a buffered write is forwarded, and a word without a
-  // commit since reset reads its reset value, so the macro is read only where
-  // it holds the word.
-  logic          active_slot;
-  logic          forward;
+  // A word without a commit since reset reads its reset value
   logic          from_ram;
-  logic          ram_slot;
-  chb_set_data_t held_data;
-
-  assign active_slot = select[read_word];
-  assign forward     = buffer_busy && (buffer_word == read_word) && buffer_slots[active_slot];
+  chb_set_data_t reset_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       from_ram <= 1'b0;
-      ram_slot <= 1'b0;
-    end else if (read_i) begin
-      from_ram <= valid[read_word] && !forward;
-      ram_slot <= active_slot;
+    end else begin
+      from_ram <= valid[read_word];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_i) begin
-      held_data <= (valid[read_word] && forward) ? buffer_data[active_slot] : RESET[read_word];
-    end
+    reset_data <= RESET[read_word];
   end
 
-  assign read_data_o = from_ram ? ram_rdata[ram_slot] : held_data;
+  assign read_data_o = from_ram ? ram_rdata : reset_data;
 
   // ==========================================================================
   // Assertions
@@ -201,27 +147,19 @@ module chb_regs_setfile
   a_write_defined :
   assert property (@(posedge clk) disable iff (!rst_n) write_i |-> 32'(write_word_i) < NUM_WORDS);
 
-  a_no_write_of_read_word :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write && read_i |-> ram_word != read_word);
+  a_store_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store && read_i |-> ram_write_addr != ram_read_addr);
 
-  a_write_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) write_i |-> direct || load || merge);
+  a_stored_word_written :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> written[store_word]);
 
-  a_buffered_word_written :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_busy |-> programmed_o[buffer_word]);
+  c_store_while_read :
+  cover property (@(posedge clk) disable iff (!rst_n) store && read_i && store_word == read_word);
 
-  c_write_buffered :
-  cover property (@(posedge clk) disable iff (!rst_n) write_i && write_blocked);
-
-  c_buffer_across_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) buffer_busy && commit_i && buffer_blocked);
-
-  c_merge_other_slot :
+  c_write_on_flip :
   cover property (@(posedge clk) disable iff (!rst_n)
-    merge && ((buffer_slots & write_slots) == '0));
-
-  c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) read_i && valid[read_word] && forward);
+    write_i && flip[write_word_i] && read_i && read_word == write_word_i);
 `endif
 
 endmodule

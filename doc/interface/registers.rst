@@ -273,34 +273,30 @@ Settings in register files
 The power model and limit controller settings that their units read one at a time are held in
 register files (``chb_regs_files``), with the words, slots and commit rules given under settings in
 register files in the register-file storage section. There is one two-slot file per reader
-(``chb_regs_setfile``, 2 x 46 for the power model sequencer and 16 x 46 for the limit
-controller) and one APB read file of 18 x 23 that holds the programming copies. Power words come
-first in the APB read file, followed by the 16 limit words.
+(``chb_regs_setfile``, 4 x 23 for the power model sequencer and 32 x 23 for the limit controller)
+and one APB read file of 18 x 23 that holds the programming copies. Each slot of a setting is a
+word of its own in its file, at word address ``2 * s + w`` for slot ``s`` of setting word ``w`` in
+the power file and ``16 * s + w`` in the limit file. Power words come first in the APB read file,
+followed by the 16 limit words.
 
-Each word of a two-slot file has a slot select, a written flag and a valid flag in flops that reset
-clears. A write accepted in the access phase of an APB transfer is given the slot that will not be
-active after the clock edge ending that cycle, and sets the written flag on that edge. A main commit
-flips the select of every word with its written flag set, sets its valid flag and clears its written
-flag. A write in cycle 319 therefore goes to the slot that is not active after the flip, and its
-written flag stays set for the next commit. A unit read of word ``w`` in cycle ``t`` returns, in
-cycle ``t + 1``, the reset value of the setting while the valid flag of ``w`` is clear and the slot
-named by the select in cycle ``t`` otherwise.
+Each setting word of a two-slot file has a slot select, a written flag and a valid flag in flops
+that reset clears. A write accepted in the access phase of an APB transfer is given the slot that
+will not be active after the clock edge ending that cycle, and sets the written flag on that edge.
+A main commit flips the select of every word with its written flag set, sets its valid flag and
+clears its written flag. A write in cycle 319 therefore goes to the slot that is not active after
+the flip, and its written flag stays set for the next commit. A unit read of word ``w`` in cycle
+``t`` returns, in cycle ``t + 1``, the reset value of the setting while the valid flag of ``w`` is
+clear and the slot named by the select in cycle ``t`` otherwise.
 
-The file is never written at a word that its unit reads in the same cycle, because the macro gives
-no defined data for it. Each two-slot file has a one-word write buffer, holding both slots of the
-word, a slot flag per slot and the word number. The buffer slot flags are cleared by reset, and the
-buffer data is not reset. The write port of the file takes, in each cycle, the following actions.
-
-* The buffer is written to the file in the first cycle in which the unit does not read its word.
-* A write to the buffered word is merged into the buffer, in the slot given to it. It replaces an
-  earlier buffered value of the same slot and joins a value of the other slot, which is the case of
-  a buffered write that a commit made active. The merged word is written with the buffer.
-* A write to another word goes straight to the file unless the unit reads its word in that cycle or
-  the buffer is written in that cycle, and in either case it waits in the buffer.
-
-A unit read of a word and slot held in the buffer returns the buffered value, so the buffer never
-changes what a unit reads. The APB read file is written by every accepted write and read only in
-the setup phase of a read, which never falls in the access phase of a write, so it needs no buffer.
+A write accepted in cycle ``t`` is stored in the file in cycle ``t + 1``, from one data register
+that both files share because a write goes to one file only. In that cycle the select already names
+the other slot, so the store never falls on the file word that the unit reads, which is the active
+slot, and the macro never sees a read and a write of one word in the same cycle. This also holds for
+a write in cycle 319 to a word that the commit flips on the same edge. The earliest commit that a
+write joins is on the edge ending its store cycle (a write in cycle 318), so a slot is always stored
+by the time it becomes active. The APB read file is written by every accepted write in its cycle of
+acceptance and read only in the setup phase of a read, which never falls in the access phase of a
+write.
 
 An APB read of one of these settings returns the data of the APB read file, or the reset value of
 the setting while the written and valid flags of its word are both clear, which is the case for a
@@ -309,9 +305,9 @@ read. The data goes to ``prdata`` through the late read path.
 
 The register block asserts that the power model sequencer reads only words 0 and 1 and the limit
 controller only words 0 to 15, and that no word of a file is written in a cycle in which it is read.
-A reset in mid-traffic clears the flags and the buffer, so a buffered write is dropped and every
-word reads its reset value until it is written and committed again. The contents of the files are
-not reset and are never read before they are written again.
+A reset in mid-traffic clears the flags and the store flag, so a write accepted in the last cycle
+before reset is not stored, and every word reads its reset value until it is written and committed
+again. The contents of the files are not reset and are never read before they are written again.
 
 Interrupts
 ~~~~~~~~~~
@@ -376,8 +372,8 @@ W1C of a ``LNS_STATUS`` bit and its source      The bit stays set
 Clear of a counter and its source               The counter is 0, and the event is not counted
 Write of ``COMMIT`` in cycle 319                As given in the settings commit rules
 Write of a programming copy in cycle 319        As given in the settings commit rules
-Write of a file word that its unit reads        The write waits in the buffer, and every read returns
-                                                what it would without the wait
+Write of a file word that its unit reads        The write is stored in the next cycle, in the slot that
+                                                the unit does not read
 =============================================== =========================================================
 
 Global registers
@@ -550,11 +546,11 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 1,833 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 1,760 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
 the slave is flattened. The 18 settings held in register files (301 bits of each copy) are not
-flops. They take three register-file macros, the power settings file (2 x 46), the limit settings
-file (16 x 46) and the APB read file (18 x 23).
+flops. They take three register-file macros, the power settings file (4 x 23), the limit settings
+file (32 x 23) and the APB read file (18 x 23).
 
 =============================== ====== ==============================================================
 State                           Bits   Why it is held
@@ -569,10 +565,11 @@ Active copies, table bank       256    Operating-point table in force, loaded on
 ``OP_POINT`` written            1      An ``OP_POINT`` write since the last table commit
 Settings file flags             54     Slot select, written and valid flag of each of the 18 file
                                        words
-Settings write buffers          101    One waiting write per two-slot file, both slots of one word
-                                       with their slot flags and the word number (49 and 52 bits)
-Settings read ports             50     Reset value or forwarded slot of each read port, and whether
-                                       the next cycle takes the file data and from which slot
+Settings stores                 30     Data of the write accepted in the last cycle, shared by both
+                                       files, and per file a store flag and the word number (2 and 5
+                                       bits)
+Settings read ports             48     Reset value of the word read at each read port, and whether
+                                       the next cycle takes the file data instead
 Late read select                7      A settings file read in the setup phase, its APB read file
                                        word and whether that word has been written since reset
 ``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
@@ -585,5 +582,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           1,833
+Total                           1,760
 =============================== ====== ==============================================================

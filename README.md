@@ -120,10 +120,8 @@ The cover points below are written as `cover property` in the assertion section 
 | `c_invalid_at_critical` | `chb_thermal` | Invalid code while critical at exactly the critical set threshold |
 | `c_limit_written_mid_epoch` | `chb_regs_files` | Power limit written outside the boundary cycle |
 | `c_table_held_main_committed` | `chb_regs_settings` | Main bank committed while the table commit is held |
-| `c_write_buffered` | `chb_regs_setfile` | Settings write in a cycle in which its unit reads the word |
-| `c_buffer_across_commit` | `chb_regs_setfile` | Buffered settings write held by a unit read on a commit edge |
-| `c_merge_other_slot` | `chb_regs_setfile` | Second write to a buffered word, in its other slot |
-| `c_forward` | `chb_regs_setfile` | Unit read of a buffered active slot |
+| `c_store_while_read` | `chb_regs_setfile` | Settings write stored while its unit reads the other slot of the word |
+| `c_write_on_flip` | `chb_regs_setfile` | Settings write in the cycle its word flips, while its unit reads the word |
 
 ## Measured results
 

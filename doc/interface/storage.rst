@@ -57,8 +57,8 @@ Power model log activities  32 x 16       One window sum per cycle, read by the 
 Power model stores          see power     Per-cluster factors and partial sums    Read only after the stage has
                                                                                   written it in the same run
 Limit controller bank       see limit     Per-cluster values beside ``log f``     See the limit controller
-Power model settings        2 x 46        Two slots of one setting per word       Reset value of the setting
-Limit controller settings   16 x 46       Two slots of one setting per word       Reset value of the setting
+Power model settings        4 x 23        One slot of one setting per word        Reset value of the setting
+Limit controller settings   32 x 23       One slot of one setting per word        Reset value of the setting
 Settings read by APB        18 x 23       Last written value of each setting      Reset value of the setting
 =========================== ============= ======================================= ===================================
 
@@ -67,12 +67,12 @@ Settings in register files
 
 The computation settings that the power model sequencer and the limit controller read one at a time
 are held in two register files of the register block, one per reader. The following table lists the
-words. Every other computation setting keeps its programming and active copies in flops, and so do
+settings. Every other computation setting keeps its programming and active copies in flops, and so do
 the fast-path settings, the activity weights and the operating-point table, because their units read
 them in parallel.
 
 ================= ======= ================================ =========================================
-File              Word    Setting                          Slot bits
+File              Number  Setting                          Slot bits
 ================= ======= ================================ =========================================
 Power model       0       ``LOG_C``                        16:0
 Power model       1       ``LEAK_A``                       16:0
@@ -84,12 +84,13 @@ Limit controller  7       ``LIMIT_GAIN``                   11:0 (``COEF`` in 7:0
 Limit controller  8-15    ``WEIGHT0-7``                    16:0
 ================= ======= ================================ =========================================
 
-Each word holds two 23-bit slots of one setting, the active copy and the programming copy. Reset
-flops hold, per word, a slot select that names the active slot, a written flag that marks a
+Each setting has two 23-bit slots, the active copy and the programming copy, held in two words of
+its file (words ``w`` and ``w + 2`` in the power file, ``w`` and ``w + 16`` in the limit file).
+Reset flops hold, per setting, a slot select that names the active slot, a written flag that marks a
 programming write since the last commit, and a valid flag that says the active slot has been loaded
 since reset. An APB write of the setting is given the slot that the select does not name, and its
 written flag is set, in the cycle in which the write is accepted. A main commit flips the select of
-every word whose written flag is set, sets its valid flag and clears its written flag, all on the
+every setting whose written flag is set, sets its valid flag and clears its written flag, all on the
 boundary edge, so a commit copies nothing and is atomic for the whole group. A write accepted in
 cycle 319 is not part of a commit on that edge. It is given the slot that is not active after that
 edge, and its written flag stays set for the next commit. A read by the unit returns the active
@@ -97,24 +98,24 @@ slot, or the reset value of the setting while the valid flag is clear. The setti
 values and the register map of the register block section.
 
 A unit reads a settings file through a read port of ``chb_regs``. It raises the read strobe with a
-word number in cycle ``t`` and takes the 23-bit slot in cycle ``t + 1``. The slot is the value
+setting number in cycle ``t`` and takes the 23-bit slot in cycle ``t + 1``. The slot is the value
 active in cycle ``t``, so a read in cycle 319 returns the setting of the ending epoch. A unit may
-read a defined word in any cycle, including a word that firmware writes in the same cycle. The power
-model sequencer reads only words 0 and 1 and the limit controller only words 0 to 15, which the
-register block asserts. The register block never writes a word of a file in the cycle in which the
-unit reads it. A write that meets a read of its word, or that arrives in a cycle in which an earlier
-buffered write is written, waits in a one-word buffer until a cycle without a read of its word, and a read of the buffered word and slot returns the buffered value, so the wait never changes
-what the unit or firmware reads. Its ports are listed in the following table.
+read a defined setting in any cycle, including one that firmware writes in the same cycle. The power
+model sequencer reads only settings 0 and 1 and the limit controller only settings 0 to 15, which
+the register block asserts. The register block stores an accepted write in the next cycle, in the
+slot that the select names as inactive from that cycle on, so it never writes the file word that
+the unit reads in the same cycle, and the store never changes what the unit or firmware reads. Its
+ports are listed in the following table.
 
 ========================== ====== ====== ============================================================
 Port                       Width  Dir    Description
 ========================== ====== ====== ============================================================
-``power_set_read_i``       1      in     Power model sequencer reads a word of its file
-``power_set_addr_i``       5      in     Word number
-``power_set_data_o``       23     out    Active slot of the word read in the previous cycle
-``limit_set_read_i``       1      in     Limit controller reads a word of its file
-``limit_set_addr_i``       5      in     Word number
-``limit_set_data_o``       23     out    Active slot of the word read in the previous cycle
+``power_set_read_i``       1      in     Power model sequencer reads a setting of its file
+``power_set_addr_i``       5      in     Setting number
+``power_set_data_o``       23     out    Active slot of the setting read in the previous cycle
+``limit_set_read_i``       1      in     Limit controller reads a setting of its file
+``limit_set_addr_i``       5      in     Setting number
+``limit_set_data_o``       23     out    Active slot of the setting read in the previous cycle
 ========================== ====== ====== ============================================================
 
 Firmware reads the programming copy of a setting, which is the last value written since reset, or

@@ -247,6 +247,20 @@ async def boundary_reads(tb, errors, name, setup_in_boundary=False):
         await read_in(tb, errors, name, boundary + 2)
 
 
+async def powered_block(tb, errors):
+    """Activity and LOG_C committed, and the model's powers published for three epochs."""
+    counts = start_activity(tb)
+    expectation = PowerExpectation(tb, counts)
+    for name, value in activity_words().items():
+        await tb.write(name, value)
+    await tb.write("POWER_LOG_C", lns_word(-4))
+    await tb.commit_and_wait()
+    await tb.epochs(3)
+    cluster, die = await expectation.check(errors)
+    assert not die & ZERO_BIT, "die power not published"
+    return expectation, cluster, die
+
+
 async def never_written(tb, errors, names):
     for name in names:
         await expect(tb, errors, name, tb.regs.lookup(name).reset, " before any write")
@@ -414,15 +428,7 @@ class LimitSettingsFromFiles(ChbTest):
 
     async def body(self, tb):
         errors = []
-        counts = start_activity(tb)
-        expectation = PowerExpectation(tb, counts)
-        for name, value in activity_words().items():
-            await tb.write(name, value)
-        await tb.write("POWER_LOG_C", lns_word(-4))
-        await tb.commit_and_wait()
-        await tb.epochs(3)
-        cluster, die = await expectation.check(errors)
-        assert not die & ZERO_BIT, "die power not published"
+        expectation, cluster, die = await powered_block(tb, errors)
         runs = LimitRuns(tb)
         power_settings = expectation.settings(tb.epoch())
         await never_written(tb, errors, LIMIT_WORDS)
@@ -551,15 +557,7 @@ class LimitWritesMeetReads(ChbTest):
 
     async def body(self, tb):
         errors = []
-        counts = start_activity(tb)
-        expectation = PowerExpectation(tb, counts)
-        for name, value in activity_words().items():
-            await tb.write(name, value)
-        await tb.write("POWER_LOG_C", lns_word(-4))
-        await tb.commit_and_wait()
-        await tb.epochs(3)
-        cluster, die = await expectation.check(errors)
-        assert not die & ZERO_BIT, "die power not published"
+        expectation, cluster, die = await powered_block(tb, errors)
         power_settings = expectation.settings(tb.epoch())
 
         # Short window at a quarter of the die power, long window held at the die power

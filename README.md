@@ -208,18 +208,30 @@ been repeated since.
 
 Each line below is a missed target or a known weakness.
 
-- The block is 42,355 cells in `make synth` against the specification's limit of 40,000, so
-  `make synth` ends with an error. This is the best figure after two rounds of area work on every
-  unit over its guidance. The first held less state (the power sequencer keeps per-cluster values
-  only and no core powers, the limit controller one per-cluster bank with the budgets recomputed,
-  the DVFS sequencer one timebase with 12-bit tick counters, the register block lost the core power
-  read path). The second put the energy counters in a ring that needs no select, trimmed the
-  accumulator's pipeline flops and tried the area mapping script of abc, which saved 122 cells and
-  was not kept. Seven units remain over their guidance (table above). Writing the accumulator's
-  adders as plain RTL instead of hand-placed full adder cells costs 2,185 cells, so the cells stay.
-  The window exponent and the zero dividends of the limit item list (RV-24, RV-25, RV-29) then
-  moved the count from 42,460 to 42,848, and the run on the final tree, whose last changes (RV-34,
-  RV-35) add a few gates only, gave 42,355, a change within the spread of flat counts given below.
+- The layout of this tree has not been run to the end. A run of `make pnr` on an earlier state of
+  the register-file work, with the droop log as the only macro, went through floorplan, placement,
+  clock tree and global routing with hold repair, and was stopped in detailed routing because it
+  could not finish within the working time. Release 1.0, without macros, routed with no DRC
+  violation and no negative slack. So this tree has no routed result and no routed gate-level run.
+- `make synth` reports a hold slack of -2.0 ps at the fast corner before placement, on the write
+  address of the partial-sum register file. The macro's Liberty hold requirement there (50 ps) is
+  longer than a flop's fastest clock-to-output, and the hold repair of the layout, which pads such
+  paths with a buffer, has not yet run on this tree.
+- The register files save more cells than area. The eleven macros count as 11 cells in
+  `make synth` but take 907 um^2, 14% of the 6,551 um^2 of the block.
+- A limit-law ratio `d_c = g_c / P_c` that underflows in its DIV (a positive budget more than 2^16
+  times below the cluster's power) reaches SCALE as the zero word, which sets no flag, so
+  `log_f_c` stays where it is. The rule for a step beyond the log range does not cover it, and the
+  model and the checkers follow the RTL here.
+- The power sequencer cannot be stalled. Its schedule assumes the high-priority port of the LNS
+  arbiter is always ready, which an assertion checks.
+- The limit controller forms the read addresses of its banks and of its settings from its next
+  state, which depends on the arbiter's ready, so a path runs from the power sequencer's request
+  through the arbiter into the register files. `make synth` shows positive setup slack on it.
+- `prdata` passes through the late-read multiplexer after the slave's read-data flop, so it is no
+  longer driven by a flop alone.
+- Under Verilator the register-file model gives random values where the macro gives X. The X rule
+  itself is checked only in Icarus (`make bench-ram`) and in the gate-level runs of `make gate`.
 - `syn/config.mk` leaves room for the hold buffers (`CORE_UTILIZATION` 40, `PLACE_DENSITY`
   0.55) and overfixes hold by 15 ps, because hold is repaired only after global routing (next
   item).
@@ -239,7 +251,11 @@ Each line below is a missed target or a known weakness.
   log frequency, which is zero for the product's boot ratio of 16), and eqy proves each equivalent
   to the RTL.
   M32 is waived: it counts the DVFS timebase phase down instead of up, which passes phase 0 at the
-  same visits, and eqy cannot pair the two phase encodings.
+  same visits, and eqy cannot pair the two phase encodings. M43 is waived: it compares a five-bit
+  core index with `<=` instead of `<` against 32, both always true, and `dv/mutants/eqy/M43.eqy`
+  proves it equivalent, but the proof took 10 to 25 minutes here, too long for CI. Two waivers is
+  the most the table allows. M41 and M51 are killed by assertions of the RTL, not by a model
+  comparison of their benches.
 - Coverage excludes 21 lines of constant functions that run only at elaboration
   (`dv/coverage_waivers.txt`). Verilator 5.052 never counts a case item that returns from a
   function. No RTL uses that form now, and a new one would show as unhit lines although it runs.

@@ -4,6 +4,9 @@
 
 from dataclasses import dataclass, replace
 
+import cocotb
+from cocotb.triggers import RisingEdge
+
 NUM_CLUSTERS   = 8
 NUM_OP_POINTS  = 16
 EPOCH_CYCLES   = 320
@@ -60,7 +63,7 @@ def bound_ticks(visits):
 
 @dataclass
 class PortSample:
-    """Top-level pins in one cycle, the acknowledges as driven in the cycle before."""
+    """Top-level pins in one cycle, the acknowledges as taken by the rising edge before it."""
     rst_n: int       = 0
     freq_req: int    = 0
     freq_ratio: int  = 0
@@ -487,9 +490,19 @@ class OrderingProbe:
         self.pins = {name: getattr(dut, name) for name in self.PINS}
         self.monitor = monitor or OrderingMonitor()
         self.port = PortSample()
+        self.captured = (0, 0)
 
     def attach(self, clock):
         clock.samplers.append(self.sample)
+        cocotb.start_soon(self._capture(clock.dut.clk))
+
+    async def _capture(self, clk):
+        # Acknowledges are read on the rising edge, where the synchronizers take them. A
+        # responder with phase jitter may move a pin just after that edge, and a sample at
+        # the falling edge would then show the change one cycle early.
+        while True:
+            await RisingEdge(clk)
+            self.captured = (self.read("volt_done"), self.read("freq_lock"))
 
     def read(self, name):
         return int(self.pins[name].value)
@@ -501,11 +514,11 @@ class OrderingProbe:
             rst_n=read("rst_n"),
             freq_req=read("freq_req"),
             freq_ratio=last.freq_ratio,
-            freq_lock=read("freq_lock"),
+            freq_lock=self.captured[1],
             volt_req=read("volt_req"),
             volt_target=last.volt_target,
             volt_slew=last.volt_slew,
-            volt_done=read("volt_done"),
+            volt_done=self.captured[0],
             psel=read("psel"),
         )
         if port.freq_req != last.freq_req:

@@ -77,11 +77,14 @@ and the other known weaknesses are listed at the end.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. On a clean clone with an empty home folder it took 31 minutes on an 8-core machine that
-was also routing the block (lint 10 s, test 1,045 s, elab 7 s, coverage 1 s, formal 323 s,
-mutants 430 s, the rest installing the Python packages), with 297 tests passing. An earlier run of
-a smaller suite on the idle machine took 19 minutes. The top-level tests run at simulator seed 1, and the reset and register tests run again at seed 5
-(`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
+target. The last run on a clean clone with an empty home folder took 31 minutes on an 8-core
+machine that was also running synthesis and other simulations (lint 14 s, test 1,116 s, elab 5 s,
+coverage 1 s, formal 276 s, mutants 450 s, the rest installing the Python packages). It passed 340
+tests and failed `test_soak.SoakStorm`, whose port ordering checker read the acknowledges one cycle
+early where a responder moves them just after a clock edge. The checker now takes them on the
+rising edge, and `make top-soak`, `make top-control` and `make top-commit` pass with it; the whole
+command was not run again on the final tree. The top-level tests run at simulator seed 1, and the
+reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
@@ -160,49 +163,43 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering, request bounds across timeout changes and the table hold during a lower or a frequency raise, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 98.9% (lowest file 90.9%, 96.7%) | `make coverage` |
-| Cover points hit | all | 9 of 9 | `make coverage` |
-| Deliberate one-line faults of the mutant table (37 rows) killed, proved equivalent or waived | at most 2 waived | 32 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| Whole block, cells (flops) | 40,000 | 42,355 (11,026) | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 648.9 ps, 967.7 ps | `make synth` |
-| Worst hold slack, slow and fast corner, before placement | 0 ps | 61.9 ps, 25.5 ps | `make synth` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
+| Cover points hit | all | 11 of 11 | `make coverage` |
+| Deliberate one-line faults of the mutant table (46 rows) killed, proved equivalent or waived | at most 2 waived | 40 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Whole block, standard cells (flops) and register-file macros | | 35,771 (7,141) and 11 | `make synth` |
+| Whole block, cells with macros | 40,000, and 36,500 for the release-1.0 features | 35,782 | `make synth` |
+| Whole block, area of standard cells and macros | | 6,551 um^2 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 715.6 ps, 989.7 ps | `make synth` |
+| Worst hold slack, slow and fast corner, before placement | 0 ps | 47.7 ps, -2.0 ps | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
-| Routed block, standard cells, cell area, utilization | | 52,461, 8,420 um^2, 45.9% | `make pnr` |
-| Router DRC violations, wire length | 0 | 0, 318,359 um | `make pnr` |
-| Worst setup slack after routing, slow and fast corner | 0 ps | 204.2 ps, 734.6 ps | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | 0 ps | 23.1 ps, 13.5 ps | `make pnr` |
-| Routed netlist of the same run, X check with reset and with programmed settings and `test_fast_path.EmergencyEveryChannel`, zero delay | pass | pass | `make gate NETLIST=build/flow/results/asap7/chambal/base/6_final.v` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
-clocks, no wire load and the reset tree not yet built, so only data pins are timed. The layout
-figures come from `make pnr`, with the extracted wires and the built clock tree. Its cell count
-includes 1,576 hold buffers and the tap cells. The run took 3.1 hours, 2.4 of them in detailed
-routing (18,668, 3,205, 2,432, 67, 24, 10, 10 and 0 violations after successive passes), on a
-machine also running tests.
+clocks, no wire load and the reset tree not yet built, so only data pins are timed. The gate-level
+figures come from the netlist of `make synth` with the project's model of the register-file macro.
+This tree has no layout result (known issues).
 
-The cells and flops per unit from the hierarchical run of `make synth-units` are listed below
-against the unit guidance. This run keeps the unit boundaries, so it counts about 3,700 cells more
-than the flat run of record. It was made before the last two fixes (RV-34 and RV-35), which add a
-few gates to the DVFS sequencer and a reset to two flops of the activity accumulator, and has not
-been repeated since.
+The cells and flops per unit from the hierarchical run of `make synth-units` on this tree are
+listed below against the unit guidance of the register-file plan. This run keeps the unit
+boundaries, so it counts about 4,100 cells more than the flat run of record. A register-file macro
+counts as one cell.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|
-| Register block, APB4 slave | 5,179 | 2,189 | 4,900 |
+| Register block, APB4 slave | 4,857 | 1,675 | 3,000 |
 | Margin aggregator | 2,474 | 417 | 2,400 |
-| Droop response sequencer | 927 | 168 | 1,000 |
-| Activity accumulator | 12,442 | 2,969 | 12,300 |
-| Log and antilog converters | 2,312 | 147 | 2,400 |
-| LNS arithmetic unit | 4,789 | 271 | 4,800 |
-| Power model sequencer | 3,901 | 1,634 | 2,800 |
-| Limit controller | 5,262 | 736 | 4,200 |
-| DVFS sequencer | 2,888 | 489 | 3,200 |
-| Thermal and external throttle | 1,561 | 252 | 1,500 |
-| Telemetry | 4,213 | 1,644 | 3,300 |
-| Top and glue | 568 | 123 | 600 |
-| Total | 46,516 | 11,039 | 43,400 |
+| Droop response sequencer | 927 | 168 | 950 |
+| Activity accumulator | 11,636 | 2,225 | 11,600 |
+| Log and antilog converters | 2,312 | 147 | 2,300 |
+| LNS arithmetic unit | 4,795 | 271 | 4,800 |
+| Power model sequencer | 2,090 | 718 | 2,600 |
+| Limit controller | 4,085 | 501 | 4,500 |
+| DVFS sequencer | 2,691 | 489 | 2,900 |
+| Thermal and external throttle | 1,668 | 252 | 1,500 |
+| Telemetry | 1,748 | 169 | 2,100 |
+| Top and glue | 623 | 123 | 600 |
+| Total | 39,906 | 7,155 | 39,250 |
 
 ## Known issues
 

@@ -46,8 +46,8 @@ The following figure shows the units and their main connections.
 Ports
 =====
 
-All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``freq_lock`` and
-``volt_done``. Per-core and per-cluster ports are packed arrays. Core ``n`` belongs to cluster
+All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``freq_lock``,
+``volt_done`` and ``core_vdone``. Per-core and per-cluster ports are packed arrays. Core ``n`` belongs to cluster
 ``n / 4`` and thermal sensor ``s`` to cluster ``s``. The ports are listed in the following table.
 
 .. list-table::
@@ -143,6 +143,18 @@ All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``fr
      - 8
      - in
      - Regulator done acknowledge per cluster, asynchronous
+   * - ``core_vtarget``
+     - 32 x 8
+     - out
+     - Voltage target code per core regulator, stable while ``core_vreq`` is high
+   * - ``core_vreq``
+     - 32
+     - out
+     - Voltage request per core regulator (four-phase handshake)
+   * - ``core_vdone``
+     - 32
+     - in
+     - Core regulator done acknowledge per core, asynchronous
    * - ``thermal_code``
      - 8 x 10
      - in
@@ -167,7 +179,7 @@ All ports are synchronous to ``clk`` except ``rst_n``, ``ext_throttle_in``, ``fr
 Asynchronous inputs
 -------------------
 
-``ext_throttle_in``, every ``freq_lock`` bit and every ``volt_done`` bit pass through their own
+``ext_throttle_in`` and every ``freq_lock``, ``volt_done`` and ``core_vdone`` bit pass through their own
 two-flop synchronizer, so the logic behind them sees a change two or three cycles after it occurs
 at the port. The platform must drive each acknowledge glitch-free and hold it high until the request
 falls. The synchronizer delay is part of every latency given below for these inputs.
@@ -175,12 +187,15 @@ falls. The synchronizer delay is part of every latency given below for these inp
 Regulator and PLL handshake
 ---------------------------
 
-Each cluster has one voltage rail and one PLL, each with a four-phase handshake. The request rises
-with a stable payload, the acknowledge rises when the target is reached, the request falls, and the
-acknowledge falls. The payload never changes while the request is high. A new request is raised
-only while the synchronized acknowledge is low, so a late acknowledge can never complete the wrong
-request. The platform holds every regulator and PLL at the boot point (ratio 16, voltage code 64)
-while the block is in reset.
+Each cluster has one voltage rail and one PLL, and each core has its own linear regulator fed from
+its cluster's rail, so a core can run below the rail. Every rail, core rail and PLL has a four-phase
+handshake. The request rises with a stable payload, the acknowledge rises when the target is
+reached, the request falls, and the acknowledge falls. The payload never changes while the request
+is high. A new request is raised only while the synchronized acknowledge is low, so a late
+acknowledge can never complete the wrong request. The platform holds every cluster regulator and
+PLL at the boot point (ratio 16, voltage code 64) and every core regulator at the boot core code
+(``CFG.boot_core_vcode``, 64) while the block is in reset. The boot core code must be at most the
+boot rail code less the reset dropout.
 
 Clock, reset and timing base
 ============================

@@ -21,6 +21,8 @@ package chb_pkg;
   localparam int unsigned RATIO_W = 8;
   localparam int unsigned VCODE_W = 8;
   localparam int unsigned SLEW_W = 3;
+  localparam int unsigned TRIM_W = 4;
+  localparam int unsigned DROPOUT_W = 6;
   localparam int unsigned THERMAL_W = 10;
   localparam int unsigned EPOCH_CYCLE_W = 9;
   localparam int unsigned TIMESTAMP_W = 32;
@@ -44,6 +46,7 @@ package chb_pkg;
     int unsigned epoch_cycles;
     int unsigned boot_ratio;
     int unsigned boot_vcode;
+    int unsigned boot_core_vcode;
     int unsigned dvfs_tick_shift;
     int unsigned dvfs_timer_w;
   } chb_cfg_t;
@@ -55,6 +58,7 @@ package chb_pkg;
       epoch_cycles: EPOCH_CYCLES,
       boot_ratio: 16,
       boot_vcode: 64,
+      boot_core_vcode: 64,
       dvfs_tick_shift: 5,
       dvfs_timer_w: 12
   };
@@ -264,10 +268,14 @@ package chb_pkg;
   typedef struct packed {
     logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio;
     logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode;
+    logic [NUM_CORES-1:0][TRIM_W-1:0]      core_trim;
+    logic [DROPOUT_W-1:0]                  dropout;
     logic [SLEW_W-1:0]                     volt_slew;
     logic [15:0]                           volt_timeout;
     logic [15:0]                           pll_timeout;
     logic [15:0]                           drain_time;
+    logic [SLEW_W-1:0]                     core_slew;
+    logic [15:0]                           core_timeout;
     logic [RATIO_W-1:0]                    safe_ratio;
     logic [RATIO_W-1:0]                    hot_ratio;
     logic [RATIO_W-1:0]                    ext_ratio;
@@ -335,6 +343,10 @@ package chb_pkg;
     logic [NUM_CLUSTERS-1:0]              busy;
     logic [NUM_CLUSTERS-1:0]              fault;
     logic [NUM_CLUSTERS-1:0]              stuck;
+    logic [NUM_CORES-1:0][VCODE_W-1:0]    core_vcode;
+    logic [NUM_CORES-1:0]                 core_req;
+    logic [NUM_CORES-1:0]                 core_uncertain;
+    logic [NUM_CORES-1:0]                 core_cause;
     logic                                 timeout_pulse;
     logic                                 fault_rise;
   } chb_dvfs_status_t;

@@ -2,8 +2,9 @@ DVFS sequencer
 --------------
 
 The DVFS sequencer (``chb_dvfs_seq``) moves every cluster between operating points with ordered
-voltage and frequency transactions. A raise requests the voltage first and the frequency after the
-voltage is done, and a lower requests the frequency first and the voltage after lock. One engine
+voltage and frequency transactions on three kinds of rail: the cluster rail, the four core rails fed
+from it, and the PLL. A raise requests the cluster rail first, then the core rails, then the
+frequency, and a lower requests the frequency first, then the core rails, then the cluster rail. One engine
 serves all clusters in turn and reads and rewrites the state of one cluster per cycle. The control
 state of every cluster rotates past the engine, and the pins and status of each cluster are held in
 registers of their own that the engine reads and rewrites at each visit. Each cluster keeps the
@@ -46,6 +47,26 @@ state listed in the following table.
      - 1, 1
      - 0, 0
      - Cluster fault and stuck acknowledge, cleared by firmware
+   * - P\ :sub:`n`
+     - 8 per core
+     - ``CFG.boot_core_vcode``
+     - Core payload, ``core_vtarget_o[n]``. The present code of core n once its done has come.
+   * - O\ :sub:`n`
+     - 8 per core
+     - ``CFG.boot_core_vcode``
+     - Old code of core n, the code it held before the step in flight or the step that timed out
+   * - q\ :sub:`n`
+     - 1 per core
+     - 0
+     - Core request, ``core_vreq_o[n]``
+   * - u\ :sub:`n`
+     - 1 per core
+     - 0
+     - Core n may be anywhere between O\ :sub:`n` and P\ :sub:`n` after a timeout
+   * - cause\ :sub:`n`
+     - 1 per core
+     - 0
+     - Core n caused the latest timeout, fault or stuck acknowledge of its cluster
 
 The settings are the active copies of the DVFS registers. The source target S of a cluster is
 ``target_ratio_i[c]``, which the limit controller holds between its posts, so the sequencer keeps
@@ -111,14 +132,49 @@ Firmware must keep both columns in non-descending order, so that need(max(a, b))
 need(a) and need(b). The decisions below rely on this, and the ordering invariants hold only for
 such a table.
 
+Core rails
+~~~~~~~~~~
+
+Core n belongs to cluster n / M, with M = ``CFG.num_cores / CFG.num_clusters`` cores per cluster (4
+in the product). Each core has a signed trim t\ :sub:`n` (``CORE_TRIMn``, -8 to 7 codes), and the
+cluster rail has a dropout D (``DVFS_DROPOUT``, 0 to 63 codes), which is common to every cluster.
+Both are table-bank settings and commit with the operating-point table. Core n needs
+need(x) + t\ :sub:`n` at ratio x.
+
+The bounds of core n are lo\ :sub:`n` = min(O\ :sub:`n`, P\ :sub:`n`) and hi\ :sub:`n` =
+max(O\ :sub:`n`, P\ :sub:`n`). While q\ :sub:`n` or u\ :sub:`n` is set, the core may be anywhere
+between them. Otherwise O\ :sub:`n` equals P\ :sub:`n` and the core is exactly at P\ :sub:`n`.
+lo\ :sub:`n` is the present code of the core that status, firmware and the power model see.
+
+At a visit with the effective ratio X of the decisions below, the target of core n is
+c\ :sub:`n` = need(X) + t\ :sub:`n`, limited to 0 to 255. A core is settled when u\ :sub:`n` is
+clear and P\ :sub:`n` equals c\ :sub:`n`. The rail target is
+
+V = min(255, max(need(X), max over the cores of the cluster of max(c\ :sub:`n`, hi\ :sub:`n`) + D))
+
+so the rail keeps the dropout above every core, including a core that is still to be lowered, and
+never falls below the table need of the cluster. A core step gives every core that is not settled
+the payload c\ :sub:`n`, or max(c\ :sub:`n`, hi\ :sub:`n`) when u\ :sub:`n` is set, sets
+O\ :sub:`n` to lo\ :sub:`n` and raises q\ :sub:`n`. Settled cores take no part. An uncertain
+core therefore steps to a code at or above its higher bound first, so that O\ :sub:`n` and the new
+payload bound it exactly even if the step times out, and it is lowered by a later step if its
+target is below that code.
+
+Firmware must keep need(x) + t\ :sub:`n` + D at most 255 for every table entry and core. Where it is
+not, a core whose target needs a rail above 255 is not stepped and the frequency is not raised to a
+ratio it cannot support, so the cluster stays at its present point.
+
 Decisions
 ~~~~~~~~~
 
-A cluster is ready at a visit when no request of its own is high, no drain wait or retry is pending,
-and both of its synchronized acknowledges are low. A cluster with stuck set is also ready while
-only its regulator done is high, provided T is below R and the visit does not clear stuck, and it
-then takes rule 2. A done stuck high therefore cannot hold a faulted cluster above the safe ratio.
-Let X be T when F is set and max(R, T) otherwise, and V = need(X). A ready cluster takes the first rule of the following table that holds.
+A cluster is ready at a visit when no request of its own is high (cluster rail, any core rail or
+PLL), no drain wait or retry is pending, and every synchronized acknowledge of the cluster is low
+(``volt_done_i``, ``freq_lock_i`` and the ``core_vdone_i`` of its cores). A cluster with stuck set is
+also ready while only its regulator done and core dones are high, provided T is below R and the
+visit does not clear stuck, and it then takes rule 3. A done stuck high therefore cannot hold a
+faulted cluster above the safe ratio. Let X be T when F is set and max(R, T) otherwise, and the core
+targets c\ :sub:`n` and the rail target V as given under core rails. A ready cluster takes the first
+rule of the following table that holds.
 
 .. list-table::
    :header-rows: 1
@@ -129,32 +185,47 @@ Let X be T when F is set and max(R, T) otherwise, and V = need(X). A ready clust
      - Action on edge t
    * - 1
      - F is clear and VL < V
-     - Voltage request to V
+     - Voltage request to V, a raise
    * - 2
-     - T is below R, or T is above R with V <= VL and ``commit_pending_i`` low
-     - Frequency request to T
+     - F is clear, ``commit_pending_i`` is low, some core is not settled, and every payload of the
+       step is at most VL - D
+     - Core step
    * - 3
-     - F is clear, T equals R, VL > V or U is set, and ``commit_pending_i`` is low
-     - Voltage request to V, a lower
+     - T is below R, or T is above R with need(T) <= VL, need(T) + t\ :sub:`n` <= lo\ :sub:`n` for
+       every core of the cluster and ``commit_pending_i`` low
+     - Frequency request to T
    * - 4
+     - F is clear, T equals R, every core is settled, VL > V or U is set, and ``commit_pending_i`` is
+       low
+     - Voltage request to V, a lower
+   * - 5
      - none of the above
      - No request
 
 A voltage request drives ``volt_target_o[c]`` with its code and ``volt_slew_o[c]`` with
-``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A frequency request drives ``freq_ratio_o[c]``
-with T, raises ``freq_req_o[c]`` and clears E. Payloads stay unchanged until the next request of the
-same rail. A frequency lower needs no voltage check, because it only adds margin. A cluster without
-a fault meets V <= VL anyway when rule 2 is reached, and a faulted cluster lowers its frequency even
-when a table commit has raised the need above VL. The voltage is lowered only while the frequency is
-at its target, whether that target was reached by a frequency lower or by a raise that a cap cut
-short, so the rail follows the running ratio down. A target that changes while a transaction runs is
-taken up at the next ready visit.
+``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A core step is described under core rails,
+and it also clears E. A frequency request drives ``freq_ratio_o[c]`` with T, raises
+``freq_req_o[c]`` and clears E. Payloads stay unchanged until the next request of the same rail. A
+frequency lower needs no voltage check, because it only adds margin. A faulted cluster lowers its
+frequency even when a table commit has raised the need above its voltages, and it issues no
+request on the cluster rail or a core rail. The cluster rail and the core rails are lowered only
+while the frequency is at its target, whether that target was reached by a frequency lower or by a
+raise that a cap cut short, so the rails follow the running ratio down. A core step taken while T is
+below R lowers a core only to its need at R, which a trim commit can make lower than its code. A
+target that changes while a transaction runs is taken up at the next ready visit.
+
+For example, cluster 1 runs at ratio 20 with need(20) = 100, trims 0, -4, 2 and 0, D = 10, cores
+at 100, 96, 102 and 100 and the rail at 112. A raise to ratio 24 with need(24) = 110 requests the
+rail to 122 (rule 1), then one core step to 110, 106, 112 and 110 (rule 2), then the frequency to
+24 (rule 3). A lower back to 20 requests the frequency first, then a core step back to 100, 96, 102
+and 100, then the rail to 112 (rule 4).
 
 Handshakes
 ~~~~~~~~~~
 
-Both rails use the four-phase handshake given with the top-level ports. At most one request of a
-cluster is high at a time. At a visit with a request high, the acknowledge is checked before the
+Every rail uses the four-phase handshake given with the top-level ports. At most one transaction
+of a cluster is in flight at a time, a cluster rail request, a PLL request or one core step, and
+the core step is the only one that raises several requests. At a visit with a request high, the acknowledge is checked before the
 timer, so an acknowledge seen at the visit that would time out completes the request. Completion has
 the effects in the following table and then lowers the request on edge t.
 
@@ -169,19 +240,30 @@ the effects in the following table and then lowers the request on edge t.
    * - Frequency
      - R takes ``freq_ratio_o[c]`` and retry clears
 
+The cores of a core step complete on their own dones. At a visit during a core step, every core
+n with q\ :sub:`n` set whose ``core_vdone_i[n]`` is high completes. q\ :sub:`n` falls on edge t,
+O\ :sub:`n` takes P\ :sub:`n` and u\ :sub:`n` clears. The step ends at the visit at which no
+q\ :sub:`n` of the cluster is left, which clears retry. A core whose done has come waits with its
+request low for the others, and its done may fall in the meantime.
+
 After a request falls, whether by acknowledge or by timeout, the cluster waits for the acknowledge
-of that rail to be low (the drain wait) and E is cleared on the same edge. At the first visit that
+of that rail to be low (the drain wait) and E is cleared on the same edge. After a core step, or a
+core step that timed out, the drain wait lasts until every ``core_vdone_i`` of the cluster is low. At the first visit that
 sees it low the drain ends. Without a pending retry the cluster is then handled at the same visit as
 one with no request and no drain wait, so it is ready unless its other acknowledge is high. A
 pending retry is raised again at that visit when it still holds. A retried voltage request still
 holds when F is clear and its code is at least need(R). A retried frequency request still holds when
-its ratio is below R or the need of its ratio is at most VL. A retry keeps the payload of the first
+its ratio is below R, or the need of its ratio is at most VL and need(ratio) + t\ :sub:`n` <=
+lo\ :sub:`n` for every core of the cluster. A retried core step raises q\ :sub:`n` again for every
+core of the cluster with u\ :sub:`n` set, with its payload unchanged, and always holds, because a
+core step cannot fault its own cluster before its second timeout and the table and trims cannot
+change while it is in flight. A retry keeps the payload of the first
 attempt and clears E. A retry that no longer holds is dropped, and the cluster is ready from its
 next visit.
 
 An acknowledge that is high at a visit of a cluster with no request high and no drain wait (after
-reset, a double acknowledge or a spurious one) starts a drain wait on that rail, the voltage rail
-first when both are high. No request is raised until it falls.
+reset, a double acknowledge or a spurious one) starts a drain wait on that rail, in the order
+cluster rail, core rails, PLL when several are high. No request is raised until it falls.
 
 Timeouts, retry and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,8 +284,11 @@ Other visits leave E unchanged. The acknowledge is checked at every visit.
        D = 255 while U is set
    * - Frequency request
      - ``PLL_TIMEOUT``
+   * - Core step
+     - ``CORE_TIMEOUT`` + (G << ``CORE_SLEW``), with G the largest \|P\ :sub:`n` - O\ :sub:`n`\|
+       over the cores of the cluster with q\ :sub:`n` set
    * - Drain wait
-     - ``DRAIN_TIME``
+     - ``DRAIN_TIME``, after any of the three
 
 Let Bt = min(ceil(B / 2^K), 2^W - 1), the bound in ticks. A wait that starts on edge t expires at
 the (Bt + 1)-th tick visit after cycle t. A request that times out is therefore high for more than
@@ -219,54 +304,64 @@ expires at the next tick visit.
 
 A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
 rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
-min(VL, P) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). The first timeout
-sets retry. A timeout with retry already set clears it and faults the cluster. The drain
-wait follows in both cases.
+min(VL, P) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). A core step that
+expires lowers every q\ :sub:`n` still set and sets u\ :sub:`n` of those cores, which keep
+O\ :sub:`n` and P\ :sub:`n` as their bounds. The first timeout sets retry. A timeout with retry
+already set clears it and faults the cluster. The drain wait follows in both cases. The cause bits
+of the cluster are loaded on the same edge, with the cores whose requests fell by the timeout, or
+with 0 when the cluster rail or the PLL timed out.
 
-A drain wait that expires with the acknowledge still high faults the cluster and sets stuck, clears
-retry and ends the wait, so the next visit starts a new drain wait, unless it lowers the PLL past
-a stuck regulator done as described under the decisions. ``status_o.stuck[c]`` makes the
+A drain wait that expires with an acknowledge still high faults the cluster and sets stuck, clears
+retry and ends the wait. The cause bits are loaded with the cores whose done is still high after a
+core step, or with 0 after a cluster rail or PLL request. The next visit starts a new drain wait,
+unless it lowers the PLL past a stuck regulator or core done as described under the decisions. ``status_o.stuck[c]`` makes the
 droop sequencer request level 7 for the cluster.
 
 Faults
 ~~~~~~
 
-A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no voltage
-request. It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its
+A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no request
+on its cluster rail or its core rails. ``SAFE_RATIO`` must be safe at every voltage that the rail
+and the core rails of the cluster can hold. It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its
 voltage and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in
 cycle t + 1 when the fault flag of any cluster rises on edge t.
 
 A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster, or applied at once when
-it comes in a visit cycle. The visit clears fault and stuck before anything else, and events of the
-same visit can set them again, so a stuck acknowledge that is still high sets stuck again when the
-next drain wait expires. VL, U and R keep the uncertainty of a timeout until a later acknowledge
-completes a request on that rail.
+it comes in a visit cycle. The visit clears fault, stuck and the cause bits of the cluster before
+anything else, and events of the same visit can set them again, so a stuck acknowledge that is
+still high sets stuck again when the next drain wait expires. VL, U, R and every u\ :sub:`n` keep
+the uncertainty of a timeout until a later acknowledge completes a request on that rail.
 
 Table commit during a request
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A request cannot be withdrawn once it is raised. Two requests are decided on the need of the
-active table and would leave the cluster below the need of a new table if that table became active
-while they ran: a voltage lower (rule 3), which takes the rail down to the old need, and a frequency
-raise (rule 2 with T above R), which takes the cluster to a ratio whose old need VL meets. The
-register block and the sequencer therefore keep the operating-point table unchanged while either
-is in flight. Voltage raises and frequency lowers only raise the margin of the rail, so they run
-across a table commit.
+A request cannot be withdrawn once it is raised. Three transactions are decided on the table bank
+(the operating-point table, the trims and D) and would break an ordering invariant if a new bank
+became active while they ran: a rail lower (rule 4), which takes the rail down to the old need, a
+frequency raise (rule 3 with T above R), which takes the cluster to a ratio whose old needs the
+rail and the cores meet, and a core step (rule 2), whose payloads lie between the old need of the
+ratio and the rail less the old D. The register block and the sequencer therefore keep the table
+bank unchanged while any of them is in flight. Cluster rail raises and frequency lowers only raise
+the margin, so they run across a table commit.
 
-Cluster c has such a request in flight (L set) from the edge that raises it until the edge on which
-it completes by acknowledge, or on which its second timeout faults the cluster, or on which a
-pending retry is dropped or its drain wait expires. The first timeout does not clear L, because the
-retry belongs to the same request. While ``commit_pending_i`` is high no cluster starts a lower or
-a frequency raise, and a retry of one already in flight is still raised. ``commit_hold_o`` is high
+Cluster c has such a transaction in flight (L set) from the edge that raises it until the edge on
+which it completes by acknowledge (for a core step, the visit at which its last core completes),
+or on which its second timeout faults the cluster, or on which a pending retry is dropped or its
+drain wait expires. The first timeout does not clear L, because the retry belongs to the same
+transaction. While ``commit_pending_i`` is high no cluster starts a rail lower, a frequency raise
+or a core step, and a retry of one already in flight is still raised. ``commit_hold_o`` is high
 in every cycle in which any cluster has L set.
 
 ``commit_pending_i`` is the pending commit of the operating-point table in the register block, and
 ``commit_hold_o`` holds back that commit only (see the settings commit of the register block). The
 table commit is made on the edge that ends cycle 319 only when ``commit_hold_o`` is low in that
-cycle, and otherwise it stays pending to a later boundary. Because no new lower or frequency raise
-starts while it is pending, the wait is bounded by the lifetime of the longest such request in
-flight (request, timeout, drain, retry, second timeout) and one epoch. Rule 1 then raises the
-voltage at the first visit after the commit if the new table needs it, before any frequency raise.
+cycle, and otherwise it stays pending to a later boundary. Because no new held transaction starts
+while it is pending, the wait is bounded by the lifetime of the longest one in flight (request,
+timeout, drain, retry, second timeout) and one epoch. Rule 1 then raises the rail, and rule 2 the
+cores, at the first visits after the commit if the new bank needs it, before any frequency raise.
+A trim or dropout commit therefore never meets a core step in flight. Its outcome is the same as
+that of a table commit, and a trim that raises the need of one core at the present ratio raises
+that core (with the rail first where it is short) at the first visit after the commit.
 
 For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
 table in which ratio 30 needs 110 while the request is high. The table commit waits until the lower
@@ -286,7 +381,14 @@ assertions and by the formal proof.
   the table of cycle t is at most VL. Frequency lowers are exempt because a faulted cluster lowers
   whatever its voltage.
 - A voltage request that rises on edge t has a code at least need(R) in the table of cycle t.
-- At most one request of a cluster is high.
+- At most one transaction of a cluster is in flight, and a cluster rail or PLL request is never
+  high together with a core request of the cluster.
+- A frequency raise that rises on edge t has need(ratio) + t\ :sub:`n` <= lo\ :sub:`n` for every
+  core n of the cluster, in the table bank of cycle t.
+- A core request that rises on edge t has a payload of at least need(R) + t\ :sub:`n` and at most
+  VL - D, in the table bank of cycle t.
+- A cluster rail request that rises on edge t has a code of at least hi\ :sub:`n` + D for every
+  core n of the cluster, in the table bank of cycle t.
 - A request never stays high for more than N x 2^K x (Bt + 1) cycles, with Bt the largest bound
   in force since it rose.
 - A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the largest
@@ -294,6 +396,12 @@ assertions and by the formal proof.
 - While a cluster has a lower in flight, its code is at least need(R) in the active table.
 - While a cluster has a frequency raise in flight, the need of its payload in the active table is
   at most VL.
+- While a cluster has a core step in flight, every payload of the step is at least
+  need(R) + t\ :sub:`n` and at most VL - D in the active table bank.
+
+Each core request also follows the four-phase handshake, checked per core: it rises only while its
+synchronized done is low, its payload is stable while it is high, and it falls within the bound of
+its step.
 
 Ports and status
 ~~~~~~~~~~~~~~~~
@@ -352,6 +460,14 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
      - N
      - in
      - Regulator done acknowledge, synchronized
+   * - ``core_vtarget_o``, ``core_vreq_o``
+     - C x 8, C
+     - out
+     - Core regulator request payload and request, C = ``CFG.num_cores``
+   * - ``core_vdone_i``
+     - C
+     - in
+     - Core regulator done acknowledge, synchronized
    * - ``status_o``
      - ``chb_dvfs_status_t``
      - out
@@ -376,6 +492,14 @@ Entries for clusters at or above N read 0. The status fields are listed in the f
      - Cluster fault, the safe ratio cap and a frequency clamp of the limit controller
    * - ``stuck[c]``
      - Stuck acknowledge, throttle level 7 in the droop sequencer
+   * - ``core_vcode[n]``
+     - lo\ :sub:`n`, the present code of core n and its voltage code in the power model
+   * - ``core_req[n]``
+     - q\ :sub:`n`
+   * - ``core_uncertain[n]``
+     - u\ :sub:`n`
+   * - ``core_cause[n]``
+     - cause\ :sub:`n`
    * - ``timeout_pulse``
      - One cycle after any request times out
    * - ``fault_rise``
@@ -386,7 +510,8 @@ Reset
 
 Every register of the sequencer is reset with the block. After reset each cluster is idle with the
 reset values above, both requests are low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
-``volt_target_o`` is ``CFG.boot_vcode`` and ``volt_slew_o`` is 0. An acknowledge still high after
+``volt_target_o`` is ``CFG.boot_vcode``, ``volt_slew_o`` is 0, every core request is low and
+every ``core_vtarget_o`` is ``CFG.boot_core_vcode``. An acknowledge still high after
 reset is treated as described under handshakes, so it starts a drain wait at the first visit and
 faults the cluster as stuck if it stays high until the drain wait expires. ``commit_hold_o`` is
 low in reset, and the tick phase starts from 0.

@@ -567,7 +567,11 @@ to ``lo_c``.
 
 The current cap ``I_c = CURRENT_MAX x V_c`` is applied last, so a cluster over its cap is clamped
 even when it received part of the pool. ``P_c > I_c`` is the current-limit test
-``P_c / V_c > CURRENT_MAX`` written without a division.
+``P_c / V_c > CURRENT_MAX`` written without a division. ``V_c`` is the cluster rail voltage
+(``cluster_log_v_i``) and the power sequencer forms ``P_c`` as the cluster current times that
+voltage, so the test compares the cluster current with ``CURRENT_MAX``. The current of each core
+regulator is part of the cluster current, so a core below the rail is counted at the current it
+draws from the rail, not at its own voltage.
 
 Overrun
 ~~~~~~~

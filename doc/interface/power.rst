@@ -14,16 +14,29 @@ at the boundary that ends the epoch of the run. The voltage logs are driven stra
 flops, so they take the new values during the run. ``LOG_C`` and ``LEAK_A`` are read from the power
 model settings file of the register block.
 
-Per cluster c the model is
+Each core runs from its own linear regulator, which draws its output current from the cluster
+rail. The model therefore forms each core's term as a current, and the power taken from the
+cluster regulator is the rail voltage times the cluster current. Per cluster c the model is
 
-``P_c = sum over the four cores k of (A_k x C x V'_c^2) + a x 2^(b x T_c) x 2^(c x v_c)``
+``I_c = sum over the four cores k of (A_k x C x V'_k) + a x 2^(b x T_c) x 2^(c x m_c) / V'(m_c)``
 
-where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT`` of its window, ``V'_c``
-is the voltage code plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``T_c`` and ``v_c`` are the
-raw temperature and voltage codes, and ``C`` and ``a`` are the LNS settings ``LOG_C`` and
-``LEAK_A``, which are shared by all clusters. The coefficients b and c (not the cluster index) are
+``P_c = I_c x V'_c``
+
+where ``A_k`` is the activity sum of core k scaled by ``2^ACT_EXPONENT`` of its window, ``V'(x)``
+is a voltage code x plus ``VOLT_OFFSET`` scaled by ``2^VOLT_EXPONENT``, ``V'_k`` is ``V'`` of the
+code of core k, ``V'_c`` is ``V'`` of the cluster rail code, ``m_c`` is the highest core code of
+the cluster, ``T_c`` is the raw temperature code, and ``C`` and ``a`` are the LNS settings
+``LOG_C`` and ``LEAK_A``, which are shared by all clusters. The core term is the core power
+``A_k x C x V'_k^2`` divided by ``V'_k``, so no voltage log is doubled. The leakage power is taken
+at the highest core code of the cluster, which never underestimates it, and divided by that
+voltage to give the leakage current. The cluster current ``I_c`` is the sum of the four core
+currents and the leakage current, and ``P_c`` is the cluster power that the limits, the die total
+and the energy counters use. The coefficients b and c (not the cluster index) are
 ``LEAK_B_COEF / 2^(LEAK_B_SHIFT + 10)`` and ``LEAK_C_COEF / 2^(LEAK_C_SHIFT + 10)``, as the SCALE
-operations below apply them. The frequency ratio does not appear, because the epoch activity count
+operations below apply them. The current limit of the limit controller compares ``P_c`` with
+``CURRENT_MAX x V'_c``, which is the comparison of ``I_c`` with ``CURRENT_MAX``, because the LNS
+multiplication by ``V'_c`` adds the same log to both sides. The two differ only where a product
+saturates at the ends of the format. The frequency ratio does not appear, because the epoch activity count
 already scales with frequency.
 
 Ports

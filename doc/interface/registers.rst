@@ -184,7 +184,10 @@ Offset      Name                         Access Reset       Description
 0x50C       ``DVFS_CAP_RATIO``           RWS    0x00101010  Safe, hot and external ratios
 0x510       ``MANUAL_RATIO_LO``          RWS    0x10101010  Manual ratios of clusters 0 to 3
 0x514       ``MANUAL_RATIO_HI``          RWS    0x10101010  Manual ratios of clusters 4 to 7
+0x518       ``DVFS_CORE``                RWS    0x00000400  Core step timeout base and slew
 0x540-0x57C ``OP_POINT0-15``             RWS    0x000040FF  Operating-point table
+0x580-0x58C ``CORE_TRIM0-3``             RWS    0x00000000  Core voltage trims, eight cores each
+0x590       ``DVFS_DROPOUT``             RWS    0x00000000  Dropout of the core regulators
 0x600       ``MARGIN_STATE``             RO     0x00000000  Warning, emergency and event end
 0x620-0x63C ``MARGIN_LAST_EVENT0-7``     RO     0x00000000  Last droop event per cluster
 0x640       ``DROOP_LEVEL_STATE``        RO     0x00000000  Droop level per cluster
@@ -208,6 +211,10 @@ Offset      Name                         Access Reset       Description
 0x90C       ``DVFS_VCODE_HI``            RO     0x40404040  Applied voltage codes of clusters 4 to 7
 0x910       ``DVFS_STATE``               RO     0x00000000  Busy, fault and stuck per cluster
 0x914       ``DVFS_FAULT``               W1P    0x00000000  Faulted clusters and their clear
+0x918       ``DVFS_CORE_REQ``            RO     0x00000000  Core requests
+0x91C       ``DVFS_CORE_UNCERTAIN``      RO     0x00000000  Cores of uncertain voltage after a timeout
+0x920-0x93C ``DVFS_CORE_VCODE0-7``       RO     0x40404040  Present core codes of cluster n
+0x940       ``DVFS_CORE_CAUSE``          RO     0x00000000  Cores that caused the last DVFS event
 0xC00-0xC4C Telemetry                                       Energy counters and droop log (telemetry)
 =========== ============================ ====== =========== ========================================
 
@@ -225,10 +232,12 @@ a write is seen by the units from the cycle after its access phase. Computation 
 power, limit and DVFS registers at 0x200 to 0x5FF, access RWS) have a programming copy and an
 active copy. Firmware writes the programming copies and then writes 1 to ``CTRL.COMMIT``.
 
-The active copies form two banks. The operating-point table (``OP_POINT0-15``) is the table bank,
-and every other computation setting is in the main bank. A write of 1 to ``COMMIT`` makes a main
-commit pending, and it also makes a table commit pending when an ``OP_POINT`` register has been
-written since the last table commit. ``CTRL.COMMIT`` reads 1 from the cycle after the write until
+The active copies form two banks. The operating-point table (``OP_POINT0-15``), the core trims
+(``CORE_TRIM0-3``) and the dropout (``DVFS_DROPOUT``) are the table bank, and every other
+computation setting is in the main bank. A write of 1 to ``COMMIT`` makes a main commit pending,
+and it also makes a table commit pending when a table-bank register has been written since the
+last table commit. In the rules below an ``OP_POINT`` write stands for a write of any table-bank
+register. ``CTRL.COMMIT`` reads 1 from the cycle after the write until
 the main commit has taken place, and ``CTRL.TABLE`` reads 1 while the table commit is pending. Only
 an applied write counts as an ``OP_POINT`` write, so a write refused with PSLVERR does not. Reset
 clears both pending commits and the record of ``OP_POINT`` writes.
@@ -467,6 +476,8 @@ Register                   Bits           Field                Access Reset    S
 ``DVFS_TIMEOUT``           15:0           ``VOLT``             RWS    1024     ``dvfs_cfg.volt_timeout``
 ``DVFS_TIMEOUT``           31:16          ``PLL``              RWS    1024     ``dvfs_cfg.pll_timeout``
 ``DVFS_DRAIN``             15:0           ``DRAIN_TIME``       RWS    1024     ``dvfs_cfg.drain_time``
+``DVFS_CORE``              15:0           ``CORE_TIMEOUT``     RWS    1024     ``dvfs_cfg.core_timeout``
+``DVFS_CORE``              18:16          ``CORE_SLEW``        RWS    0        ``dvfs_cfg.core_slew``
 ``DVFS_CAP_RATIO``         7:0            ``SAFE``             RWS    16       ``dvfs_cfg.safe_ratio``
 ``DVFS_CAP_RATIO``         15:8           ``HOT``              RWS    16       ``dvfs_cfg.hot_ratio``
 ``DVFS_CAP_RATIO``         23:16          ``EXT``              RWS    16       ``dvfs_cfg.ext_ratio``
@@ -474,6 +485,8 @@ Register                   Bits           Field                Access Reset    S
 ``MANUAL_RATIO_HI``        8n-25:8n-32    ``RATIO_n``          RWS    16       ``dvfs_cfg.manual_ratio[n]``, n = 4 to 7
 ``OP_POINTi``              7:0            ``RATIO``            RWS    255      ``dvfs_cfg.op_ratio[i]``
 ``OP_POINTi``              15:8           ``VCODE``            RWS    64       ``dvfs_cfg.op_vcode[i]``
+``CORE_TRIMj``             4i+3:4i        ``TRIM_i``           RWS    0        ``dvfs_cfg.core_trim[8j+i]`` (signed)
+``DVFS_DROPOUT``           5:0            ``DROPOUT``          RWS    0        ``dvfs_cfg.dropout``
 ========================== ============== ==================== ====== ======== =======================================
 
 An LNS reset value of zero is the word 0x10000 (zero flag set) and 1.0 is 0x00000. A ``LOG`` reset
@@ -533,6 +546,10 @@ Register                   Bits           Field                Access Status
 ``DVFS_STATE``             24             ``TIMEOUT``          RO     ``dvfs_status.timeout_pulse``
 ``DVFS_STATE``             25             ``FAULT_RISE``       RO     ``dvfs_status.fault_rise``
 ``DVFS_FAULT``             7:0            ``FAULT``            W1P    ``dvfs_status.fault``, clear pulse
+``DVFS_CORE_REQ``          31:0           ``REQ``              RO     ``dvfs_status.core_req``, bit n core n
+``DVFS_CORE_UNCERTAIN``    31:0           ``UNCERTAIN``        RO     ``dvfs_status.core_uncertain``
+``DVFS_CORE_VCODEn``       8i+7:8i        ``VCODE_i``          RO     ``dvfs_status.core_vcode[4n+i]``
+``DVFS_CORE_CAUSE``        31:0           ``CAUSE``            RO     ``dvfs_status.core_cause``
 ========================== ============== ==================== ====== ===========================================
 
 The averages are in the extended format given in the status table of the limit controller. A write

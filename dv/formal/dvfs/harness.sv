@@ -40,6 +40,7 @@ module chb_dvfs_formal
     epoch_cycles:    320,
     boot_ratio:      16,
     boot_vcode:      64,
+    boot_core_vcode: 64,
     dvfs_tick_shift: 1,
     dvfs_timer_w:    2
   };

@@ -30,6 +30,7 @@ module chb_fastpath_formal
     epoch_cycles:    320,
     boot_ratio:      16,
     boot_vcode:      64,
+    boot_core_vcode: 64,
     dvfs_tick_shift: 0,
     dvfs_timer_w:    4
   };

@@ -41,7 +41,8 @@ state listed in the following table.
    * - L
      - 1
      - 0
-     - A rule 3 lower or a rule 2 frequency raise is in flight, including its retry (see table
+     - A rule 4 lower, a rule 3 frequency raise or a rule 2 core step is in flight, including its
+       retry (see table
        commit during a request)
    * - fault, stuck
      - 1, 1
@@ -161,8 +162,8 @@ payload bound it exactly even if the step times out, and it is lowered by a late
 target is below that code.
 
 Firmware must keep need(x) + t\ :sub:`n` + D at most 255 for every table entry and core. Where it is
-not, a core whose target needs a rail above 255 is not stepped and the frequency is not raised to a
-ratio it cannot support, so the cluster stays at its present point.
+not, the rail may go to 255, no core is stepped above 255 - D and the frequency is not raised to a
+ratio that the rail and the cores cannot carry, so the cluster stays below its target.
 
 Decisions
 ~~~~~~~~~
@@ -187,12 +188,12 @@ rule of the following table that holds.
      - F is clear and VL < V
      - Voltage request to V, a raise
    * - 2
-     - F is clear, ``commit_pending_i`` is low, some core is not settled, and every payload of the
-       step is at most VL - D
+     - F is clear, T is not below R, ``commit_pending_i`` is low, some core is not settled, and
+       every payload of the step is at most VL - D
      - Core step
    * - 3
-     - T is below R, or T is above R with need(T) <= VL, need(T) + t\ :sub:`n` <= lo\ :sub:`n` for
-       every core of the cluster and ``commit_pending_i`` low
+     - T is below R, or T is above R with need(T) <= VL, need(T) + t\ :sub:`n` <= lo\ :sub:`n` and
+       need(T) + t\ :sub:`n` + D <= VL for every core of the cluster and ``commit_pending_i`` low
      - Frequency request to T
    * - 4
      - F is clear, T equals R, every core is settled, VL > V or U is set, and ``commit_pending_i`` is
@@ -210,9 +211,10 @@ frequency lower needs no voltage check, because it only adds margin. A faulted c
 frequency even when a table commit has raised the need above its voltages, and it issues no
 request on the cluster rail or a core rail. The cluster rail and the core rails are lowered only
 while the frequency is at its target, whether that target was reached by a frequency lower or by a
-raise that a cap cut short, so the rails follow the running ratio down. A core step taken while T is
-below R lowers a core only to its need at R, which a trim commit can make lower than its code. A
-target that changes while a transaction runs is taken up at the next ready visit.
+raise that a cap cut short, so the rails follow the running ratio down. A cap that arrives during a
+core step therefore lowers the frequency as soon as the step has drained, and the cores then step
+once, to their need at the capped ratio. A target that changes while a transaction runs is taken up
+at the next ready visit.
 
 For example, cluster 1 runs at ratio 20 with need(20) = 100, trims 0, -4, 2 and 0, D = 10, cores
 at 100, 96, 102 and 100 and the rail at 112. A raise to ratio 24 with need(24) = 110 requests the
@@ -242,9 +244,11 @@ the effects in the following table and then lowers the request on edge t.
 
 The cores of a core step complete on their own dones. At a visit during a core step, every core
 n with q\ :sub:`n` set whose ``core_vdone_i[n]`` is high completes. q\ :sub:`n` falls on edge t,
-O\ :sub:`n` takes P\ :sub:`n` and u\ :sub:`n` clears. The step ends at the visit at which no
-q\ :sub:`n` of the cluster is left, which clears retry. A core whose done has come waits with its
-request low for the others, and its done may fall in the meantime.
+O\ :sub:`n` takes P\ :sub:`n` and u\ :sub:`n` clears. The step completes at the visit at which
+its last q\ :sub:`n` falls by a done, which clears retry. A step whose remaining requests fall by a
+timeout follows the timeout rules below, so the first timeout sets retry and the second faults the
+cluster, and neither that visit nor the drain wait after it clears retry or L. A core whose done has
+come waits with its request low for the others, and its done may fall in the meantime.
 
 After a request falls, whether by acknowledge or by timeout, the cluster waits for the acknowledge
 of that rail to be low (the drain wait) and E is cleared on the same edge. After a core step, or a
@@ -252,9 +256,10 @@ core step that timed out, the drain wait lasts until every ``core_vdone_i`` of t
 sees it low the drain ends. Without a pending retry the cluster is then handled at the same visit as
 one with no request and no drain wait, so it is ready unless its other acknowledge is high. A
 pending retry is raised again at that visit when it still holds. A retried voltage request still
-holds when F is clear and its code is at least need(R). A retried frequency request still holds when
+holds when F is clear, its code is at least need(R) and at least min(255, hi\ :sub:`n` + D) for every
+core of the cluster, in the active table bank. A retried frequency request still holds when
 its ratio is below R, or the need of its ratio is at most VL and need(ratio) + t\ :sub:`n` <=
-lo\ :sub:`n` for every core of the cluster. A retried core step raises q\ :sub:`n` again for every
+lo\ :sub:`n` and need(ratio) + t\ :sub:`n` + D <= VL for every core of the cluster. A retried core step raises q\ :sub:`n` again for every
 core of the cluster with u\ :sub:`n` set, with its payload unchanged, and always holds, because a
 core step cannot fault its own cluster before its second timeout and the table and trims cannot
 change while it is in flight. A retry keeps the payload of the first
@@ -280,13 +285,13 @@ Other visits leave E unchanged. The acknowledge is checked at every visit.
    * - Wait
      - Bound B in visits
    * - Voltage request
-     - ``VOLT_TIMEOUT`` + (D << ``volt_slew_o[c]``), with P the request code and D = \|P - VL\|, or
-       D = 255 while U is set
+     - ``VOLT_TIMEOUT`` + (S << ``volt_slew_o[c]``), with S = \|``volt_target_o[c]`` - VL\|, or
+       S = 255 while U is set
    * - Frequency request
      - ``PLL_TIMEOUT``
    * - Core step
      - ``CORE_TIMEOUT`` + (G << ``CORE_SLEW``), with G the largest \|P\ :sub:`n` - O\ :sub:`n`\|
-       over the cores of the cluster with q\ :sub:`n` set
+       over the cores of the cluster whose q\ :sub:`n` is set at that tick visit
    * - Drain wait
      - ``DRAIN_TIME``, after any of the three
 
@@ -300,11 +305,14 @@ A commit can change a timeout setting while a wait runs. The wait is then checke
 bound from the next tick visit, and E is not restarted. Its length still lies within the limits
 above when Bt is taken as the smallest bound in force since the wait started for the lower limit
 and as the largest one for the upper limit. A wait whose E x 2^K is at or above its new bound B
-expires at the next tick visit.
+expires at the next tick visit. The bound of a core step also falls when the core with the largest step
+completes, because G is taken afresh at every tick visit over the cores still requesting, and the
+same limits then hold for the remaining cores. The wait bound of each core request is therefore the
+bound of its own step, whichever cores complete first.
 
 A request that expires falls on edge t, ``status_o.timeout_pulse`` is high in cycle t + 1, and the
 rail is taken to be anywhere between its old and new point. A voltage timeout sets VL to
-min(VL, P) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). A core step that
+min(VL, ``volt_target_o[c]``) and sets U. A frequency timeout sets R to max(R, ``freq_ratio_o[c]``). A core step that
 expires lowers every q\ :sub:`n` still set and sets u\ :sub:`n` of those cores, which keep
 O\ :sub:`n` and P\ :sub:`n` as their bounds. The first timeout sets retry. A timeout with retry
 already set clears it and faults the cluster. The drain wait follows in both cases. The cause bits
@@ -322,7 +330,7 @@ Faults
 
 A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no request
 on its cluster rail or its core rails. ``SAFE_RATIO`` must be safe at every voltage that the rail
-and the core rails of the cluster can hold. It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its
+and the core rails of the cluster can hold. It still issues frequency requests by rule 3, so it falls to the safe ratio whatever its
 voltage and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in
 cycle t + 1 when the fault flag of any cluster rises on edge t.
 
@@ -387,8 +395,8 @@ assertions and by the formal proof.
   core n of the cluster, in the table bank of cycle t.
 - A core request that rises on edge t has a payload of at least need(R) + t\ :sub:`n` and at most
   VL - D, in the table bank of cycle t.
-- A cluster rail request that rises on edge t has a code of at least hi\ :sub:`n` + D for every
-  core n of the cluster, in the table bank of cycle t.
+- A cluster rail request that rises on edge t has a code of at least min(255, hi\ :sub:`n` + D)
+  for every core n of the cluster, in the table bank of cycle t.
 - A request never stays high for more than N x 2^K x (Bt + 1) cycles, with Bt the largest bound
   in force since it rose.
 - A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the largest
@@ -431,7 +439,8 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
    * - ``commit_hold_o``
      - 1
      - out
-     - A lower or a frequency raise is in flight, the register block defers the table commit
+     - A rail lower, a frequency raise or a core step is in flight, the register block defers the
+       table commit
    * - ``hot_i``, ``critical_i``
      - N, N
      - in
@@ -509,7 +518,7 @@ Reset
 ~~~~~
 
 Every register of the sequencer is reset with the block. After reset each cluster is idle with the
-reset values above, both requests are low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
+reset values above, every request is low, ``freq_ratio_o`` is ``CFG.boot_ratio``,
 ``volt_target_o`` is ``CFG.boot_vcode``, ``volt_slew_o`` is 0, every core request is low and
 every ``core_vtarget_o`` is ``CFG.boot_core_vcode``. An acknowledge still high after
 reset is treated as described under handshakes, so it starts a drain wait at the first visit and

@@ -28,8 +28,10 @@ code of core k, ``V'_c`` is ``V'`` of the cluster rail code, ``m_c`` is the high
 the cluster, ``T_c`` is the raw temperature code, and ``C`` and ``a`` are the LNS settings
 ``LOG_C`` and ``LEAK_A``, which are shared by all clusters. The core term is the core power
 ``A_k x C x V'_k^2`` divided by ``V'_k``, so no voltage log is doubled. The leakage power is taken
-at the highest core code of the cluster, which never underestimates it, and divided by that
-voltage to give the leakage current. The cluster current ``I_c`` is the sum of the four core
+at the highest present core code of the cluster and divided by that voltage to give the leakage
+current. A zero ``V'(m_c)`` gives a zero leakage current, a zero ``V'_k`` a zero core current and a
+zero ``V'_c`` a zero cluster power, as the zero-dividend rule of the limit controller does for its
+divisions, so unpowered cores and rails never saturate the model. The cluster current ``I_c`` is the sum of the four core
 currents and the leakage current, and ``P_c`` is the cluster power that the limits, the die total
 and the energy counters use. The coefficients b and c (not the cluster index) are
 ``LEAK_B_COEF / 2^(LEAK_B_SHIFT + 10)`` and ``LEAK_C_COEF / 2^(LEAK_C_SHIFT + 10)``, as the SCALE

@@ -125,7 +125,7 @@ top-storage:
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
-	  rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
+	  rtl/chb_dvfs_core_rails.sv rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
 	  --build $(TEST_DIR)/dvfs
 
 bench-telemetry:

@@ -28,6 +28,7 @@ rtl/chb_limit_seq.sv
 rtl/chb_limit_store.sv
 rtl/chb_limit_law.sv
 rtl/chb_limit_ctrl.sv
+rtl/chb_dvfs_core_rails.sv
 rtl/chb_dvfs_seq.sv
 rtl/chb_ram_1r1w.sv
 rtl/chb_telemetry.sv

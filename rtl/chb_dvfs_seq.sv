@@ -24,10 +24,14 @@ module chb_dvfs_seq
   output logic             [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
   output logic             [CFG.num_clusters-1:0]              volt_req_o,
   input  logic             [CFG.num_clusters-1:0]              volt_done_i,
+  output logic             [   CFG.num_cores-1:0][VCODE_W-1:0] core_vtarget_o,
+  output logic             [   CFG.num_cores-1:0]              core_vreq_o,
+  input  logic             [   CFG.num_cores-1:0]              core_vdone_i,
   output chb_dvfs_status_t                                     status_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned CORES = CFG.num_cores / CFG.num_clusters;
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
   localparam int unsigned PHASE_W = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
   localparam int unsigned TIMER_W = CFG.dvfs_timer_w;
@@ -39,14 +43,28 @@ module chb_dvfs_seq
 
   localparam logic [RATIO_W-1:0] BOOT_RATIO = RATIO_W'(CFG.boot_ratio);
   localparam logic [VCODE_W-1:0] BOOT_VCODE = VCODE_W'(CFG.boot_vcode);
+  localparam logic [VCODE_W-1:0] BOOT_CORE_VCODE = VCODE_W'(CFG.boot_core_vcode);
 
   typedef enum logic [2:0] {
     ST_IDLE       = 3'd0,
     ST_VOLT_REQ   = 3'd1,
     ST_FREQ_REQ   = 3'd2,
     ST_VOLT_DRAIN = 3'd3,
-    ST_FREQ_DRAIN = 3'd4
+    ST_FREQ_DRAIN = 3'd4,
+    ST_CORE_REQ   = 3'd5,
+    ST_CORE_DRAIN = 3'd6
   } state_e;
+
+  // Core rails of a cluster. O stays above P only while a lower step is open,
+  // which falling records so that no comparator is needed to read lo.
+  typedef struct packed {
+    logic [CORES-1:0][VCODE_W-1:0] payload;
+    logic [CORES-1:0][VCODE_W-1:0] old;
+    logic [CORES-1:0]              request;
+    logic [CORES-1:0]              uncertain;
+    logic [CORES-1:0]              falling;
+    logic [CORES-1:0]              cause;
+  } cores_t;
 
   // Control state of a cluster, carried round the ring
   typedef struct packed {
@@ -85,6 +103,7 @@ module chb_dvfs_seq
     logic               fault;
     logic               stuck;
     logic               holding;
+    cores_t             cores;
   } pins_t;
 
   localparam int unsigned CONTROL_W = $bits(control_t);
@@ -107,7 +126,15 @@ module chb_dvfs_seq
       busy: 1'b0,
       fault: 1'b0,
       stuck: 1'b0,
-      holding: 1'b0
+      holding: 1'b0,
+      cores: '{
+          payload: {CORES{BOOT_CORE_VCODE}},
+          old: {CORES{BOOT_CORE_VCODE}},
+          request: '0,
+          uncertain: '0,
+          falling: '0,
+          cause: '0
+      }
   };
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
@@ -170,18 +197,20 @@ module chb_dvfs_seq
   // ==========================================================================
   // Control state rotates one place per cycle, so the visited cluster is always
   // at the head. Fields the pins hold anyway are read back from them.
-  logic     [CONTROL_W-1:0] ring           [NCL];
-  control_t                 head;
-  control_t                 tail;
-  engine_t                  current;
-  engine_t                  next;
-  pins_t                    pins           [NCL];
-  pins_t                    pins_next;
-  pins_t                    visited;
-  logic     [  RATIO_W-1:0] manual_visited;
-  logic     [  RATIO_W-1:0] target_visited;
-  logic     [      NCL-1:0] clear_pending;
-  logic     [      NCL-1:0] holding;
+  logic     [CONTROL_W-1:0]             ring           [NCL];
+  control_t                             head;
+  control_t                             tail;
+  engine_t                              current;
+  engine_t                              next;
+  pins_t                                pins           [NCL];
+  pins_t                                pins_next;
+  pins_t                                visited;
+  logic     [  RATIO_W-1:0]             manual_visited;
+  logic     [  RATIO_W-1:0]             target_visited;
+  logic     [    CORES-1:0][TRIM_W-1:0] trim_visited;
+  logic     [    CORES-1:0]             done_visited;
+  logic     [      NCL-1:0]             clear_pending;
+  logic     [      NCL-1:0]             holding;
 
   assign head = control_t'(ring[0] ^ stage_polarity(0));
 
@@ -190,10 +219,14 @@ module chb_dvfs_seq
     visited        = '0;
     manual_visited = '0;
     target_visited = '0;
+    trim_visited   = '0;
+    done_visited   = '0;
     for (int c = 0; c < NCL; c++) begin
       visited |= visiting[c] ? pins[c] : '0;
       manual_visited |= visiting[c] ? cfg_i.manual_ratio[c] : '0;
       target_visited |= visiting[c] ? target_ratio_i[c] : '0;
+      trim_visited |= visiting[c] ? cfg_i.core_trim[c*CORES+:CORES] : '0;
+      done_visited |= visiting[c] ? core_vdone_i[c*CORES+:CORES] : '0;
     end
   end
 
@@ -278,6 +311,7 @@ module chb_dvfs_seq
   // ==========================================================================
   logic               ack_volt;
   logic               ack_freq;
+  logic               ack_core;
   logic               clear;
   logic               fault_now;
   logic [RATIO_W-1:0] source;
@@ -286,6 +320,7 @@ module chb_dvfs_seq
 
   assign ack_volt  = |(volt_done_i & visiting);
   assign ack_freq  = |(freq_lock_i & visiting);
+  assign ack_core  = |done_visited;
   assign clear     = |((clear_pending | fault_clear_i) & visiting);
   assign fault_now = current.fault && !clear;
 
@@ -308,11 +343,13 @@ module chb_dvfs_seq
   // Table lookup, one per visit
   logic               volt_retry;
   logic               freq_retry;
+  logic               core_retry;
   logic [RATIO_W-1:0] lookup_ratio;
   logic [VCODE_W-1:0] need;
 
   assign volt_retry = (current.state == ST_VOLT_DRAIN) && current.retry;
   assign freq_retry = (current.state == ST_FREQ_DRAIN) && current.retry;
+  assign core_retry = (current.state == ST_CORE_DRAIN) && current.retry;
 
   // With the table in ascending order need(max(R, T)) is the larger of the two needs
   always_comb begin
@@ -329,9 +366,60 @@ module chb_dvfs_seq
 
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
-  // Wait bounds in visits, elapsed time in ticks
+  // Core rails of the visited cluster
+  logic                            core_step;
+  logic                            core_serve;
+  logic                            core_expire;
+  logic                            core_again;
+  logic [VCODE_W-1:0]              rail_target;
+  logic [  CORES-1:0]              unsettled;
+  logic                            cores_fit;
+  logic                            cores_supported;
+  logic [VCODE_W-1:0]              spread;
+  logic [  CORES-1:0]              remaining;
+  logic [  CORES-1:0][VCODE_W-1:0] payload_next;
+  logic [  CORES-1:0][VCODE_W-1:0] old_next;
+  logic [  CORES-1:0]              request_next;
+  logic [  CORES-1:0]              uncertain_next;
+  logic [  CORES-1:0]              falling_next;
+  logic [  CORES-1:0]              cause_next;
+
+  chb_dvfs_core_rails #(
+    .CFG(CFG)
+  ) u_core_rails (
+    .trim_i       (trim_visited),
+    .dropout_i    (cfg_i.dropout),
+    .need_i       (need),
+    .vcode_i      (current.vcode),
+    .done_i       (done_visited),
+    .payload_i    (visited.cores.payload),
+    .old_i        (visited.cores.old),
+    .request_i    (visited.cores.request),
+    .uncertain_i  (visited.cores.uncertain),
+    .falling_i    (visited.cores.falling),
+    .rail_target_o(rail_target),
+    .unsettled_o  (unsettled),
+    .fits_o       (cores_fit),
+    .supported_o  (cores_supported),
+    .spread_o     (spread),
+    .remaining_o  (remaining),
+    .step_i       (core_step),
+    .serve_i      (core_serve),
+    .expire_i     (core_expire),
+    .retry_i      (core_again),
+    .payload_o    (payload_next),
+    .old_o        (old_next),
+    .request_o    (request_next),
+    .uncertain_o  (uncertain_next),
+    .falling_o    (falling_next)
+  );
+
+  // Wait bounds in visits, elapsed time in ticks. The volt and core steps share
+  // one shifter and adder.
   logic [    VCODE_W:0] difference;
   logic [  VCODE_W-1:0] distance;
+  logic [   SLEW_W-1:0] shift;
+  logic [         15:0] base;
   logic [  BOUND_W-1:0] bound;
   logic [COMPARE_W-1:0] scaled;
   logic                 expired;
@@ -349,15 +437,26 @@ module chb_dvfs_seq
 
     unique case (current.state)
       ST_VOLT_REQ: begin
-        bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(distance) << current.volt_slew);
+        base  = cfg_i.volt_timeout;
+        shift = current.volt_slew;
+      end
+      ST_CORE_REQ: begin
+        base     = cfg_i.core_timeout;
+        distance = spread;
+        shift    = cfg_i.core_slew;
       end
       ST_FREQ_REQ: begin
-        bound = BOUND_W'(cfg_i.pll_timeout);
+        base     = cfg_i.pll_timeout;
+        distance = '0;
+        shift    = '0;
       end
       default: begin
-        bound = BOUND_W'(cfg_i.drain_time);
+        base     = cfg_i.drain_time;
+        distance = '0;
+        shift    = '0;
       end
     endcase
+    bound = BOUND_W'(base) + (BOUND_W'(distance) << shift);
   end
 
   // A full timer also expires, which only a reduced proof configuration reaches
@@ -365,37 +464,54 @@ module chb_dvfs_seq
   assign expired = tick && ((scaled >= COMPARE_W'(bound)) || (current.elapsed == '1));
   assign counted = current.elapsed + TIMER_W'(tick);
 
-  // Decision rules
+  // Decision rules, taken in this order by a ready cluster
   logic freq_up;
+  logic freq_down;
   logic rule_raise;
+  logic rule_cores;
   logic rule_freq;
   logic rule_lower;
 
-  // A frequency lower only adds margin, so it needs no check of the rail. A
+  // A frequency lower only adds margin, so it needs no check of the rails. A
   // faulted cluster then reaches the safe ratio under any committed table.
   assign freq_up = target > current.ratio;
-  assign rule_raise = !fault_now && (current.vcode < need);
-  assign rule_freq = (target < current.ratio) || (freq_up && (need <= current.vcode)
-                                                  && !commit_pending_i);
-  assign rule_lower = !fault_now && !commit_pending_i && (target == current.ratio)
-                    && (current.vcode > need || current.uncertain);
+  assign freq_down = target < current.ratio;
+  assign rule_raise = !fault_now && (current.vcode < rail_target);
+  assign rule_cores = !fault_now && !commit_pending_i && (unsettled != '0) && cores_fit;
+  assign rule_freq  = freq_down || (freq_up && (need <= current.vcode) && cores_supported
+                                    && !commit_pending_i);
+  assign rule_lower = !fault_now && !commit_pending_i && !freq_up && !freq_down && (unsettled == '0)
+                    && (current.vcode > rail_target || current.uncertain);
 
-  // A regulator done stuck high would hold a stuck cluster above the safe ratio, so the
-  // cluster may still lower its PLL while the done is high
+  // A done stuck high would hold a stuck cluster above the safe ratio, so the
+  // cluster may still lower its PLL while its regulator or core dones are high
   logic lower_past_done;
 
-  assign lower_past_done = current.stuck && !clear && !ack_freq && (target < current.ratio);
+  assign lower_past_done = current.stuck && !clear && !ack_freq && freq_down;
 
   // Next state of the visited cluster
   logic timeout_event;
+  logic stuck_event;
   logic ready;
+  logic drained;
 
   always_comb begin
     next          = current;
     next.fault    = fault_now;
     next.stuck    = current.stuck && !clear;
     timeout_event = 1'b0;
+    stuck_event   = 1'b0;
     ready         = 1'b0;
+    core_step     = 1'b0;
+    core_serve    = 1'b0;
+    core_expire   = 1'b0;
+    core_again    = 1'b0;
+
+    unique case (current.state)
+      ST_VOLT_DRAIN: drained = !ack_volt;
+      ST_CORE_DRAIN: drained = !ack_core;
+      default:       drained = !ack_freq;
+    endcase
 
     unique case (current.state)
       ST_IDLE: begin
@@ -440,8 +556,27 @@ module chb_dvfs_seq
         end
       end
 
-      ST_VOLT_DRAIN, ST_FREQ_DRAIN: begin
-        if (current.state == ST_VOLT_DRAIN ? !ack_volt : !ack_freq) begin
+      // Each core completes on its own done, and the step ends with the last
+      ST_CORE_REQ: begin
+        core_serve = 1'b1;
+        if (remaining == '0) begin
+          next.retry   = 1'b0;
+          next.state   = ST_CORE_DRAIN;
+          next.elapsed = '0;
+        end else if (expired) begin
+          timeout_event = 1'b1;
+          core_expire   = 1'b1;
+          next.retry    = !current.retry;
+          next.fault    = fault_now || current.retry;
+          next.state    = ST_CORE_DRAIN;
+          next.elapsed  = '0;
+        end else begin
+          next.elapsed = counted;
+        end
+      end
+
+      ST_VOLT_DRAIN, ST_FREQ_DRAIN, ST_CORE_DRAIN: begin
+        if (drained) begin
           next.retry = 1'b0;
           next.state = ST_IDLE;
           if (!current.retry) begin
@@ -450,17 +585,23 @@ module chb_dvfs_seq
             next.retry   = 1'b1;
             next.state   = ST_VOLT_REQ;
             next.elapsed = '0;
-          end else if (freq_retry && ((current.freq_ratio < current.ratio)
-                                      || (need <= current.vcode))) begin
+          end else if (freq_retry && (current.freq_ratio < current.ratio
+                                      || (need <= current.vcode && cores_supported))) begin
             next.retry   = 1'b1;
             next.state   = ST_FREQ_REQ;
             next.elapsed = '0;
+          end else if (core_retry) begin
+            core_again   = 1'b1;
+            next.retry   = 1'b1;
+            next.state   = ST_CORE_REQ;
+            next.elapsed = '0;
           end
         end else if (expired) begin
-          next.fault = 1'b1;
-          next.stuck = 1'b1;
-          next.retry = 1'b0;
-          next.state = ST_IDLE;
+          stuck_event = 1'b1;
+          next.fault  = 1'b1;
+          next.stuck  = 1'b1;
+          next.retry  = 1'b0;
+          next.state  = ST_IDLE;
         end else begin
           next.elapsed = counted;
         end
@@ -472,50 +613,91 @@ module chb_dvfs_seq
       end
     endcase
 
-    // Decision of a ready cluster
+    // Decision of a ready cluster, after the drain of any acknowledge still high
     if (ready) begin
       if (ack_volt && !lower_past_done) begin
         next.state   = ST_VOLT_DRAIN;
         next.elapsed = '0;
+      end else if (ack_core && !lower_past_done) begin
+        next.state   = ST_CORE_DRAIN;
+        next.elapsed = '0;
       end else if (ack_freq) begin
         next.state   = ST_FREQ_DRAIN;
         next.elapsed = '0;
-      end else if ((rule_raise || rule_lower) && !ack_volt) begin
-        next.volt_target = need;
+      end else if (rule_raise) begin
+        next.volt_target = rail_target;
         next.volt_slew   = cfg_i.volt_slew;
-        next.holding     = !rule_raise;
+        next.holding     = 1'b0;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
+      end else if (rule_cores) begin
+        core_step    = 1'b1;
+        next.holding = 1'b1;
+        next.state   = ST_CORE_REQ;
+        next.elapsed = '0;
       end else if (rule_freq) begin
         next.freq_ratio = target;
         next.holding    = freq_up;
         next.state      = ST_FREQ_REQ;
         next.elapsed    = '0;
+      end else if (rule_lower) begin
+        next.volt_target = rail_target;
+        next.volt_slew   = cfg_i.volt_slew;
+        next.holding     = 1'b1;
+        next.state       = ST_VOLT_REQ;
+        next.elapsed     = '0;
       end
     end
 
     // The table hold lasts through the retry, which belongs to the same request
     next.holding = next.holding && ((next.state == ST_VOLT_REQ) || (next.state == ST_FREQ_REQ)
-                                    || next.retry);
+                                    || (next.state == ST_CORE_REQ) || next.retry);
 
     if (!engine_on) begin
-      next = current;
+      next          = current;
+      timeout_event = 1'b0;
+      stuck_event   = 1'b0;
+      core_step     = 1'b0;
+      core_serve    = 1'b0;
+      core_expire   = 1'b0;
+      core_again    = 1'b0;
+    end
+  end
+
+  // Cause bits clear with the fault and name the cores of the latest timeout or stuck done
+  always_comb begin
+    if (timeout_event) begin
+      cause_next = core_expire ? remaining : '0;
+    end else if (stuck_event) begin
+      cause_next = (current.state == ST_CORE_DRAIN) ? done_visited : '0;
+    end else if (clear && engine_on) begin
+      cause_next = '0;
+    end else begin
+      cause_next = visited.cores.cause;
     end
   end
 
   // Pins and status of the visited cluster
   always_comb begin
-    pins_next.freq_req    = (next.state == ST_FREQ_REQ);
-    pins_next.freq_ratio  = next.freq_ratio;
-    pins_next.volt_req    = (next.state == ST_VOLT_REQ);
+    pins_next.freq_req = (next.state == ST_FREQ_REQ);
+    pins_next.freq_ratio = next.freq_ratio;
+    pins_next.volt_req = (next.state == ST_VOLT_REQ);
     pins_next.volt_target = next.volt_target;
-    pins_next.volt_slew   = next.volt_slew;
-    pins_next.ratio       = next.ratio;
-    pins_next.vcode       = next.vcode;
-    pins_next.busy        = (next.state != ST_IDLE);
-    pins_next.fault       = next.fault;
-    pins_next.stuck       = next.stuck;
-    pins_next.holding     = next.holding;
+    pins_next.volt_slew = next.volt_slew;
+    pins_next.ratio = next.ratio;
+    pins_next.vcode = next.vcode;
+    pins_next.busy = (next.state != ST_IDLE);
+    pins_next.fault = next.fault;
+    pins_next.stuck = next.stuck;
+    pins_next.holding = next.holding;
+    pins_next.cores = '{
+        payload: payload_next,
+        old: old_next,
+        request: request_next,
+        uncertain: uncertain_next,
+        falling: falling_next,
+        cause: cause_next
+    };
   end
 
   // ==========================================================================
@@ -529,7 +711,7 @@ module chb_dvfs_seq
       timeout_q    <= 1'b0;
       fault_rise_q <= 1'b0;
     end else begin
-      timeout_q    <= engine_on && timeout_event;
+      timeout_q    <= timeout_event;
       fault_rise_q <= engine_on && next.fault && !current.fault;
     end
   end
@@ -552,6 +734,15 @@ module chb_dvfs_seq
       status_o.busy[c]  = pins[c].busy;
       status_o.fault[c] = pins[c].fault;
       status_o.stuck[c] = pins[c].stuck;
+      for (int n = 0; n < CORES; n++) begin
+        core_vtarget_o[c*CORES+n] = pins[c].cores.payload[n];
+        core_vreq_o[c*CORES+n] = pins[c].cores.request[n];
+        status_o.core_vcode[c*CORES+n]     = pins[c].cores.falling[n] ? pins[c].cores.payload[n]
+                                                                      : pins[c].cores.old[n];
+        status_o.core_req[c*CORES+n] = pins[c].cores.request[n];
+        status_o.core_uncertain[c*CORES+n] = pins[c].cores.uncertain[n];
+        status_o.core_cause[c*CORES+n] = pins[c].cores.cause[n];
+      end
     end
   end
 
@@ -583,11 +774,20 @@ module chb_dvfs_seq
   // Requests are decided on the table of the cycle before they rise
   logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio_past;
   logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode_past;
+  logic [    NUM_CORES-1:0][ TRIM_W-1:0] core_trim_past;
+  logic [    DROPOUT_W-1:0]              dropout_past;
 
   always_ff @(posedge clk) begin
-    op_ratio_past <= cfg_i.op_ratio;
-    op_vcode_past <= cfg_i.op_vcode;
+    op_ratio_past  <= cfg_i.op_ratio;
+    op_vcode_past  <= cfg_i.op_vcode;
+    core_trim_past <= cfg_i.core_trim;
+    dropout_past   <= cfg_i.dropout;
   end
+
+  // Code a core needs at a table code, not limited to the code range
+  function automatic int core_need(input logic [VCODE_W-1:0] code, input logic [TRIM_W-1:0] trim);
+    core_need = int'(code) + int'(signed'(trim));
+  endfunction
 
   function automatic logic table_ordered(input logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio,
                                          input logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode);
@@ -614,8 +814,19 @@ module chb_dvfs_seq
   // Wait bound in visits of a cluster that is not at the engine
   function automatic logic [BOUND_W-1:0] held_bound(
       input state_e state, input logic uncertain, input logic [VCODE_W-1:0] request_code,
-      input logic [VCODE_W-1:0] vcode, input logic [SLEW_W-1:0] request_slew);
+      input logic [VCODE_W-1:0] vcode, input logic [SLEW_W-1:0] request_slew,
+      input logic [CORES-1:0][VCODE_W-1:0] payload, input logic [CORES-1:0][VCODE_W-1:0] old,
+      input logic [CORES-1:0] request);
     logic [VCODE_W-1:0] step;
+    logic [VCODE_W-1:0] widest_gap;
+    widest_gap = '0;
+    for (int n = 0; n < CORES; n++) begin
+      logic [VCODE_W-1:0] gap;
+      gap = (payload[n] > old[n]) ? payload[n] - old[n] : old[n] - payload[n];
+      if (request[n] && gap > widest_gap) begin
+        widest_gap = gap;
+      end
+    end
     if (uncertain) begin
       step = '1;
     end else if (request_code >= vcode) begin
@@ -626,7 +837,9 @@ module chb_dvfs_seq
     unique case (state)
       ST_VOLT_REQ: held_bound = BOUND_W'(cfg_i.volt_timeout) + (BOUND_W'(step) << request_slew);
       ST_FREQ_REQ: held_bound = BOUND_W'(cfg_i.pll_timeout);
-      default:     held_bound = BOUND_W'(cfg_i.drain_time);
+      ST_CORE_REQ:
+      held_bound = BOUND_W'(cfg_i.core_timeout) + (BOUND_W'(widest_gap) << cfg_i.core_slew);
+      default: held_bound = BOUND_W'(cfg_i.drain_time);
     endcase
   endfunction
 
@@ -635,7 +848,8 @@ module chb_dvfs_seq
   // turns them off for that request only.
   logic table_changed;
 
-  assign table_changed = (cfg_i.op_ratio != op_ratio_past) || (cfg_i.op_vcode != op_vcode_past);
+  assign table_changed = (cfg_i.op_ratio != op_ratio_past) || (cfg_i.op_vcode != op_vcode_past)
+                         || (cfg_i.core_trim != core_trim_past) || (cfg_i.dropout != dropout_past);
 
   a_visit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
@@ -653,7 +867,8 @@ module chb_dvfs_seq
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN});
+    current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN,
+                          ST_CORE_REQ, ST_CORE_DRAIN});
 
   for (genvar c = 0; c < NCL; c++) begin : g_assert_cluster
     logic [  INDEX_W:0] offset;
@@ -744,6 +959,7 @@ module chb_dvfs_seq
     logic   [TIMER_W-1:0] held_elapsed;
     logic                 volt_flight;
     logic                 freq_flight;
+    logic                 core_flight;
 
     assign held_state     = held_control(position).state;
     assign held_retry     = held_control(position).retry;
@@ -754,17 +970,23 @@ module chb_dvfs_seq
     assert property (@(posedge clk) disable iff (!rst_n)
       (volt_req_o[c] == (held_state == ST_VOLT_REQ))
       && (freq_req_o[c] == (held_state == ST_FREQ_REQ))
+      && ((pins[c].cores.request != '0) == (held_state == ST_CORE_REQ))
       && (status_o.busy[c] == (held_state != ST_IDLE)));
 
     // Request in flight or awaiting its retry
     assign volt_flight = (held_state == ST_VOLT_REQ) || (held_state == ST_VOLT_DRAIN && held_retry);
     assign freq_flight = (held_state == ST_FREQ_REQ) || (held_state == ST_FREQ_DRAIN && held_retry);
+    assign core_flight = (held_state == ST_CORE_REQ) || (held_state == ST_CORE_DRAIN && held_retry);
 
     // The hold marks a lower at or below VL or a frequency raise, in flight or awaiting its retry
     a_hold_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
       holding[c] |-> (volt_flight && (volt_target_o[c] <= status_o.vcode[c]))
-                     || (freq_flight && (freq_ratio_o[c] >= status_o.ratio[c])));
+                     || (freq_flight && (freq_ratio_o[c] >= status_o.ratio[c])) || core_flight);
+
+    // Every core step is held, and so is its retry
+    a_core_step_held :
+    assert property (@(posedge clk) disable iff (!rst_n) core_flight |-> holding[c]);
 
     // Table invariants while the hold stands
     logic table_kept_q;
@@ -814,7 +1036,14 @@ module chb_dvfs_seq
                         && (next.state != ST_IDLE);
     assign bound_ticks = ticks_of(
         held_bound(
-            held_state, held_uncertain, pins[c].volt_target, pins[c].vcode, pins[c].volt_slew)
+            held_state,
+            held_uncertain,
+            pins[c].volt_target,
+            pins[c].vcode,
+            pins[c].volt_slew,
+            pins[c].cores.payload,
+            pins[c].cores.old,
+            pins[c].cores.request)
     );
     assign widest = (bound_ticks > widest_q) ? bound_ticks : widest_q;
 
@@ -846,6 +1075,92 @@ module chb_dvfs_seq
     ) |-> !$past(
         commit_pending_i
     ));
+
+    // Core rails of the cluster
+    a_one_transaction :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (pins[c].cores.request != '0) |-> !volt_req_o[c] && !freq_req_o[c]);
+
+    for (genvar n = 0; n < CORES; n++) begin : g_assert_core
+      localparam int unsigned CORE = c * CORES + n;
+
+      logic [VCODE_W-1:0] low;
+      logic [VCODE_W-1:0] high;
+      logic               in_step;
+
+      assign low = status_o.core_vcode[CORE];
+      assign high    = (core_vtarget_o[CORE] > pins[c].cores.old[n]) ? core_vtarget_o[CORE]
+                                                                     : pins[c].cores.old[n];
+      assign in_step = core_vreq_o[CORE] || status_o.core_uncertain[CORE];
+
+      a_core_bounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (low == ((pins[c].cores.old[n] < core_vtarget_o[CORE]) ? pins[c].cores.old[n]
+                                                                : core_vtarget_o[CORE]))
+        && (in_step || pins[c].cores.old[n] == core_vtarget_o[CORE]));
+
+      // Frequency raises against the lower bound of every core
+      a_freq_cores_supported :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          freq_req_o[c]
+      ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
+          op_ratio_past, op_vcode_past
+      ) |-> core_need(
+          table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]), core_trim_past[CORE]
+      ) <= int'(low));
+
+      // Step payloads between the need of the running ratio and the rail less the dropout
+      a_core_payload_range :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          core_vreq_o[CORE]
+      ) && table_ordered(
+          op_ratio_past, op_vcode_past
+      ) && (!held_retry || table_kept) |-> (int'(core_vtarget_o[CORE]) >= core_need(
+          table_need(op_ratio_past, op_vcode_past, status_o.ratio[c]), core_trim_past[CORE]
+      ) || core_vtarget_o[CORE] == '1) &&
+          (int'(core_vtarget_o[CORE]) + int'(dropout_past) <= int'(status_o.vcode[c])));
+
+      // The rail keeps the dropout above every core. A retried rail raise keeps
+      // the code of its first attempt, which a dropout commit can have outrun.
+      a_rail_above_core :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          volt_req_o[c]
+      ) && !$past(
+          held_retry
+      ) |-> int'(volt_target_o[c]) >= int'(high) + int'(dropout_past) || volt_target_o[c] == '1);
+
+      a_core_step_in_bounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        holding[c] && core_flight && in_step && table_kept && table_ordered(
+          cfg_i.op_ratio, cfg_i.op_vcode
+      ) |-> (int'(core_vtarget_o[CORE]) >= core_need(
+          table_need(cfg_i.op_ratio, cfg_i.op_vcode, status_o.ratio[c]), cfg_i.core_trim[CORE]
+      ) || core_vtarget_o[CORE] == '1) &&
+          (int'(core_vtarget_o[CORE]) + int'(cfg_i.dropout) <= int'(status_o.vcode[c])));
+
+      // Four-phase handshake of the core regulator
+      a_core_rise_done_low :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          core_vreq_o[CORE]
+      ) |-> !$past(
+          core_vdone_i[CORE]
+      ));
+
+      a_core_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) core_vreq_o[CORE] && $past(
+          core_vreq_o[CORE]
+      ) |-> $stable(
+          core_vtarget_o[CORE]
+      ));
+
+      a_core_request_ends :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        engine_on && visiting[c] && (current.state == ST_CORE_REQ) && !core_vdone_i[CORE]
+        && expired |=> !core_vreq_o[CORE]);
+
+      a_core_rise_in_step :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(core_vreq_o[CORE]) |-> holding[c]);
+    end
 
   end
 `endif

@@ -5,9 +5,11 @@
 from dataclasses import dataclass, field, replace
 
 NUM_OP_POINTS = 16
+NUM_CORES = 32
 TICK_SHIFT = 5
 TIMER_W = 12
-IDLE, VOLT_REQ, FREQ_REQ, VOLT_DRAIN, FREQ_DRAIN = range(5)
+CODE_MAX = 255
+IDLE, VOLT_REQ, FREQ_REQ, VOLT_DRAIN, FREQ_DRAIN, CORE_REQ, CORE_DRAIN = range(7)
 
 
 @dataclass
@@ -23,6 +25,10 @@ class DvfsConfig:
     ext_ratio: int = 32
     manual_enable: int = 0
     manual_ratio: list = field(default_factory=lambda: [16] * 8)
+    core_trim: list = field(default_factory=lambda: [0] * NUM_CORES)
+    dropout: int = 0
+    core_slew: int = 0
+    core_timeout: int = 4
 
     def need(self, ratio):
         for index in range(NUM_OP_POINTS):
@@ -41,6 +47,24 @@ class DvfsInputs:
     fault_clear: int = 0
     freq_lock: int = 0
     volt_done: int = 0
+    core_vdone: int = 0
+
+
+@dataclass
+class Core:
+    payload: int
+    old: int
+    req: int = 0
+    uncertain: int = 0
+    cause: int = 0
+
+    @property
+    def low(self):
+        return min(self.old, self.payload)
+
+    @property
+    def high(self):
+        return max(self.old, self.payload)
 
 
 @dataclass
@@ -59,6 +83,7 @@ class Cluster:
     volt_target: int
     volt_slew: int
     holding: int = 0
+    cores: list = field(default_factory=list)
 
 
 def bit(word, index):
@@ -66,19 +91,24 @@ def bit(word, index):
 
 
 class DvfsModel:
-    def __init__(self, clusters=8, boot_ratio=16, boot_vcode=64):
+    def __init__(self, clusters=8, boot_ratio=16, boot_vcode=64, cores=NUM_CORES,
+                 boot_core_vcode=64):
         self.clusters = clusters
+        self.cores_per_cluster = cores // clusters
         self.boot_ratio = boot_ratio
         self.boot_vcode = boot_vcode
+        self.boot_core_vcode = boot_core_vcode
         self.reset()
 
     def reset(self):
         self.bank = [Cluster(IDLE, 0, 0, 0, 0, self.boot_ratio, self.boot_vcode,
-                             0, 0, self.boot_ratio, 0, self.boot_vcode, 0)
+                             0, 0, self.boot_ratio, 0, self.boot_vcode, 0,
+                             cores=[Core(self.boot_core_vcode, self.boot_core_vcode)
+                                    for _ in range(self.cores_per_cluster)])
                      for _ in range(self.clusters)]
         self.clear_pending = [0] * self.clusters
-        self.sync_first = (0, 0)
-        self.sync_second = (0, 0)
+        self.sync_first = (0, 0, 0)
+        self.sync_second = (0, 0, 0)
         self.cycle_after_reset = 0
         self.timeout_pulse = 0
         self.fault_rise = 0
@@ -88,9 +118,9 @@ class DvfsModel:
     # One cycle
     # ------------------------------------------------------------------------
     def step(self, cfg: DvfsConfig, inputs: DvfsInputs, cycle=0):
-        lock_sync, done_sync = self.sync_second
+        lock_sync, done_sync, core_sync = self.sync_second
         self.sync_second = self.sync_first
-        self.sync_first = (inputs.freq_lock, inputs.volt_done)
+        self.sync_first = (inputs.freq_lock, inputs.volt_done, inputs.core_vdone)
 
         timeout_event = 0
         fault_rise = 0
@@ -98,9 +128,12 @@ class DvfsModel:
         if self.cycle_after_reset >= 2:
             visiting = self.cycle_after_reset % self.clusters
             tick = (self.cycle_after_reset // self.clusters) % (1 << TICK_SHIFT) == 0
+            first = visiting * self.cores_per_cluster
+            core_done = [bit(core_sync, first + n) for n in range(self.cores_per_cluster)]
             timeout_event, fault_rise = self._visit(cfg, inputs, visiting,
                                                     bit(lock_sync, visiting),
-                                                    bit(done_sync, visiting), cycle, tick)
+                                                    bit(done_sync, visiting), core_done,
+                                                    cycle, tick)
         self.cycle_after_reset += 1
 
         for cluster in range(self.clusters):
@@ -120,16 +153,27 @@ class DvfsModel:
             caps.append(cfg.hot_ratio)
         return min(caps)
 
-    def _visit(self, cfg, inputs, c, ack_freq, ack_volt, cycle, tick):
+    def _visit(self, cfg, inputs, c, ack_freq, ack_volt, core_done, cycle, tick):
         now = self.bank[c]
-        nxt = replace(now)
+        nxt = replace(now, cores=[replace(core) for core in now.cores])
+        cores = nxt.cores
+        first = c * self.cores_per_cluster
+        trims = cfg.core_trim[first:first + self.cores_per_cluster]
+        ack_core = any(core_done)
         clear = self.clear_pending[c] or bit(inputs.fault_clear, c)
         fault = int(now.fault and not clear)
         nxt.fault = fault
         nxt.stuck = int(now.stuck and not clear)
+        if clear:
+            for core in cores:
+                core.cause = 0
         target = self.target(cfg, inputs, c, fault)
         timeout_event = 0
         ready = False
+
+        def supported(ratio):
+            """need(ratio) + t_n is at most lo_n for every core."""
+            return all(cfg.need(ratio) + trim <= core.low for core, trim in zip(now.cores, trims))
 
         def wait_bound():
             if now.state == VOLT_REQ:
@@ -137,6 +181,9 @@ class DvfsModel:
                 return cfg.volt_timeout + (distance << now.volt_slew)
             if now.state == FREQ_REQ:
                 return cfg.pll_timeout
+            if now.state == CORE_REQ:
+                spread = max(abs(core.payload - core.old) for core in now.cores if core.req)
+                return cfg.core_timeout + (spread << cfg.core_slew)
             return cfg.drain_time
 
         full = now.elapsed == (1 << TIMER_W) - 1
@@ -175,60 +222,118 @@ class DvfsModel:
                 nxt.fault = int(fault or now.retry)
                 nxt.retry = int(not now.retry)
                 nxt.elapsed = 0
+                for core in cores:
+                    core.cause = 0
                 self.events.append((cycle, c, "volt_timeout" if volt else "freq_timeout"))
             else:
                 nxt.elapsed = counted
+        elif now.state == CORE_REQ:
+            for n, core in enumerate(cores):
+                if core.req and core_done[n]:
+                    core.req = 0
+                    core.old = core.payload
+                    core.uncertain = 0
+                    self.events.append((cycle, c, f"core_done{n}"))
+            if not any(core.req for core in cores):
+                nxt.retry = 0
+                nxt.state = CORE_DRAIN
+                nxt.elapsed = 0
+                self.events.append((cycle, c, "core_end"))
+            elif expired:
+                timeout_event = 1
+                for core in cores:
+                    core.cause = core.req
+                    if core.req:
+                        core.req = 0
+                        core.uncertain = 1
+                nxt.fault = int(fault or now.retry)
+                nxt.retry = int(not now.retry)
+                nxt.state = CORE_DRAIN
+                nxt.elapsed = 0
+                self.events.append((cycle, c, "core_timeout"))
+            else:
+                nxt.elapsed = counted
         else:
-            volt = now.state == VOLT_DRAIN
-            ack = ack_volt if volt else ack_freq
+            ack = {VOLT_DRAIN: ack_volt, FREQ_DRAIN: ack_freq, CORE_DRAIN: ack_core}[now.state]
             if not ack:
                 if not now.retry:
                     ready = True
                 else:
                     nxt.retry = 0
                     nxt.state = IDLE
-                    if volt and not fault and now.volt_target >= cfg.need(now.ratio):
+                    if (now.state == VOLT_DRAIN and not fault
+                            and now.volt_target >= cfg.need(now.ratio)):
                         nxt.retry = 1
                         nxt.volt_req = 1
                         nxt.state = VOLT_REQ
                         nxt.elapsed = 0
                         self.events.append((cycle, c, "volt_retry"))
-                    elif not volt and (now.freq_ratio < now.ratio
-                                       or cfg.need(now.freq_ratio) <= now.vcode_low):
+                    elif now.state == FREQ_DRAIN and (
+                            now.freq_ratio < now.ratio
+                            or (cfg.need(now.freq_ratio) <= now.vcode_low
+                                and supported(now.freq_ratio))):
                         nxt.retry = 1
                         nxt.freq_req = 1
                         nxt.state = FREQ_REQ
                         nxt.elapsed = 0
                         self.events.append((cycle, c, "freq_retry"))
+                    elif now.state == CORE_DRAIN:
+                        for core in cores:
+                            core.req = core.uncertain
+                        nxt.retry = 1
+                        nxt.state = CORE_REQ
+                        nxt.elapsed = 0
+                        self.events.append((cycle, c, "core_retry"))
             elif expired:
                 nxt.fault = 1
                 nxt.stuck = 1
                 nxt.retry = 0
                 nxt.state = IDLE
+                for n, core in enumerate(cores):
+                    core.cause = int(now.state == CORE_DRAIN and core_done[n])
                 self.events.append((cycle, c, "stuck"))
             else:
                 nxt.elapsed = counted
 
         if ready:
             nxt.state = IDLE
-            need = cfg.need(target if fault else max(target, now.ratio))
-            # A stuck cluster lowers its PLL past a regulator done stuck high, by rule 2 only
+            ratio = target if fault else max(target, now.ratio)
+            need = cfg.need(ratio)
+            wants = [min(CODE_MAX, max(0, need + trim)) for trim in trims]
+            settled = [not core.uncertain and core.payload == want
+                       for core, want in zip(now.cores, wants)]
+            payloads = [max(want, core.high) if core.uncertain else want
+                        for core, want in zip(now.cores, wants)]
+            rail = min(CODE_MAX, max([need] + [max(want, core.high) + cfg.dropout
+                                               for core, want in zip(now.cores, wants)]))
+            fit = all(done or payload <= now.vcode_low - cfg.dropout
+                      for done, payload in zip(settled, payloads))
+            # A stuck cluster lowers its PLL past a regulator or core done stuck high, by rule 3
             lower_past_done = nxt.stuck and not ack_freq and target < now.ratio
             if ack_volt and not lower_past_done:
                 nxt.state = VOLT_DRAIN
                 nxt.elapsed = 0
+            elif ack_core and not lower_past_done:
+                nxt.state = CORE_DRAIN
+                nxt.elapsed = 0
             elif ack_freq:
                 nxt.state = FREQ_DRAIN
                 nxt.elapsed = 0
-            elif not fault and not ack_volt and now.vcode_low < need:
-                self._volt_request(cfg, nxt, need)
+            elif not fault and now.vcode_low < rail:
+                self._volt_request(cfg, nxt, rail)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and not ack_volt and not inputs.commit_pending
-                  and target == now.ratio and (now.vcode_low > need or now.uncertain)):
-                self._volt_request(cfg, nxt, need)
+            elif not fault and not inputs.commit_pending and not all(settled) and fit:
+                for core, done, payload in zip(cores, settled, payloads):
+                    if not done:
+                        core.old = core.low
+                        core.payload = payload
+                        core.req = 1
                 nxt.holding = 1
-                self.events.append((cycle, c, "volt_lower"))
+                nxt.state = CORE_REQ
+                nxt.elapsed = 0
+                self.events.append((cycle, c, "core_step"))
             elif target < now.ratio or (target > now.ratio and need <= now.vcode_low
+                                        and supported(target)
                                         and not inputs.commit_pending):
                 nxt.freq_req = 1
                 nxt.freq_ratio = target
@@ -236,9 +341,15 @@ class DvfsModel:
                 nxt.state = FREQ_REQ
                 nxt.elapsed = 0
                 self.events.append((cycle, c, "freq"))
+            elif (not fault and not inputs.commit_pending and target == now.ratio
+                  and all(settled) and (now.vcode_low > rail or now.uncertain)):
+                self._volt_request(cfg, nxt, rail)
+                nxt.holding = 1
+                self.events.append((cycle, c, "volt_lower"))
 
         # The first timeout keeps the hold, because the retry belongs to the same request
-        in_flight = nxt.state in (VOLT_REQ, FREQ_REQ) or (nxt.state != IDLE and nxt.retry)
+        in_flight = nxt.state in (VOLT_REQ, FREQ_REQ, CORE_REQ) or (nxt.state != IDLE
+                                                                   and nxt.retry)
         nxt.holding = int(nxt.holding and in_flight)
         self.bank[c] = nxt
         return timeout_event, int(nxt.fault and not now.fault)
@@ -272,4 +383,13 @@ class DvfsModel:
             "status_stuck": [b.stuck for b in self.bank],
             "status_timeout": self.timeout_pulse,
             "status_fault_rise": self.fault_rise,
+            "core_vtarget": [core.payload for core in self.all_cores()],
+            "core_vreq": [core.req for core in self.all_cores()],
+            "status_core_vcode": [core.low for core in self.all_cores()],
+            "status_core_req": [core.req for core in self.all_cores()],
+            "status_core_uncertain": [core.uncertain for core in self.all_cores()],
+            "status_core_cause": [core.cause for core in self.all_cores()],
         }
+
+    def all_cores(self):
+        return [core for cluster in self.bank for core in cluster.cores]

@@ -20,6 +20,10 @@ module chb_dvfs_harness
   input logic [      RATIO_W-1:0]              ext_ratio,
   input logic                                  manual_enable,
   input logic [ NUM_CLUSTERS-1:0][RATIO_W-1:0] manual_ratio,
+  input logic [    NUM_CORES-1:0][ TRIM_W-1:0] core_trim,
+  input logic [    DROPOUT_W-1:0]              dropout,
+  input logic [       SLEW_W-1:0]              core_slew,
+  input logic [             15:0]              core_timeout,
 
   // Targets, caps and commit
   input  logic                                 commit_pending,
@@ -38,6 +42,9 @@ module chb_dvfs_harness
   output logic [NUM_CLUSTERS-1:0][ SLEW_W-1:0] volt_slew_out,
   output logic [NUM_CLUSTERS-1:0]              volt_req,
   input  logic [NUM_CLUSTERS-1:0]              volt_done,
+  output logic [   NUM_CORES-1:0][VCODE_W-1:0] core_vtarget,
+  output logic [   NUM_CORES-1:0]              core_vreq,
+  input  logic [   NUM_CORES-1:0]              core_vdone,
 
   // Results
   output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] vcode,
@@ -48,6 +55,10 @@ module chb_dvfs_harness
   output logic [NUM_CLUSTERS-1:0]              status_busy,
   output logic [NUM_CLUSTERS-1:0]              status_fault,
   output logic [NUM_CLUSTERS-1:0]              status_stuck,
+  output logic [   NUM_CORES-1:0][VCODE_W-1:0] status_core_vcode,
+  output logic [   NUM_CORES-1:0]              status_core_req,
+  output logic [   NUM_CORES-1:0]              status_core_uncertain,
+  output logic [   NUM_CORES-1:0]              status_core_cause,
   output logic                                 status_timeout,
   output logic                                 status_fault_rise
 );
@@ -56,6 +67,7 @@ module chb_dvfs_harness
   chb_dvfs_status_t                    status;
   logic             [NUM_CLUSTERS-1:0] freq_lock_sync;
   logic             [NUM_CLUSTERS-1:0] volt_done_sync;
+  logic             [   NUM_CORES-1:0] core_vdone_sync;
 
   always_comb begin
     cfg               = '0;
@@ -70,6 +82,10 @@ module chb_dvfs_harness
     cfg.ext_ratio     = ext_ratio;
     cfg.manual_enable = manual_enable;
     cfg.manual_ratio  = manual_ratio;
+    cfg.core_trim     = core_trim;
+    cfg.dropout       = dropout;
+    cfg.core_slew     = core_slew;
+    cfg.core_timeout  = core_timeout;
   end
 
   // Same synchronizers as the top level
@@ -91,6 +107,15 @@ module chb_dvfs_harness
     .q_o  (volt_done_sync)
   );
 
+  chb_sync #(
+    .WIDTH(NUM_CORES)
+  ) u_sync_core_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d_i  (core_vdone),
+    .q_o  (core_vdone_sync)
+  );
+
   chb_dvfs_seq u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -109,18 +134,25 @@ module chb_dvfs_harness
     .volt_slew_o     (volt_slew_out),
     .volt_req_o      (volt_req),
     .volt_done_i     (volt_done_sync),
+    .core_vtarget_o  (core_vtarget),
+    .core_vreq_o     (core_vreq),
+    .core_vdone_i    (core_vdone_sync),
     .status_o        (status)
   );
 
-  assign vcode             = status.vcode;
-  assign fault             = status.fault;
-  assign stuck             = status.stuck;
-  assign status_ratio      = status.ratio;
-  assign status_vcode      = status.vcode;
-  assign status_busy       = status.busy;
-  assign status_fault      = status.fault;
-  assign status_stuck      = status.stuck;
-  assign status_timeout    = status.timeout_pulse;
-  assign status_fault_rise = status.fault_rise;
+  assign vcode                 = status.vcode;
+  assign fault                 = status.fault;
+  assign stuck                 = status.stuck;
+  assign status_ratio          = status.ratio;
+  assign status_vcode          = status.vcode;
+  assign status_busy           = status.busy;
+  assign status_fault          = status.fault;
+  assign status_stuck          = status.stuck;
+  assign status_core_vcode     = status.core_vcode;
+  assign status_core_req       = status.core_req;
+  assign status_core_uncertain = status.core_uncertain;
+  assign status_core_cause     = status.core_cause;
+  assign status_timeout        = status.timeout_pulse;
+  assign status_fault_rise     = status.fault_rise;
 
 endmodule

@@ -9,11 +9,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from dvfs_model import NUM_OP_POINTS, TICK_SHIFT, TIMER_W, DvfsConfig, DvfsInputs, DvfsModel
+from dvfs_model import (NUM_CORES, NUM_OP_POINTS, TICK_SHIFT, TIMER_W, DvfsConfig, DvfsInputs,
+                        DvfsModel)
 
 CLUSTERS = 8
+CORES_PER_CLUSTER = NUM_CORES // CLUSTERS
 BOOT_RATIO = 16
 BOOT_VCODE = 64
+BOOT_CORE_VCODE = 64
 
 SEED_RANDOM_TRAFFIC = 0x5EED_0901
 SEED_RANDOM_MISBEHAVE = 0x5EED_0902
@@ -26,6 +29,8 @@ EPOCH_CYCLES = 320
 OUTPUT_BYTES = ("freq_ratio", "volt_target", "vcode", "status_ratio", "status_vcode")
 OUTPUT_BITS = ("freq_req", "volt_req", "fault", "stuck", "status_busy", "status_fault",
                "status_stuck")
+CORE_BYTES = ("core_vtarget", "status_core_vcode")
+CORE_BITS = ("core_vreq", "status_core_req", "status_core_uncertain", "status_core_cause")
 
 
 # ============================================================================
@@ -102,14 +107,16 @@ class Bench:
         self.dut = dut
         self.cfg = cfg or DvfsConfig()
         self.inputs = DvfsInputs()
-        self.model = DvfsModel(CLUSTERS, BOOT_RATIO, BOOT_VCODE)
+        self.model = DvfsModel(CLUSTERS, BOOT_RATIO, BOOT_VCODE, NUM_CORES, BOOT_CORE_VCODE)
         self.volt = [Responder() for _ in range(CLUSTERS)]
         self.freq = [Responder(rise_delay=9) for _ in range(CLUSTERS)]
+        self.core = [Responder(rise_delay=5 + n % 7) for n in range(NUM_CORES)]
         self.cycle = 0
         self.checked = 0
-        self.rises = {"volt": 0, "freq": 0}
+        self.rises = {"volt": 0, "freq": 0, "core": 0}
         self.rail_volt = [BOOT_VCODE] * CLUSTERS
         self.rail_ratio = [BOOT_RATIO] * CLUSTERS
+        self.core_volt = [BOOT_CORE_VCODE] * NUM_CORES
         self.order_checks = 0
 
         # The boot point, tables written here without the commit hold and faulted clusters
@@ -157,6 +164,10 @@ class Bench:
         dut.ext_ratio.value = cfg.ext_ratio
         dut.manual_enable.value = cfg.manual_enable
         dut.manual_ratio.value = pack(cfg.manual_ratio, 8)
+        dut.core_trim.value = pack(cfg.core_trim, 4)
+        dut.dropout.value = cfg.dropout
+        dut.core_slew.value = cfg.core_slew
+        dut.core_timeout.value = cfg.core_timeout
         dut.commit_pending.value = inputs.commit_pending
         dut.target_ratio.value = pack(inputs.target_ratio, 8)
         dut.hot.value = inputs.hot
@@ -165,6 +176,7 @@ class Bench:
         dut.fault_clear.value = inputs.fault_clear
         dut.freq_lock.value = inputs.freq_lock
         dut.volt_done.value = inputs.volt_done
+        dut.core_vdone.value = inputs.core_vdone
 
     def read(self):
         dut = self.dut
@@ -174,6 +186,10 @@ class Bench:
         seen["volt_slew_out"] = unpack(int(dut.volt_slew_out.value), 3, CLUSTERS)
         for name in OUTPUT_BITS:
             seen[name] = unpack(int(getattr(dut, name).value), 1, CLUSTERS)
+        for name in CORE_BYTES:
+            seen[name] = unpack(int(getattr(dut, name).value), 8, NUM_CORES)
+        for name in CORE_BITS:
+            seen[name] = unpack(int(getattr(dut, name).value), 1, NUM_CORES)
         seen["status_timeout"] = int(dut.status_timeout.value)
         seen["commit_hold"] = int(dut.commit_hold.value)
         seen["status_fault_rise"] = int(dut.status_fault_rise.value)
@@ -198,8 +214,12 @@ class Bench:
             for c in range(CLUSTERS):
                 lock |= self.freq[c].tick(seen["freq_req"][c], seen["freq_ratio"][c]) << c
                 done |= self.volt[c].tick(seen["volt_req"][c], seen["volt_target"][c]) << c
+            core_done = 0
+            for n in range(NUM_CORES):
+                core_done |= self.core[n].tick(seen["core_vreq"][n], seen["core_vtarget"][n]) << n
             self.inputs.freq_lock = lock
             self.inputs.volt_done = done
+            self.inputs.core_vdone = core_done
             self.drive()
             self.model.step(self.cfg, self.inputs, self.cycle)
             self.cycle += 1
@@ -219,6 +239,20 @@ class Bench:
                 assert self.cfg.need(self.rail_ratio[c]) <= self.rail_volt[c], (
                     f"cycle {self.cycle}: cluster {c} runs ratio {self.rail_ratio[c]} "
                     f"at code {self.rail_volt[c]}")
+                self.order_checks += 1
+        for n in range(NUM_CORES):
+            c = n // CORES_PER_CLUSTER
+            self.rises["core"] += seen["core_vreq"][n] and not previous["core_vreq"][n]
+            if self.core[n].ack and self.core[n].mode == "normal":
+                self.core_volt[n] = self.core[n].value
+            if self.check_rails:
+                need = self.cfg.need(self.rail_ratio[c]) + self.cfg.core_trim[n]
+                assert need <= self.core_volt[n], (
+                    f"cycle {self.cycle}: core {n} runs ratio {self.rail_ratio[c]} "
+                    f"at code {self.core_volt[n]}")
+                assert self.core_volt[n] + self.cfg.dropout <= self.rail_volt[c], (
+                    f"cycle {self.cycle}: core {n} at code {self.core_volt[n]} under rail "
+                    f"{self.rail_volt[c]}")
                 self.order_checks += 1
         self.previous = seen
 
@@ -258,6 +292,11 @@ def event_count(bench, kind, cluster=None):
 def events_of(bench, cluster, kind=None):
     return [(cycle, name) for cycle, c, name in bench.model.events
             if c == cluster and (kind is None or name == kind)]
+
+
+def sequence(bench, cluster):
+    """Transactions of one cluster in order, a core step from its start to its end."""
+    return [name for _, name in events_of(bench, cluster) if not name.startswith("core_done")]
 
 
 def next_epoch_cycle(bench, offset):
@@ -358,10 +397,14 @@ async def test_reset_state(dut):
     assert outputs["vcode"] == [BOOT_VCODE] * CLUSTERS
     assert not any(outputs["freq_req"]) and not any(outputs["volt_req"])
     await bench.run(200)
-    # The default table needs code 48 at ratio 16, so every rail is lowered once from the boot code
-    assert bench.rises == {"volt": CLUSTERS, "freq": 0}
+    # The default table needs code 48 at ratio 16, so every core and then every rail is lowered
+    # once from the boot code
+    assert bench.rises == {"volt": CLUSTERS, "freq": 0, "core": NUM_CORES}
     assert bench.read()["vcode"] == [bench.cfg.need(BOOT_RATIO)] * CLUSTERS
+    assert bench.read()["status_core_vcode"] == [bench.cfg.need(BOOT_RATIO)] * NUM_CORES
     assert event_count(bench, "volt_lower") == CLUSTERS
+    for c in range(CLUSTERS):
+        assert sequence(bench, c) == ["core_step", "core_end", "volt_lower", "done"], c
 
 
 @cocotb.test()
@@ -609,8 +652,8 @@ async def test_commit_during_lower(dut):
     bench.commit_request = bench.cycle + 10
     await bench.run(3000, firmware)
     assert log["held"] >= 1 and len(log["commits"]) == 1, log
-    kinds = [name for _, c, name in bench.model.events if c == 2][-4:]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done"], kinds
+    kinds = sequence(bench, 2)[-6:]
+    assert kinds == ["volt_lower", "done", "volt_raise", "done", "core_step", "core_end"], kinds
     assert bench.read()["vcode"][2] == 110 and bench.read()["status_ratio"][2] == 30
 
     # A pending commit holds back a lower that has not started
@@ -654,17 +697,19 @@ async def test_commit_blocks_raise_start(dut):
     assert firmware.request_cycle + 250 < commit
 
     # Cluster 3 raises its rail while the commit waits, and its frequency only after the commit
-    kinds = [name for _, name in events_of(bench, 3)][-8:]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done", "volt_raise", "done", "freq",
-                     "lock"], kinds
+    kinds = sequence(bench, 3)[-12:]
+    assert kinds == ["core_step", "core_end", "volt_lower", "done", "volt_raise", "done",
+                     "volt_raise", "done", "core_step", "core_end", "freq", "lock"], kinds
     raises = [cycle for cycle, _ in events_of(bench, 3, "volt_raise")]
+    steps = [cycle for cycle, _ in events_of(bench, 3, "core_step")]
     freqs = [cycle for cycle, _ in events_of(bench, 3, "freq")]
-    assert raises[0] < commit <= raises[1] < freqs[0], (raises, commit, freqs)
+    assert raises[0] < commit <= raises[1] < steps[-1] < freqs[0], (raises, commit, steps, freqs)
 
     # Cluster 5 lowers its frequency at once and its rail only after the commit
     locks = [cycle for cycle, _ in events_of(bench, 5, "lock")]
     lowers = [cycle for cycle, _ in events_of(bench, 5, "volt_lower")]
-    assert locks[-1] < commit <= lowers[-1], (locks, commit, lowers)
+    steps = [cycle for cycle, _ in events_of(bench, 5, "core_step")]
+    assert locks[-1] < commit <= steps[-1] < lowers[-1], (locks, commit, steps, lowers)
 
     assert bench.settled(targets)
     assert bench.read()["vcode"][3] == 78 and bench.read()["vcode"][5] == bench.cfg.need(8)
@@ -704,9 +749,10 @@ async def test_commit_during_raise(dut):
     assert all(firmware.hold[cycle] for cycle in range(start + 1, lock + 1))
     assert not firmware.hold[lock + 1]
     assert lock < firmware.commits[0]
-    kinds = [name for _, name in events_of(bench, 2)][-4:]
-    assert kinds == ["freq", "lock", "volt_raise", "done"], kinds
+    kinds = sequence(bench, 2)[-6:]
+    assert kinds == ["freq", "lock", "volt_raise", "done", "core_step", "core_end"], kinds
     assert bench.read()["vcode"][2] == 60 and bench.read()["status_ratio"][2] == 24
+    assert bench.read()["status_core_vcode"][8:12] == [60] * CORES_PER_CLUSTER
 
     # Cluster 4 locks only on the retry, and the hold covers the timeout and the drain
     bench.cfg.pll_timeout = 64
@@ -758,9 +804,9 @@ async def test_cap_cuts_raise(dut):
         if b.read()["volt_req"][1]:
             b.inputs.hot = 0b10
     await bench.run(1200, heat)
-    kinds = [name for _, name in events_of(bench, 1)]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done", "freq", "lock", "volt_lower",
-                     "done"], kinds
+    kinds = sequence(bench, 1)
+    assert kinds == ["core_step", "core_end", "volt_lower", "done", "volt_raise", "done",
+                     "core_step", "core_end", "freq", "lock", "volt_lower", "done"], kinds
     outputs = bench.read()
     assert outputs["status_ratio"][1] == 24 and outputs["vcode"][1] == bench.cfg.need(24)
 

@@ -1,0 +1,168 @@
+// ============================================================================
+// chb_dvfs_core_rails.sv : core rail targets and steps of one cluster
+// ============================================================================
+
+module chb_dvfs_core_rails
+  import chb_pkg::*;
+#(
+  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+) (
+  // Settings and cluster state
+  input logic [CFG.num_cores/CFG.num_clusters-1:0][ TRIM_W-1:0] trim_i,
+  input logic [                     DROPOUT_W-1:0]              dropout_i,
+  input logic [                       VCODE_W-1:0]              need_i,
+  input logic [                       VCODE_W-1:0]              vcode_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0]              done_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0]              request_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_i,
+  input logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_i,
+
+  // Rule inputs
+  output logic [                       VCODE_W-1:0] rail_target_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0] unsettled_o,
+  output logic                                      fits_o,
+  output logic                                      supported_o,
+  output logic [                       VCODE_W-1:0] spread_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0] remaining_o,
+
+  // Updates, at most one of step, serve and retry
+  input  logic                                                   step_i,
+  input  logic                                                   serve_i,
+  input  logic                                                   expire_i,
+  input  logic                                                   retry_i,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0]              request_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_o
+);
+
+  localparam int unsigned CORES = CFG.num_cores / CFG.num_clusters;
+  localparam int unsigned SUM_W = VCODE_W + 2;
+
+  localparam logic [VCODE_W-1:0] CODE_MAX = '1;
+
+  // ==========================================================================
+  // Targets and bounds per core
+  // ==========================================================================
+  logic signed [  SUM_W-1:0] headroom;
+  logic        [  CORES-1:0] over;
+  logic        [  CORES-1:0] below_high;
+  logic        [  CORES-1:0] within_low;
+  logic        [  CORES-1:0] fits;
+  logic        [  CORES-1:0] settled;
+  logic        [VCODE_W-1:0] target     [CORES];
+  logic        [VCODE_W-1:0] low        [CORES];
+  logic        [VCODE_W-1:0] high       [CORES];
+  logic        [VCODE_W-1:0] top        [CORES];
+  logic        [VCODE_W-1:0] step       [CORES];
+  logic        [VCODE_W-1:0] gap        [CORES];
+
+  assign headroom = signed'({2'b00, vcode_i}) - signed'(SUM_W'(dropout_i));
+
+  // An uncertain core steps to its higher bound or above, so its payload and
+  // O bound the core exactly even if the step times out.
+  always_comb begin
+    for (int n = 0; n < CORES; n++) begin
+      logic signed [SUM_W-1:0] sum;
+
+      sum     = signed'({2'b00, need_i}) + SUM_W'(signed'(trim_i[n]));
+      over[n] = (sum > signed'(SUM_W'(CODE_MAX)));
+      if (sum < 0) begin
+        target[n] = '0;
+      end else if (over[n]) begin
+        target[n] = CODE_MAX;
+      end else begin
+        target[n] = sum[VCODE_W-1:0];
+      end
+
+      low[n]        = falling_i[n] ? payload_i[n] : old_i[n];
+      high[n]       = falling_i[n] ? old_i[n] : payload_i[n];
+      gap[n]        = request_i[n] ? high[n] - low[n] : '0;
+
+      // With no request and no doubt both bounds equal P, so two compares serve
+      below_high[n] = (target[n] < high[n]);
+      within_low[n] = (target[n] <= low[n]);
+      settled[n]    = !uncertain_i[n] && within_low[n] && !below_high[n];
+      top[n]        = below_high[n] ? high[n] : target[n];
+      step[n]       = uncertain_i[n] ? top[n] : target[n];
+      fits[n]       = (signed'({2'b00, step[n]}) <= headroom);
+    end
+  end
+
+  // ==========================================================================
+  // Cluster results
+  // ==========================================================================
+  logic [VCODE_W-1:0] top_most;
+  logic [  VCODE_W:0] rail_sum;
+
+  always_comb begin
+    top_most = '0;
+    spread_o = '0;
+    for (int n = 0; n < CORES; n++) begin
+      top_most = (top[n] > top_most) ? top[n] : top_most;
+      spread_o = (gap[n] > spread_o) ? gap[n] : spread_o;
+    end
+  end
+
+  always_comb begin
+    rail_sum = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
+    if (rail_sum[VCODE_W]) begin
+      rail_target_o = CODE_MAX;
+    end else if (rail_sum[VCODE_W-1:0] > need_i) begin
+      rail_target_o = rail_sum[VCODE_W-1:0];
+    end else begin
+      rail_target_o = need_i;
+    end
+  end
+
+  assign unsettled_o = ~settled;
+  assign fits_o      = &(settled | fits);
+  assign supported_o = &(~over & within_low);
+  assign remaining_o = request_i & ~done_i;
+
+  // ==========================================================================
+  // Core state after the visit
+  // ==========================================================================
+  always_comb begin
+    payload_o   = payload_i;
+    old_o       = old_i;
+    request_o   = request_i;
+    uncertain_o = uncertain_i;
+    falling_o   = falling_i;
+    for (int n = 0; n < CORES; n++) begin
+      if (step_i && !settled[n]) begin
+        payload_o[n] = step[n];
+        old_o[n]     = low[n];
+        request_o[n] = 1'b1;
+        falling_o[n] = !uncertain_i[n] && below_high[n];
+      end
+      if (serve_i && request_i[n] && done_i[n]) begin
+        old_o[n]       = payload_i[n];
+        request_o[n]   = 1'b0;
+        uncertain_o[n] = 1'b0;
+        falling_o[n]   = 1'b0;
+      end
+      if (serve_i && expire_i && remaining_o[n]) begin
+        request_o[n]   = 1'b0;
+        uncertain_o[n] = 1'b1;
+      end
+      if (retry_i) begin
+        request_o[n] = uncertain_i[n];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (CORES >= 1 && CORES * CFG.num_clusters == CFG.num_cores)
+    else $error("chb_dvfs_core_rails: cores must divide evenly into clusters");
+  end
+`endif
+
+endmodule

@@ -21,6 +21,7 @@ BOOT_CORE_VCODE = 64
 SEED_RANDOM_TRAFFIC = 0x5EED_0901
 SEED_RANDOM_MISBEHAVE = 0x5EED_0902
 SEED_RANDOM_RESET = 0x5EED_0903
+SEED_RANDOM_CORES = 0x5EED_0904
 
 # Timeouts count ticks of 32 visits
 TICK_CYCLES = (1 << TICK_SHIFT) * CLUSTERS
@@ -117,6 +118,7 @@ class Bench:
         self.rail_volt = [BOOT_VCODE] * CLUSTERS
         self.rail_ratio = [BOOT_RATIO] * CLUSTERS
         self.core_volt = [BOOT_CORE_VCODE] * NUM_CORES
+        self.core_log = []
         self.order_checks = 0
 
         # The boot point, tables written here without the commit hold and faulted clusters
@@ -242,7 +244,9 @@ class Bench:
                 self.order_checks += 1
         for n in range(NUM_CORES):
             c = n // CORES_PER_CLUSTER
-            self.rises["core"] += seen["core_vreq"][n] and not previous["core_vreq"][n]
+            if seen["core_vreq"][n] and not previous["core_vreq"][n]:
+                self.rises["core"] += 1
+                self.core_log.append((self.cycle, n, seen["core_vtarget"][n]))
             if self.core[n].ack and self.core[n].mode == "normal":
                 self.core_volt[n] = self.core[n].value
             if self.check_rails:
@@ -1014,6 +1018,417 @@ async def test_fault_lower_retry_after_commit(dut):
     outputs = bench.read()
     assert outputs["status_ratio"][5] == 16 and outputs["fault"][5]
     assert outputs["vcode"][5] == 105 < bench.cfg.need(16)
+
+
+# ============================================================================
+# Core rails
+# ============================================================================
+def cores_of(cluster):
+    return range(cluster * CORES_PER_CLUSTER, (cluster + 1) * CORES_PER_CLUSTER)
+
+
+def core_targets(cfg, cluster, ratio):
+    return [min(255, max(0, cfg.need(ratio) + cfg.core_trim[n])) for n in cores_of(cluster)]
+
+
+def rail_target(cfg, cluster, ratio):
+    return min(255, max([cfg.need(ratio)]
+                        + [code + cfg.dropout for code in core_targets(cfg, cluster, ratio)]))
+
+
+def at_point(bench, cluster, ratio):
+    """Cluster idle at the ratio with every core and the rail exactly at their targets."""
+    seen = bench.read()
+    cores = [seen["status_core_vcode"][n] for n in cores_of(cluster)]
+    return (seen["status_ratio"][cluster] == ratio and not seen["status_busy"][cluster]
+            and cores == core_targets(bench.cfg, cluster, ratio)
+            and seen["vcode"][cluster] == rail_target(bench.cfg, cluster, ratio)
+            and not any(seen["status_core_uncertain"][n] for n in cores_of(cluster)))
+
+
+class BankCommit:
+    """Register block side of a commit of the table bank (table, trims and dropout): made at
+    the end of cycle 319 unless the hold is high in that cycle."""
+
+    def __init__(self, change):
+        self.change = change
+        self.request_cycle = None
+        self.due = False
+        self.held = 0
+        self.commits = []
+        self.hold = {}
+
+    def __call__(self, bench, cycle):
+        seen = bench.read()
+        self.hold[cycle] = seen["commit_hold"]
+        if self.due:
+            self.change(bench.cfg)
+            bench.inputs.commit_pending = 0
+            self.due = False
+            self.commits.append(cycle)
+        if cycle == self.request_cycle:
+            bench.inputs.commit_pending = 1
+        if cycle % EPOCH_CYCLES == EPOCH_CYCLES - 1 and bench.inputs.commit_pending:
+            if seen["commit_hold"]:
+                self.held += 1
+            else:
+                self.due = True
+
+
+@cocotb.test()
+async def test_core_trims_raise_lower(dut):
+    """A raise orders rail, cores and PLL, and a lower PLL, cores and rail, with trims of both
+    signs at their limits and a nonzero dropout."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.cfg.core_trim[8:12] = [-8, 7, -3, 2]
+    bench.cfg.core_trim[20:24] = [3, -1, 0, -8]
+    bench.cfg.dropout = 12
+    await bench.run(600)
+    for c in range(CLUSTERS):
+        assert at_point(bench, c, BOOT_RATIO), (c, bench.read()["status_core_vcode"])
+    bench.check_rails = True
+    first_step = len(bench.core_log)
+
+    marks = {}
+    for name, ratio in (("raise", 64), ("lower", BOOT_RATIO)):
+        marks[name] = len(bench.model.events)
+        bench.set_targets([ratio] * CLUSTERS)
+        await bench.run(1600)
+        for c in range(CLUSTERS):
+            assert at_point(bench, c, ratio), (name, c)
+
+    # Ratio 16 needs 48, so cluster 2 ends with its cores at 40, 55, 45 and 50 under a rail at
+    # 67, and its raise to ratio 64 (need 96) took them to 88, 103, 93 and 98
+    seen = bench.read()
+    assert [seen["status_core_vcode"][n] for n in cores_of(2)] == [40, 55, 45, 50]
+    assert seen["vcode"][2] == 67 and seen["vcode"][0] == 60
+    up = [name for _, c, name in bench.model.events[marks["raise"]:marks["lower"]]
+          if c == 2 and not name.startswith("core_done")]
+    down = [name for _, c, name in bench.model.events[marks["lower"]:]
+            if c == 2 and not name.startswith("core_done")]
+    assert up == ["volt_raise", "done", "core_step", "core_end", "freq", "lock"], up
+    assert down == ["freq", "lock", "core_step", "core_end", "volt_lower", "done"], down
+    raised = [code for _, n, code in bench.core_log[first_step:] if n in cores_of(2)]
+    assert sorted(set(raised)) == sorted(set([88, 103, 93, 98, 40, 55, 45, 50])), raised
+    assert bench.order_checks > 50000
+
+
+@cocotb.test()
+async def test_cores_complete_apart(dut):
+    """Each core of a step completes on its own done, and the frequency follows the last."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    delays = [5, 60, 130, 210]
+    for n, delay in zip(cores_of(4), delays):
+        bench.core[n] = Responder(rise_delay=delay, fall_delay=3)
+    falls = {}
+    mixed = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        requests = [seen["core_vreq"][n] for n in cores_of(4)]
+        for n in cores_of(4):
+            if b.previous_requests[n % CORES_PER_CLUSTER] and not seen["core_vreq"][n]:
+                falls[n] = cycle
+            assert seen["status_core_req"][n] == seen["core_vreq"][n]
+        if any(requests) and not all(requests):
+            mixed.append(cycle)
+        b.previous_requests = requests
+    bench.previous_requests = [0] * CORES_PER_CLUSTER
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[4] = 40
+    bench.set_targets(targets)
+    await bench.run(1200, watch)
+
+    order = sorted(falls, key=falls.get)
+    assert order == list(cores_of(4)), falls
+    assert falls[19] - falls[16] > 150 and mixed
+    end = events_of(bench, 4, "core_end")[-1][0]
+    freq = events_of(bench, 4, "freq")[-1][0]
+    assert falls[19] <= end + 1 < freq
+    assert at_point(bench, 4, 40)
+
+
+@cocotb.test()
+async def test_core_timeout_retry(dut):
+    """A core that answers late times out, drains and completes on the retry, which raises only
+    that core again."""
+    bench = Bench(dut)
+    bench.cfg.core_timeout = 4
+    await bench.start()
+    await bench.run(300)
+    bench.core[13] = Responder(mode="late", late_delay=700)
+    first_step = len(bench.core_log)
+    cause = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        if seen["status_core_cause"][13]:
+            cause.append((cycle, seen["status_core_uncertain"][13]))
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[3] = 40
+    bench.set_targets(targets)
+    await bench.run(3000, watch)
+
+    kinds = sequence(bench, 3)
+    assert kinds[-8:] == ["volt_raise", "done", "core_step", "core_timeout", "core_retry",
+                          "core_end", "freq", "lock"], kinds
+    rises = [n for _, n, _ in bench.core_log[first_step:] if n in cores_of(3)]
+    assert sorted(rises) == [12, 13, 13, 14, 15], rises
+    assert cause and cause[0][1] == 1
+    seen = bench.read()
+    assert not seen["fault"][3] and seen["status_core_cause"][12:16] == [0, 1, 0, 0]
+    assert at_point(bench, 3, 40)
+
+
+@cocotb.test()
+async def test_core_fault_safe_ratio(dut):
+    """A core that never answers times out twice, faults its cluster, which falls to the safe
+    ratio and requests no rail or core again."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.core[26] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[6] = 64
+    bench.set_targets(targets)
+    await bench.run(3000)
+
+    assert event_count(bench, "core_timeout", 6) == 2 and event_count(bench, "core_retry", 6) == 1
+    seen = bench.read()
+    assert seen["fault"] == [0, 0, 0, 0, 0, 0, 1, 0]
+    assert seen["status_ratio"][6] == bench.cfg.safe_ratio
+    assert seen["status_core_cause"][24:28] == [0, 0, 1, 0]
+    assert seen["status_core_uncertain"][24:28] == [0, 0, 1, 0]
+    # The core may be anywhere between its old code and the payload, and status shows the lower
+    assert seen["core_vtarget"][26] == bench.cfg.need(64)
+    assert seen["status_core_vcode"][26] == bench.cfg.need(BOOT_RATIO)
+    rises = dict(bench.rises)
+    await bench.run(800)
+    assert bench.rises["volt"] == rises["volt"] and bench.rises["core"] == rises["core"]
+
+
+@cocotb.test()
+async def test_core_done_stuck(dut):
+    """A core done stuck high faults the cluster as stuck with its cause bit, and the PLL is still
+    lowered to the safe ratio."""
+    bench = Bench(dut)
+    await bench.start()
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[1] = 64
+    bench.set_targets(targets)
+    await bench.run(1500)
+    assert at_point(bench, 1, 64)
+
+    bench.core[6] = Responder(mode="stuck")
+    targets[1] = 32
+    bench.set_targets(targets)
+    await bench.run(2500)
+    seen = bench.read()
+    assert seen["stuck"][1] and seen["fault"][1]
+    assert seen["status_core_cause"][4:8] == [0, 0, 1, 0]
+    assert seen["status_ratio"][1] == bench.cfg.safe_ratio and not seen["freq_req"][1]
+    # Each drain wait after the lower expires on the done again and sets stuck once more
+    kinds = sequence(bench, 1)
+    first = kinds.index("stuck")
+    assert kinds[first - 4:first + 3] == ["freq", "lock", "core_step", "core_end", "stuck", "freq",
+                                          "lock"], kinds
+    assert set(kinds[first + 3:]) == {"stuck"}, kinds
+    assert bench.core[6].ack
+
+
+@cocotb.test()
+async def test_core_spurious_done(dut):
+    """A core done with no request drains before the cluster issues any request."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.core[21] = Responder(fall_delay=160)
+    bench.core[21].ack = 1
+    await bench.run(20)
+    assert bench.read()["status_busy"][5]
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[5] = 40
+    bench.set_targets(targets)
+    quiet = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        if b.spurious and b.core[21].ack:
+            quiet.append(seen["volt_req"][5] or any(seen["core_vreq"][n] for n in cores_of(5)))
+        b.spurious = b.spurious and b.core[21].ack
+    bench.spurious = True
+    await bench.run(1500, watch)
+    assert len(quiet) >= 120 and not any(quiet), quiet
+    assert not bench.read()["fault"][5]
+    assert sequence(bench, 5)[-6:] == ["volt_raise", "done", "core_step", "core_end", "freq",
+                                       "lock"]
+    assert at_point(bench, 5, 40)
+
+
+@cocotb.test()
+async def test_trim_commit_held_by_step(dut):
+    """A trim commit waits for a core step in flight, and the trim then raises its core with the
+    rail first."""
+    bench = Bench(dut)
+    bench.cfg.core_timeout = 400
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(5):
+        bench.core[n] = Responder(rise_delay=500)
+
+    def trim(cfg):
+        cfg.core_trim[21] = 5
+    firmware = BankCommit(trim)
+
+    def stimulus(b, cycle):
+        seen = b.read()
+        if firmware.request_cycle is None and seen["core_vreq"][21]:
+            firmware.request_cycle = cycle + 1
+        firmware(b, cycle)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[5] = 40
+    bench.set_targets(targets)
+    await bench.run(3000, stimulus)
+
+    step = events_of(bench, 5, "core_step")[-2][0]
+    end = events_of(bench, 5, "core_end")[-2][0]
+    assert firmware.held >= 1 and len(firmware.commits) == 1, (firmware.held, firmware.commits)
+    commit = firmware.commits[0]
+    assert all(firmware.hold[cycle] for cycle in range(step + 1, end + 1))
+    assert end < commit
+    kinds = sequence(bench, 5)[-10:]
+    assert kinds == ["volt_raise", "done", "core_step", "core_end", "volt_raise", "done",
+                     "core_step", "core_end", "freq", "lock"], kinds
+    assert commit < events_of(bench, 5, "volt_raise")[-1][0]
+    assert bench.read()["status_core_vcode"][20:24] == [72, 77, 72, 72]
+    assert at_point(bench, 5, 40)
+
+
+@cocotb.test()
+async def test_uncertain_core_after_clear(dut):
+    """A core left uncertain by a fault steps to its higher bound first after the clear, and
+    only then down to its target."""
+    bench = Bench(dut)
+    bench.cfg.safe_ratio = BOOT_RATIO
+    await bench.start()
+    await bench.run(300)
+    bench.core[29] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[7] = 40
+    bench.set_targets(targets)
+    await bench.run(3000)
+    seen = bench.read()
+    assert seen["fault"][7] and seen["status_core_uncertain"][28:32] == [0, 1, 0, 0]
+    low, high = bench.cfg.need(BOOT_RATIO), bench.cfg.need(40)
+    assert seen["status_core_vcode"][28:32] == [high, low, high, high]
+
+    bench.core[29] = Responder()
+    targets[7] = BOOT_RATIO
+    bench.set_targets(targets)
+    first_step = len(bench.core_log)
+
+    def clear(b, cycle):
+        if cycle == b.cycle_clear:
+            b.inputs.fault_clear = 1 << 7
+    bench.cycle_clear = bench.cycle + 4
+    await bench.run(2000, clear)
+    steps = {}
+    for cycle, n, code in bench.core_log[first_step:]:
+        if n in cores_of(7):
+            steps.setdefault(cycle, {})[n] = code
+    payloads = [steps[cycle] for cycle in sorted(steps)]
+    assert payloads == [{28: low, 29: high, 30: low, 31: low}, {29: low}], payloads
+    assert sequence(bench, 7)[-6:] == ["core_step", "core_end", "core_step", "core_end",
+                                       "volt_lower", "done"]
+    assert at_point(bench, 7, BOOT_RATIO)
+
+
+@cocotb.test()
+async def test_core_reset_mid_step(dut):
+    """A reset in the middle of a core step returns every core to the boot code, and no request
+    rises before the first visits or while a done is still high."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(2):
+        bench.core[n] = Responder(rise_delay=400, fall_delay=20)
+    bench.core[9] = Responder(rise_delay=40, fall_delay=60)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[2] = 64
+    bench.set_targets(targets)
+
+    def started(b, cycle):
+        if b.core[9].ack and any(b.read()["core_vreq"][n] for n in cores_of(2)):
+            b.mid_step = cycle
+    bench.mid_step = None
+    while bench.mid_step is None:
+        await bench.run(1, started)
+    await bench.reset_pulse()
+
+    seen = bench.read()
+    assert seen["core_vtarget"] == [BOOT_CORE_VCODE] * NUM_CORES
+    assert seen["status_core_vcode"] == [BOOT_CORE_VCODE] * NUM_CORES
+    assert not any(seen["core_vreq"]) and not any(seen["status_core_uncertain"])
+    assert bench.inputs.core_vdone & (1 << 9)
+    early = []
+    done_seen = []
+    requests = [0] * NUM_CORES
+
+    # A done driven in cycle k reaches the sequencer in cycle k + 2, and a request it saw high
+    # would rise in the cycle after
+    def watch(b, cycle):
+        seen = b.read()
+        early.append(any(seen["core_vreq"]) or any(seen["volt_req"]) or any(seen["freq_req"]))
+        for n in cores_of(2):
+            rose = seen["core_vreq"][n] and not requests[n]
+            assert not rose or not any(word >> n & 1 for word in done_seen[-3:]), (cycle, n)
+        requests[:] = seen["core_vreq"]
+        done_seen.append(b.inputs.core_vdone)
+    await bench.run(3, watch)
+    assert not any(early)
+    await bench.run(2000, watch)
+    kinds = sequence(bench, 2)
+    assert "core_step" in kinds and kinds[-2:] == ["freq", "lock"], kinds
+    assert at_point(bench, 2, 64)
+
+
+@cocotb.test()
+async def test_random_cores(dut):
+    """Random traffic with random trims, dropout and core responders, model compared every
+    cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(SEED_RANDOM_CORES)
+
+    def stimulus(b, cycle):
+        random_stimulus(b, rng, misbehave=True)
+        core_stimulus(b, rng)
+    await bench.run(30000, stimulus)
+    for kind in ("core_step", "core_end", "core_timeout", "core_retry"):
+        assert event_count(bench, kind) > 0, kind
+
+
+def core_stimulus(bench, rng):
+    cfg = bench.cfg
+    if rng.random() < 0.001:
+        cfg.core_trim = [rng.randrange(-8, 8) for _ in range(NUM_CORES)]
+        cfg.dropout = rng.choice([0, 0, 5, 12, 63])
+        cfg.core_slew = rng.randrange(0, 3)
+        cfg.core_timeout = rng.randrange(1, 8)
+    if rng.random() < 0.004:
+        n = rng.randrange(NUM_CORES)
+        mode = rng.choice(["normal", "normal", "late", "never", "stuck", "double"])
+        old = bench.core[n]
+        bench.core[n] = Responder(mode=mode, rise_delay=rng.randrange(3, 30),
+                                  fall_delay=rng.randrange(1, 40),
+                                  late_delay=rng.randrange(30, 120),
+                                  echo_gap=rng.randrange(1, 8),
+                                  echo_length=rng.randrange(1, 30),
+                                  ack=old.ack, request_seen=old.request_seen)
 
 
 @cocotb.test()

@@ -126,34 +126,26 @@ module chb_dvfs_core_rails
   // ==========================================================================
   // Core state after the visit
   // ==========================================================================
+  // O moves only to P. A step leaves O at lo, which differs from O only for
+  // a core still falling from an earlier lower.
+  logic [CORES-1:0] stepping;
+  logic [CORES-1:0] served;
+  logic [CORES-1:0] expiring;
+
+  assign stepping = {CORES{step_i}} & ~settled;
+  assign served   = {CORES{serve_i}} & request_i & done_i;
+  assign expiring = {CORES{serve_i && expire_i}} & remaining_o;
+
   always_comb begin
-    payload_o   = payload_i;
-    old_o       = old_i;
-    request_o   = request_i;
-    uncertain_o = uncertain_i;
-    falling_o   = falling_i;
     for (int n = 0; n < CORES; n++) begin
-      if (step_i && !settled[n]) begin
-        payload_o[n] = step[n];
-        old_o[n]     = low[n];
-        request_o[n] = 1'b1;
-        falling_o[n] = !uncertain_i[n] && below_high[n];
-      end
-      if (serve_i && request_i[n] && done_i[n]) begin
-        old_o[n]       = payload_i[n];
-        request_o[n]   = 1'b0;
-        uncertain_o[n] = 1'b0;
-        falling_o[n]   = 1'b0;
-      end
-      if (serve_i && expire_i && remaining_o[n]) begin
-        request_o[n]   = 1'b0;
-        uncertain_o[n] = 1'b1;
-      end
-      if (retry_i) begin
-        request_o[n] = uncertain_i[n];
-      end
+      payload_o[n] = stepping[n] ? step[n] : payload_i[n];
+      old_o[n]     = ((stepping[n] && falling_i[n]) || served[n]) ? payload_i[n] : old_i[n];
     end
   end
+
+  assign request_o   = retry_i ? uncertain_i : (request_i | stepping) & ~served & ~expiring;
+  assign uncertain_o = (uncertain_i & ~served) | expiring;
+  assign falling_o   = (stepping & ~uncertain_i & below_high) | (~stepping & falling_i & ~served);
 
   // ==========================================================================
   // Assertions

@@ -55,8 +55,8 @@ module chb_dvfs_seq
     ST_CORE_DRAIN = 3'd6
   } state_e;
 
-  // Core rails of a cluster. O stays above P only while a lower step is open,
-  // which falling records so that no comparator is needed to read lo.
+  // Core rails of a cluster. O is above P only during or after a lower step,
+  // and falling records it, so lo and hi need no comparator.
   typedef struct packed {
     logic [CORES-1:0][VCODE_W-1:0] payload;
     logic [CORES-1:0][VCODE_W-1:0] old;

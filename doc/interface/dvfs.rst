@@ -322,7 +322,7 @@ Faults
 
 A faulted cluster has ``status_o.fault[c]`` high and T at most ``SAFE_RATIO``. It issues no request
 on its cluster rail or its core rails. ``SAFE_RATIO`` must be safe at every voltage that the rail
-and the core rails of the cluster can hold. It still issues frequency requests by rule 2, so it falls to the safe ratio whatever its
+and the core rails of the cluster can hold. It still issues frequency requests by rule 3, so it falls to the safe ratio whatever its
 voltage and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in
 cycle t + 1 when the fault flag of any cluster rises on edge t.
 
@@ -385,10 +385,12 @@ assertions and by the formal proof.
   high together with a core request of the cluster.
 - A frequency raise that rises on edge t has need(ratio) + t\ :sub:`n` <= lo\ :sub:`n` for every
   core n of the cluster, in the table bank of cycle t.
-- A core request that rises on edge t has a payload of at least need(R) + t\ :sub:`n` and at most
-  VL - D, in the table bank of cycle t.
-- A cluster rail request that rises on edge t has a code of at least hi\ :sub:`n` + D for every
-  core n of the cluster, in the table bank of cycle t.
+- A core request that rises on edge t has a payload of at least min(255, need(R) + t\ :sub:`n`)
+  and at most VL - D, in the table bank of cycle t.
+- A cluster rail request that rises on edge t, other than a retry, has a code of at least
+  min(255, hi\ :sub:`n` + D) for every core n of the cluster, in the table bank of cycle t. A
+  retry keeps the code of its first attempt, which a dropout commit during a rail raise can leave
+  short until rule 1 raises the rail again.
 - A request never stays high for more than N x 2^K x (Bt + 1) cycles, with Bt the largest bound
   in force since it rose.
 - A drain wait ends, or faults the cluster, within N x 2^K x (Bt + 1) cycles, with Bt the largest
@@ -397,7 +399,7 @@ assertions and by the formal proof.
 - While a cluster has a frequency raise in flight, the need of its payload in the active table is
   at most VL.
 - While a cluster has a core step in flight, every payload of the step is at least
-  need(R) + t\ :sub:`n` and at most VL - D in the active table bank.
+  min(255, need(R) + t\ :sub:`n`) and at most VL - D in the active table bank.
 
 Each core request also follows the four-phase handshake, checked per core: it rises only while its
 synchronized done is low, its payload is stable while it is high, and it falls within the bound of
@@ -431,7 +433,8 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
    * - ``commit_hold_o``
      - 1
      - out
-     - A lower or a frequency raise is in flight, the register block defers the table commit
+     - A rail lower, a frequency raise or a core step is in flight, the register block defers
+       the table commit
    * - ``hot_i``, ``critical_i``
      - N, N
      - in

@@ -523,10 +523,14 @@ Flop inventory
 ~~~~~~~~~~~~~~
 
 The sequencer holds the state listed in the following table, for the product configuration
-(N = 8, K = 5, W = 12). The control state of every cluster rotates past the engine, and each
-rotation stage stores the complement of the stage behind it, so that the library flops with an
-inverted output need no inverter between stages. The pin and status registers store the complement
-of their value for the same reason, because their outputs drive ports.
+(N = 8, K = 5, W = 12, four cores per cluster). The control state of every cluster rotates past
+the engine, and each rotation stage stores the complement of the stage behind it, so that the
+library flops with an inverted output need no inverter between stages. The pin and status
+registers store the complement of their value for the same reason, because their outputs drive
+ports. The core state is held in the pin and status registers of its cluster rather than on the
+ring, because status shows lo\ :sub:`n`, u\ :sub:`n` and cause\ :sub:`n` of every core in every
+cycle. A falling flag per core records that O\ :sub:`n` is above P\ :sub:`n`, so that lo\ :sub:`n`
+and hi\ :sub:`n` are read through a multiplexer instead of a comparator.
 
 .. list-table::
    :header-rows: 1
@@ -550,6 +554,15 @@ of their value for the same reason, because their outputs drive ports.
    * - Pending fault clear per cluster
      - 8
      - A clear pulse waits for the next visit of its cluster
+   * - P\ :sub:`n` and q\ :sub:`n` per core
+     - 32 x 9
+     - Core ports, stable while a request is high, kept for the retry
+   * - O\ :sub:`n` per core
+     - 32 x 8
+     - The other bound of a core step in flight or timed out
+   * - u\ :sub:`n`, cause\ :sub:`n` and falling per core
+     - 32 x 3
+     - Status, and the direction of the step of each core
    * - One-hot visit ring, tick phase, warm-up
      - 8 + 5 + 2
      - One shared schedule and timebase for all clusters
@@ -557,5 +570,5 @@ of their value for the same reason, because their outputs drive ports.
      - 2
      - Event pulses towards the register block
    * - Total
-     - 489
+     - 1,129
      - ``make synth-units`` reports the flops of the hierarchical run

@@ -1397,6 +1397,49 @@ async def test_core_reset_mid_step(dut):
 
 
 @cocotb.test()
+async def test_core_code_limit(dut):
+    """A core whose target needs a rail above code 255 is not stepped, and the frequency is not
+    raised to a ratio that a core cannot reach."""
+    bench = Bench(dut)
+    bench.cfg.op_vcode[NUM_OP_POINTS - 1] = 250
+    top_ratio = bench.cfg.op_ratio[NUM_OP_POINTS - 1]
+    start_ratio = bench.cfg.op_ratio[NUM_OP_POINTS - 2]
+    await bench.start()
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[0] = start_ratio
+    bench.set_targets(targets)
+    await bench.run(1500)
+    assert at_point(bench, 0, start_ratio)
+
+    # Core 0 needs 257 at the top ratio, and the dropout puts every core out of reach
+    bench.cfg.core_trim[0:4] = [7, 0, -8, 0]
+    bench.cfg.dropout = 10
+    targets[0] = top_ratio
+    bench.set_targets(targets)
+    await bench.run(1500)
+    seen = bench.read()
+    assert seen["vcode"][0] == 255 and seen["status_ratio"][0] == start_ratio
+    assert seen["status_core_vcode"][0:4] == [bench.cfg.need(start_ratio)] * CORES_PER_CLUSTER
+    assert sequence(bench, 0)[-2:] == ["volt_raise", "done"]
+    assert not seen["fault"][0] and not seen["status_busy"][0]
+
+    # Without the dropout the cores step, but core 0 stays short of 257 and holds the PLL
+    bench.cfg.dropout = 0
+    await bench.run(1000)
+    seen = bench.read()
+    assert seen["status_core_vcode"][0:4] == [255, 250, 242, 250]
+    assert seen["status_ratio"][0] == start_ratio
+    assert sequence(bench, 0)[-2:] == ["core_step", "core_end"]
+
+    bench.cfg.core_trim[0] = 5
+    await bench.run(1000)
+    seen = bench.read()
+    assert seen["status_ratio"][0] == top_ratio
+    assert seen["status_core_vcode"][0:4] == [255, 250, 242, 250]
+    assert sequence(bench, 0)[-2:] == ["freq", "lock"]
+
+
+@cocotb.test()
 async def test_random_cores(dut):
     """Random traffic with random trims, dropout and core responders, model compared every
     cycle."""

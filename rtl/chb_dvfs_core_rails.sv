@@ -95,19 +95,37 @@ module chb_dvfs_core_rails
   // ==========================================================================
   // Cluster results
   // ==========================================================================
-  logic [VCODE_W-1:0] top_most;
-  logic [  VCODE_W:0] rail_sum;
+  logic signed [ TRIM_W-1:0] trim_top;
+  logic        [VCODE_W-1:0] high_top;
+  logic signed [  SUM_W-1:0] sum_top;
+  logic        [VCODE_W-1:0] target_top;
+  logic        [VCODE_W-1:0] top_most;
+  logic        [  VCODE_W:0] rail_sum;
 
+  // The highest core target is the need plus the highest trim, which keeps
+  // the adders of the single cores out of the rail target path.
   always_comb begin
-    top_most = '0;
+    trim_top = signed'(trim_i[0]);
+    high_top = '0;
     spread_o = '0;
     for (int n = 0; n < CORES; n++) begin
-      top_most = (top[n] > top_most) ? top[n] : top_most;
+      trim_top = (signed'(trim_i[n]) > trim_top) ? signed'(trim_i[n]) : trim_top;
+      high_top = (high[n] > high_top) ? high[n] : high_top;
       spread_o = (gap[n] > spread_o) ? gap[n] : spread_o;
     end
   end
 
   always_comb begin
+    sum_top = signed'({2'b00, need_i}) + SUM_W'(trim_top);
+    if (sum_top < 0) begin
+      target_top = '0;
+    end else if (sum_top > signed'(SUM_W'(CODE_MAX))) begin
+      target_top = CODE_MAX;
+    end else begin
+      target_top = sum_top[VCODE_W-1:0];
+    end
+    top_most = (target_top > high_top) ? target_top : high_top;
+
     rail_sum = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
     if (rail_sum[VCODE_W]) begin
       rail_target_o = CODE_MAX;

@@ -82,7 +82,8 @@ module chb_dvfs_core_rails
       high[n]       = falling_i[n] ? old_i[n] : payload_i[n];
       gap[n]        = request_i[n] ? high[n] - low[n] : '0;
 
-      // With no request and no doubt both bounds equal P, so two compares serve
+      // With no request and no uncertainty both bounds equal P, and the two
+      // compares also give equality
       below_high[n] = (target[n] < high[n]);
       within_low[n] = (target[n] <= low[n]);
       settled[n]    = !uncertain_i[n] && within_low[n] && !below_high[n];

@@ -123,10 +123,14 @@ top-review:
 top-storage:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_STORAGE) --build $(TEST_DIR)/top_storage
 
+DVFS_RTL := $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv rtl/chb_dvfs_core_rails.sv rtl/chb_dvfs_seq.sv
+
+# The second run builds the two-cluster, two-core size of the formal proof
 bench-dvfs:
-	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \
-	  rtl/chb_dvfs_core_rails.sv rtl/chb_dvfs_seq.sv dv/unit/dvfs/harness.sv --tests dv/unit/dvfs/test_dvfs.py \
-	  --build $(TEST_DIR)/dvfs
+	$(SIM) --top chb_dvfs_harness --sources $(DVFS_RTL) dv/unit/dvfs/harness.sv \
+	  --tests dv/unit/dvfs/test_dvfs.py --build $(TEST_DIR)/dvfs
+	$(SIM) --top chb_dvfs_harness --define CHB_DVFS_SMALL --sources $(DVFS_RTL) dv/unit/dvfs/harness.sv \
+	  --tests dv/unit/dvfs/test_dvfs_small.py --build $(TEST_DIR)/dvfs/small
 
 bench-telemetry:
 	$(SIM) --top chb_telemetry --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \

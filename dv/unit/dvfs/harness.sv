@@ -63,11 +63,39 @@ module chb_dvfs_harness
   output logic                                 status_fault_rise
 );
 
-  chb_dvfs_cfg_t                       cfg;
-  chb_dvfs_status_t                    status;
-  logic             [NUM_CLUSTERS-1:0] freq_lock_sync;
-  logic             [NUM_CLUSTERS-1:0] volt_done_sync;
-  logic             [   NUM_CORES-1:0] core_vdone_sync;
+  // CHB_DVFS_SMALL builds the two-cluster, two-core size of the proof with the
+  // product timebase. Ports keep the product size, and unused entries read 0.
+`ifdef CHB_DVFS_SMALL
+  localparam chb_cfg_t CFG = '{
+      num_cores: 4,
+      num_clusters: 2,
+      num_sensors: 2,
+      epoch_cycles: EPOCH_CYCLES,
+      boot_ratio: 16,
+      boot_vcode: 64,
+      boot_core_vcode: 64,
+      dvfs_tick_shift: 5,
+      dvfs_timer_w: 12
+  };
+`else
+  localparam chb_cfg_t CFG = CHB_CFG_DEFAULT;
+`endif
+
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned NCO = CFG.num_cores;
+
+  chb_dvfs_cfg_t                                    cfg;
+  chb_dvfs_status_t                                 status;
+  logic             [         NCL-1:0][RATIO_W-1:0] dut_freq_ratio;
+  logic             [         NCL-1:0]              dut_freq_req;
+  logic             [         NCL-1:0][VCODE_W-1:0] dut_volt_target;
+  logic             [         NCL-1:0][ SLEW_W-1:0] dut_volt_slew;
+  logic             [         NCL-1:0]              dut_volt_req;
+  logic             [         NCO-1:0][VCODE_W-1:0] dut_core_vtarget;
+  logic             [         NCO-1:0]              dut_core_vreq;
+  logic             [NUM_CLUSTERS-1:0]              freq_lock_sync;
+  logic             [NUM_CLUSTERS-1:0]              volt_done_sync;
+  logic             [   NUM_CORES-1:0]              core_vdone_sync;
 
   always_comb begin
     cfg               = '0;
@@ -116,29 +144,39 @@ module chb_dvfs_harness
     .q_o  (core_vdone_sync)
   );
 
-  chb_dvfs_seq u_dut (
+  chb_dvfs_seq #(
+    .CFG(CFG)
+  ) u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg_i           (cfg),
-    .target_ratio_i  (target_ratio),
+    .target_ratio_i  (target_ratio[NCL-1:0]),
     .commit_pending_i(commit_pending),
     .commit_hold_o   (commit_hold),
-    .hot_i           (hot),
-    .critical_i      (critical),
+    .hot_i           (hot[NCL-1:0]),
+    .critical_i      (critical[NCL-1:0]),
     .ext_active_i    (ext_active),
-    .fault_clear_i   (fault_clear),
-    .freq_ratio_o    (freq_ratio),
-    .freq_req_o      (freq_req),
-    .freq_lock_i     (freq_lock_sync),
-    .volt_target_o   (volt_target),
-    .volt_slew_o     (volt_slew_out),
-    .volt_req_o      (volt_req),
-    .volt_done_i     (volt_done_sync),
-    .core_vtarget_o  (core_vtarget),
-    .core_vreq_o     (core_vreq),
-    .core_vdone_i    (core_vdone_sync),
+    .fault_clear_i   (fault_clear[NCL-1:0]),
+    .freq_ratio_o    (dut_freq_ratio),
+    .freq_req_o      (dut_freq_req),
+    .freq_lock_i     (freq_lock_sync[NCL-1:0]),
+    .volt_target_o   (dut_volt_target),
+    .volt_slew_o     (dut_volt_slew),
+    .volt_req_o      (dut_volt_req),
+    .volt_done_i     (volt_done_sync[NCL-1:0]),
+    .core_vtarget_o  (dut_core_vtarget),
+    .core_vreq_o     (dut_core_vreq),
+    .core_vdone_i    (core_vdone_sync[NCO-1:0]),
     .status_o        (status)
   );
+
+  assign freq_ratio            = (NUM_CLUSTERS * RATIO_W)'(dut_freq_ratio);
+  assign freq_req              = NUM_CLUSTERS'(dut_freq_req);
+  assign volt_target           = (NUM_CLUSTERS * VCODE_W)'(dut_volt_target);
+  assign volt_slew_out         = (NUM_CLUSTERS * SLEW_W)'(dut_volt_slew);
+  assign volt_req              = NUM_CLUSTERS'(dut_volt_req);
+  assign core_vtarget          = (NUM_CORES * VCODE_W)'(dut_core_vtarget);
+  assign core_vreq             = NUM_CORES'(dut_core_vreq);
 
   assign vcode                 = status.vcode;
   assign fault                 = status.fault;

@@ -104,20 +104,23 @@ class Responder:
 # Bench
 # ============================================================================
 class Bench:
-    def __init__(self, dut, cfg=None):
+    def __init__(self, dut, cfg=None, clusters=CLUSTERS, cores=NUM_CORES):
         self.dut = dut
+        self.clusters = clusters
+        self.cores = cores
+        self.per_cluster = cores // clusters
         self.cfg = cfg or DvfsConfig()
         self.inputs = DvfsInputs()
-        self.model = DvfsModel(CLUSTERS, BOOT_RATIO, BOOT_VCODE, NUM_CORES, BOOT_CORE_VCODE)
-        self.volt = [Responder() for _ in range(CLUSTERS)]
-        self.freq = [Responder(rise_delay=9) for _ in range(CLUSTERS)]
-        self.core = [Responder(rise_delay=5 + n % 7) for n in range(NUM_CORES)]
+        self.model = DvfsModel(clusters, BOOT_RATIO, BOOT_VCODE, cores, BOOT_CORE_VCODE)
+        self.volt = [Responder() for _ in range(clusters)]
+        self.freq = [Responder(rise_delay=9) for _ in range(clusters)]
+        self.core = [Responder(rise_delay=5 + n % 7) for n in range(cores)]
         self.cycle = 0
         self.checked = 0
         self.rises = {"volt": 0, "freq": 0, "core": 0}
-        self.rail_volt = [BOOT_VCODE] * CLUSTERS
-        self.rail_ratio = [BOOT_RATIO] * CLUSTERS
-        self.core_volt = [BOOT_CORE_VCODE] * NUM_CORES
+        self.rail_volt = [BOOT_VCODE] * clusters
+        self.rail_ratio = [BOOT_RATIO] * clusters
+        self.core_volt = [BOOT_CORE_VCODE] * cores
         self.core_log = []
         self.order_checks = 0
 
@@ -184,14 +187,14 @@ class Bench:
         dut = self.dut
         seen = {}
         for name in OUTPUT_BYTES:
-            seen[name] = unpack(int(getattr(dut, name).value), 8, CLUSTERS)
-        seen["volt_slew_out"] = unpack(int(dut.volt_slew_out.value), 3, CLUSTERS)
+            seen[name] = unpack(int(getattr(dut, name).value), 8, self.clusters)
+        seen["volt_slew_out"] = unpack(int(dut.volt_slew_out.value), 3, self.clusters)
         for name in OUTPUT_BITS:
-            seen[name] = unpack(int(getattr(dut, name).value), 1, CLUSTERS)
+            seen[name] = unpack(int(getattr(dut, name).value), 1, self.clusters)
         for name in CORE_BYTES:
-            seen[name] = unpack(int(getattr(dut, name).value), 8, NUM_CORES)
+            seen[name] = unpack(int(getattr(dut, name).value), 8, self.cores)
         for name in CORE_BITS:
-            seen[name] = unpack(int(getattr(dut, name).value), 1, NUM_CORES)
+            seen[name] = unpack(int(getattr(dut, name).value), 1, self.cores)
         seen["status_timeout"] = int(dut.status_timeout.value)
         seen["commit_hold"] = int(dut.commit_hold.value)
         seen["status_fault_rise"] = int(dut.status_fault_rise.value)
@@ -213,11 +216,11 @@ class Bench:
                 stimulus(self, self.cycle)
             lock = 0
             done = 0
-            for c in range(CLUSTERS):
+            for c in range(self.clusters):
                 lock |= self.freq[c].tick(seen["freq_req"][c], seen["freq_ratio"][c]) << c
                 done |= self.volt[c].tick(seen["volt_req"][c], seen["volt_target"][c]) << c
             core_done = 0
-            for n in range(NUM_CORES):
+            for n in range(self.cores):
                 core_done |= self.core[n].tick(seen["core_vreq"][n], seen["core_vtarget"][n]) << n
             self.inputs.freq_lock = lock
             self.inputs.volt_done = done
@@ -230,7 +233,7 @@ class Bench:
     def observe(self, seen):
         """Follow the rails from the pins and check their physical order."""
         previous = self.previous or seen
-        for c in range(CLUSTERS):
+        for c in range(self.clusters):
             self.rises["volt"] += seen["volt_req"][c] and not previous["volt_req"][c]
             self.rises["freq"] += seen["freq_req"][c] and not previous["freq_req"][c]
             if self.volt[c].ack and self.volt[c].mode == "normal":
@@ -242,8 +245,8 @@ class Bench:
                     f"cycle {self.cycle}: cluster {c} runs ratio {self.rail_ratio[c]} "
                     f"at code {self.rail_volt[c]}")
                 self.order_checks += 1
-        for n in range(NUM_CORES):
-            c = n // CORES_PER_CLUSTER
+        for n in range(self.cores):
+            c = n // self.per_cluster
             if seen["core_vreq"][n] and not previous["core_vreq"][n]:
                 self.rises["core"] += 1
                 self.core_log.append((self.cycle, n, seen["core_vtarget"][n]))
@@ -260,13 +263,16 @@ class Bench:
                 self.order_checks += 1
         self.previous = seen
 
+    def cores_of(self, cluster):
+        return range(cluster * self.per_cluster, (cluster + 1) * self.per_cluster)
+
     def set_targets(self, targets):
         self.inputs.target_ratio = list(targets)
 
     def settled(self, targets, exact=False):
         """Every cluster is idle at its target with at least the code it needs."""
         outputs = self.read()
-        for c in range(CLUSTERS):
+        for c in range(self.clusters):
             if outputs["status_ratio"][c] != targets[c]:
                 return False
             need = self.cfg.need(targets[c])
@@ -1027,23 +1033,25 @@ def cores_of(cluster):
     return range(cluster * CORES_PER_CLUSTER, (cluster + 1) * CORES_PER_CLUSTER)
 
 
-def core_targets(cfg, cluster, ratio):
-    return [min(255, max(0, cfg.need(ratio) + cfg.core_trim[n])) for n in cores_of(cluster)]
+def core_targets(cfg, cluster, ratio, cores=None):
+    cores = cores_of(cluster) if cores is None else cores
+    return [min(255, max(0, cfg.need(ratio) + cfg.core_trim[n])) for n in cores]
 
 
-def rail_target(cfg, cluster, ratio):
+def rail_target(cfg, cluster, ratio, cores=None):
     return min(255, max([cfg.need(ratio)]
-                        + [code + cfg.dropout for code in core_targets(cfg, cluster, ratio)]))
+                        + [code + cfg.dropout for code in core_targets(cfg, cluster, ratio, cores)]))
 
 
 def at_point(bench, cluster, ratio):
     """Cluster idle at the ratio with every core and the rail exactly at their targets."""
     seen = bench.read()
-    cores = [seen["status_core_vcode"][n] for n in cores_of(cluster)]
+    cores = bench.cores_of(cluster)
+    codes = [seen["status_core_vcode"][n] for n in cores]
     return (seen["status_ratio"][cluster] == ratio and not seen["status_busy"][cluster]
-            and cores == core_targets(bench.cfg, cluster, ratio)
-            and seen["vcode"][cluster] == rail_target(bench.cfg, cluster, ratio)
-            and not any(seen["status_core_uncertain"][n] for n in cores_of(cluster)))
+            and codes == core_targets(bench.cfg, cluster, ratio, cores)
+            and seen["vcode"][cluster] == rail_target(bench.cfg, cluster, ratio, cores)
+            and not any(seen["status_core_uncertain"][n] for n in cores))
 
 
 class BankCommit:
@@ -1463,7 +1471,7 @@ def core_stimulus(bench, rng):
         cfg.core_slew = rng.randrange(0, 3)
         cfg.core_timeout = rng.randrange(1, 8)
     if rng.random() < 0.004:
-        n = rng.randrange(NUM_CORES)
+        n = rng.randrange(bench.cores)
         mode = rng.choice(["normal", "normal", "late", "never", "stuck", "double"])
         old = bench.core[n]
         bench.core[n] = Responder(mode=mode, rise_delay=rng.randrange(3, 30),
@@ -1537,7 +1545,7 @@ def random_stimulus(bench, rng, misbehave):
         cfg.pll_timeout = rng.randrange(1, 6)
         cfg.drain_time = rng.randrange(0, 6)
     if misbehave and rng.random() < 0.004:
-        cluster = rng.randrange(CLUSTERS)
+        cluster = rng.randrange(bench.clusters)
         rails = bench.volt if rng.random() < 0.5 else bench.freq
         mode = rng.choice(["normal", "normal", "late", "never", "stuck", "double"])
         old = rails[cluster]

@@ -20,6 +20,10 @@ module chb_dvfs_harness
   input logic [      RATIO_W-1:0]              ext_ratio,
   input logic                                  manual_enable,
   input logic [ NUM_CLUSTERS-1:0][RATIO_W-1:0] manual_ratio,
+  input logic [    NUM_CORES-1:0][ TRIM_W-1:0] core_trim,
+  input logic [    DROPOUT_W-1:0]              dropout,
+  input logic [       SLEW_W-1:0]              core_slew,
+  input logic [             15:0]              core_timeout,
 
   // Targets, caps and commit
   input  logic                                 commit_pending,
@@ -38,6 +42,9 @@ module chb_dvfs_harness
   output logic [NUM_CLUSTERS-1:0][ SLEW_W-1:0] volt_slew_out,
   output logic [NUM_CLUSTERS-1:0]              volt_req,
   input  logic [NUM_CLUSTERS-1:0]              volt_done,
+  output logic [   NUM_CORES-1:0][VCODE_W-1:0] core_vtarget,
+  output logic [   NUM_CORES-1:0]              core_vreq,
+  input  logic [   NUM_CORES-1:0]              core_vdone,
 
   // Results
   output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] vcode,
@@ -48,14 +55,47 @@ module chb_dvfs_harness
   output logic [NUM_CLUSTERS-1:0]              status_busy,
   output logic [NUM_CLUSTERS-1:0]              status_fault,
   output logic [NUM_CLUSTERS-1:0]              status_stuck,
+  output logic [   NUM_CORES-1:0][VCODE_W-1:0] status_core_vcode,
+  output logic [   NUM_CORES-1:0]              status_core_req,
+  output logic [   NUM_CORES-1:0]              status_core_uncertain,
+  output logic [   NUM_CORES-1:0]              status_core_cause,
   output logic                                 status_timeout,
   output logic                                 status_fault_rise
 );
 
-  chb_dvfs_cfg_t                       cfg;
-  chb_dvfs_status_t                    status;
-  logic             [NUM_CLUSTERS-1:0] freq_lock_sync;
-  logic             [NUM_CLUSTERS-1:0] volt_done_sync;
+  // CHB_DVFS_SMALL builds the two-cluster, two-core size of the proof with the
+  // product timebase. Ports keep the product size, and unused entries read 0.
+`ifdef CHB_DVFS_SMALL
+  localparam chb_cfg_t CFG = '{
+      num_cores: 4,
+      num_clusters: 2,
+      num_sensors: 2,
+      epoch_cycles: EPOCH_CYCLES,
+      boot_ratio: 16,
+      boot_vcode: 64,
+      boot_core_vcode: 64,
+      dvfs_tick_shift: 5,
+      dvfs_timer_w: 12
+  };
+`else
+  localparam chb_cfg_t CFG = CHB_CFG_DEFAULT;
+`endif
+
+  localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned NCO = CFG.num_cores;
+
+  chb_dvfs_cfg_t                                    cfg;
+  chb_dvfs_status_t                                 status;
+  logic             [         NCL-1:0][RATIO_W-1:0] dut_freq_ratio;
+  logic             [         NCL-1:0]              dut_freq_req;
+  logic             [         NCL-1:0][VCODE_W-1:0] dut_volt_target;
+  logic             [         NCL-1:0][ SLEW_W-1:0] dut_volt_slew;
+  logic             [         NCL-1:0]              dut_volt_req;
+  logic             [         NCO-1:0][VCODE_W-1:0] dut_core_vtarget;
+  logic             [         NCO-1:0]              dut_core_vreq;
+  logic             [NUM_CLUSTERS-1:0]              freq_lock_sync;
+  logic             [NUM_CLUSTERS-1:0]              volt_done_sync;
+  logic             [   NUM_CORES-1:0]              core_vdone_sync;
 
   always_comb begin
     cfg               = '0;
@@ -70,6 +110,10 @@ module chb_dvfs_harness
     cfg.ext_ratio     = ext_ratio;
     cfg.manual_enable = manual_enable;
     cfg.manual_ratio  = manual_ratio;
+    cfg.core_trim     = core_trim;
+    cfg.dropout       = dropout;
+    cfg.core_slew     = core_slew;
+    cfg.core_timeout  = core_timeout;
   end
 
   // Same synchronizers as the top level
@@ -91,36 +135,62 @@ module chb_dvfs_harness
     .q_o  (volt_done_sync)
   );
 
-  chb_dvfs_seq u_dut (
+  chb_sync #(
+    .WIDTH(NUM_CORES)
+  ) u_sync_core_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d_i  (core_vdone),
+    .q_o  (core_vdone_sync)
+  );
+
+  chb_dvfs_seq #(
+    .CFG(CFG)
+  ) u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg_i           (cfg),
-    .target_ratio_i  (target_ratio),
+    .target_ratio_i  (target_ratio[NCL-1:0]),
     .commit_pending_i(commit_pending),
     .commit_hold_o   (commit_hold),
-    .hot_i           (hot),
-    .critical_i      (critical),
+    .hot_i           (hot[NCL-1:0]),
+    .critical_i      (critical[NCL-1:0]),
     .ext_active_i    (ext_active),
-    .fault_clear_i   (fault_clear),
-    .freq_ratio_o    (freq_ratio),
-    .freq_req_o      (freq_req),
-    .freq_lock_i     (freq_lock_sync),
-    .volt_target_o   (volt_target),
-    .volt_slew_o     (volt_slew_out),
-    .volt_req_o      (volt_req),
-    .volt_done_i     (volt_done_sync),
+    .fault_clear_i   (fault_clear[NCL-1:0]),
+    .freq_ratio_o    (dut_freq_ratio),
+    .freq_req_o      (dut_freq_req),
+    .freq_lock_i     (freq_lock_sync[NCL-1:0]),
+    .volt_target_o   (dut_volt_target),
+    .volt_slew_o     (dut_volt_slew),
+    .volt_req_o      (dut_volt_req),
+    .volt_done_i     (volt_done_sync[NCL-1:0]),
+    .core_vtarget_o  (dut_core_vtarget),
+    .core_vreq_o     (dut_core_vreq),
+    .core_vdone_i    (core_vdone_sync[NCO-1:0]),
     .status_o        (status)
   );
 
-  assign vcode             = status.vcode;
-  assign fault             = status.fault;
-  assign stuck             = status.stuck;
-  assign status_ratio      = status.ratio;
-  assign status_vcode      = status.vcode;
-  assign status_busy       = status.busy;
-  assign status_fault      = status.fault;
-  assign status_stuck      = status.stuck;
-  assign status_timeout    = status.timeout_pulse;
-  assign status_fault_rise = status.fault_rise;
+  assign freq_ratio            = (NUM_CLUSTERS * RATIO_W)'(dut_freq_ratio);
+  assign freq_req              = NUM_CLUSTERS'(dut_freq_req);
+  assign volt_target           = (NUM_CLUSTERS * VCODE_W)'(dut_volt_target);
+  assign volt_slew_out         = (NUM_CLUSTERS * SLEW_W)'(dut_volt_slew);
+  assign volt_req              = NUM_CLUSTERS'(dut_volt_req);
+  assign core_vtarget          = (NUM_CORES * VCODE_W)'(dut_core_vtarget);
+  assign core_vreq             = NUM_CORES'(dut_core_vreq);
+
+  assign vcode                 = status.vcode;
+  assign fault                 = status.fault;
+  assign stuck                 = status.stuck;
+  assign status_ratio          = status.ratio;
+  assign status_vcode          = status.vcode;
+  assign status_busy           = status.busy;
+  assign status_fault          = status.fault;
+  assign status_stuck          = status.stuck;
+  assign status_core_vcode     = status.core_vcode;
+  assign status_core_req       = status.core_req;
+  assign status_core_uncertain = status.core_uncertain;
+  assign status_core_cause     = status.core_cause;
+  assign status_timeout        = status.timeout_pulse;
+  assign status_fault_rise     = status.fault_rise;
 
 endmodule

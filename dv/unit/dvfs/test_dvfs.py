@@ -9,15 +9,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from dvfs_model import NUM_OP_POINTS, TICK_SHIFT, TIMER_W, DvfsConfig, DvfsInputs, DvfsModel
+from dvfs_model import (NUM_CORES, NUM_OP_POINTS, TICK_SHIFT, TIMER_W, DvfsConfig, DvfsInputs,
+                        DvfsModel)
 
 CLUSTERS = 8
+CORES_PER_CLUSTER = NUM_CORES // CLUSTERS
 BOOT_RATIO = 16
 BOOT_VCODE = 64
+BOOT_CORE_VCODE = 64
 
 SEED_RANDOM_TRAFFIC = 0x5EED_0901
 SEED_RANDOM_MISBEHAVE = 0x5EED_0902
 SEED_RANDOM_RESET = 0x5EED_0903
+SEED_RANDOM_CORES = 0x5EED_0904
 
 # Timeouts count ticks of 32 visits
 TICK_CYCLES = (1 << TICK_SHIFT) * CLUSTERS
@@ -26,6 +30,8 @@ EPOCH_CYCLES = 320
 OUTPUT_BYTES = ("freq_ratio", "volt_target", "vcode", "status_ratio", "status_vcode")
 OUTPUT_BITS = ("freq_req", "volt_req", "fault", "stuck", "status_busy", "status_fault",
                "status_stuck")
+CORE_BYTES = ("core_vtarget", "status_core_vcode")
+CORE_BITS = ("core_vreq", "status_core_req", "status_core_uncertain", "status_core_cause")
 
 
 # ============================================================================
@@ -98,18 +104,24 @@ class Responder:
 # Bench
 # ============================================================================
 class Bench:
-    def __init__(self, dut, cfg=None):
+    def __init__(self, dut, cfg=None, clusters=CLUSTERS, cores=NUM_CORES):
         self.dut = dut
+        self.clusters = clusters
+        self.cores = cores
+        self.per_cluster = cores // clusters
         self.cfg = cfg or DvfsConfig()
         self.inputs = DvfsInputs()
-        self.model = DvfsModel(CLUSTERS, BOOT_RATIO, BOOT_VCODE)
-        self.volt = [Responder() for _ in range(CLUSTERS)]
-        self.freq = [Responder(rise_delay=9) for _ in range(CLUSTERS)]
+        self.model = DvfsModel(clusters, BOOT_RATIO, BOOT_VCODE, cores, BOOT_CORE_VCODE)
+        self.volt = [Responder() for _ in range(clusters)]
+        self.freq = [Responder(rise_delay=9) for _ in range(clusters)]
+        self.core = [Responder(rise_delay=5 + n % 7) for n in range(cores)]
         self.cycle = 0
         self.checked = 0
-        self.rises = {"volt": 0, "freq": 0}
-        self.rail_volt = [BOOT_VCODE] * CLUSTERS
-        self.rail_ratio = [BOOT_RATIO] * CLUSTERS
+        self.rises = {"volt": 0, "freq": 0, "core": 0}
+        self.rail_volt = [BOOT_VCODE] * clusters
+        self.rail_ratio = [BOOT_RATIO] * clusters
+        self.core_volt = [BOOT_CORE_VCODE] * cores
+        self.core_log = []
         self.order_checks = 0
 
         # The boot point, tables written here without the commit hold and faulted clusters
@@ -157,6 +169,10 @@ class Bench:
         dut.ext_ratio.value = cfg.ext_ratio
         dut.manual_enable.value = cfg.manual_enable
         dut.manual_ratio.value = pack(cfg.manual_ratio, 8)
+        dut.core_trim.value = pack(cfg.core_trim, 4)
+        dut.dropout.value = cfg.dropout
+        dut.core_slew.value = cfg.core_slew
+        dut.core_timeout.value = cfg.core_timeout
         dut.commit_pending.value = inputs.commit_pending
         dut.target_ratio.value = pack(inputs.target_ratio, 8)
         dut.hot.value = inputs.hot
@@ -165,15 +181,20 @@ class Bench:
         dut.fault_clear.value = inputs.fault_clear
         dut.freq_lock.value = inputs.freq_lock
         dut.volt_done.value = inputs.volt_done
+        dut.core_vdone.value = inputs.core_vdone
 
     def read(self):
         dut = self.dut
         seen = {}
         for name in OUTPUT_BYTES:
-            seen[name] = unpack(int(getattr(dut, name).value), 8, CLUSTERS)
-        seen["volt_slew_out"] = unpack(int(dut.volt_slew_out.value), 3, CLUSTERS)
+            seen[name] = unpack(int(getattr(dut, name).value), 8, self.clusters)
+        seen["volt_slew_out"] = unpack(int(dut.volt_slew_out.value), 3, self.clusters)
         for name in OUTPUT_BITS:
-            seen[name] = unpack(int(getattr(dut, name).value), 1, CLUSTERS)
+            seen[name] = unpack(int(getattr(dut, name).value), 1, self.clusters)
+        for name in CORE_BYTES:
+            seen[name] = unpack(int(getattr(dut, name).value), 8, self.cores)
+        for name in CORE_BITS:
+            seen[name] = unpack(int(getattr(dut, name).value), 1, self.cores)
         seen["status_timeout"] = int(dut.status_timeout.value)
         seen["commit_hold"] = int(dut.commit_hold.value)
         seen["status_fault_rise"] = int(dut.status_fault_rise.value)
@@ -195,11 +216,15 @@ class Bench:
                 stimulus(self, self.cycle)
             lock = 0
             done = 0
-            for c in range(CLUSTERS):
+            for c in range(self.clusters):
                 lock |= self.freq[c].tick(seen["freq_req"][c], seen["freq_ratio"][c]) << c
                 done |= self.volt[c].tick(seen["volt_req"][c], seen["volt_target"][c]) << c
+            core_done = 0
+            for n in range(self.cores):
+                core_done |= self.core[n].tick(seen["core_vreq"][n], seen["core_vtarget"][n]) << n
             self.inputs.freq_lock = lock
             self.inputs.volt_done = done
+            self.inputs.core_vdone = core_done
             self.drive()
             self.model.step(self.cfg, self.inputs, self.cycle)
             self.cycle += 1
@@ -208,7 +233,7 @@ class Bench:
     def observe(self, seen):
         """Follow the rails from the pins and check their physical order."""
         previous = self.previous or seen
-        for c in range(CLUSTERS):
+        for c in range(self.clusters):
             self.rises["volt"] += seen["volt_req"][c] and not previous["volt_req"][c]
             self.rises["freq"] += seen["freq_req"][c] and not previous["freq_req"][c]
             if self.volt[c].ack and self.volt[c].mode == "normal":
@@ -220,7 +245,26 @@ class Bench:
                     f"cycle {self.cycle}: cluster {c} runs ratio {self.rail_ratio[c]} "
                     f"at code {self.rail_volt[c]}")
                 self.order_checks += 1
+        for n in range(self.cores):
+            c = n // self.per_cluster
+            if seen["core_vreq"][n] and not previous["core_vreq"][n]:
+                self.rises["core"] += 1
+                self.core_log.append((self.cycle, n, seen["core_vtarget"][n]))
+            if self.core[n].ack and self.core[n].mode == "normal":
+                self.core_volt[n] = self.core[n].value
+            if self.check_rails:
+                need = self.cfg.need(self.rail_ratio[c]) + self.cfg.core_trim[n]
+                assert need <= self.core_volt[n], (
+                    f"cycle {self.cycle}: core {n} runs ratio {self.rail_ratio[c]} "
+                    f"at code {self.core_volt[n]}")
+                assert self.core_volt[n] + self.cfg.dropout <= self.rail_volt[c], (
+                    f"cycle {self.cycle}: core {n} at code {self.core_volt[n]} under rail "
+                    f"{self.rail_volt[c]}")
+                self.order_checks += 1
         self.previous = seen
+
+    def cores_of(self, cluster):
+        return range(cluster * self.per_cluster, (cluster + 1) * self.per_cluster)
 
     def set_targets(self, targets):
         self.inputs.target_ratio = list(targets)
@@ -228,7 +272,7 @@ class Bench:
     def settled(self, targets, exact=False):
         """Every cluster is idle at its target with at least the code it needs."""
         outputs = self.read()
-        for c in range(CLUSTERS):
+        for c in range(self.clusters):
             if outputs["status_ratio"][c] != targets[c]:
                 return False
             need = self.cfg.need(targets[c])
@@ -258,6 +302,11 @@ def event_count(bench, kind, cluster=None):
 def events_of(bench, cluster, kind=None):
     return [(cycle, name) for cycle, c, name in bench.model.events
             if c == cluster and (kind is None or name == kind)]
+
+
+def sequence(bench, cluster):
+    """Transactions of one cluster in order, a core step from its start to its end."""
+    return [name for _, name in events_of(bench, cluster) if not name.startswith("core_done")]
 
 
 def next_epoch_cycle(bench, offset):
@@ -358,10 +407,14 @@ async def test_reset_state(dut):
     assert outputs["vcode"] == [BOOT_VCODE] * CLUSTERS
     assert not any(outputs["freq_req"]) and not any(outputs["volt_req"])
     await bench.run(200)
-    # The default table needs code 48 at ratio 16, so every rail is lowered once from the boot code
-    assert bench.rises == {"volt": CLUSTERS, "freq": 0}
+    # The default table needs code 48 at ratio 16, so every core and then every rail is lowered
+    # once from the boot code
+    assert bench.rises == {"volt": CLUSTERS, "freq": 0, "core": NUM_CORES}
     assert bench.read()["vcode"] == [bench.cfg.need(BOOT_RATIO)] * CLUSTERS
+    assert bench.read()["status_core_vcode"] == [bench.cfg.need(BOOT_RATIO)] * NUM_CORES
     assert event_count(bench, "volt_lower") == CLUSTERS
+    for c in range(CLUSTERS):
+        assert sequence(bench, c) == ["core_step", "core_end", "volt_lower", "done"], c
 
 
 @cocotb.test()
@@ -609,8 +662,8 @@ async def test_commit_during_lower(dut):
     bench.commit_request = bench.cycle + 10
     await bench.run(3000, firmware)
     assert log["held"] >= 1 and len(log["commits"]) == 1, log
-    kinds = [name for _, c, name in bench.model.events if c == 2][-4:]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done"], kinds
+    kinds = sequence(bench, 2)[-6:]
+    assert kinds == ["volt_lower", "done", "volt_raise", "done", "core_step", "core_end"], kinds
     assert bench.read()["vcode"][2] == 110 and bench.read()["status_ratio"][2] == 30
 
     # A pending commit holds back a lower that has not started
@@ -654,17 +707,19 @@ async def test_commit_blocks_raise_start(dut):
     assert firmware.request_cycle + 250 < commit
 
     # Cluster 3 raises its rail while the commit waits, and its frequency only after the commit
-    kinds = [name for _, name in events_of(bench, 3)][-8:]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done", "volt_raise", "done", "freq",
-                     "lock"], kinds
+    kinds = sequence(bench, 3)[-12:]
+    assert kinds == ["core_step", "core_end", "volt_lower", "done", "volt_raise", "done",
+                     "volt_raise", "done", "core_step", "core_end", "freq", "lock"], kinds
     raises = [cycle for cycle, _ in events_of(bench, 3, "volt_raise")]
+    steps = [cycle for cycle, _ in events_of(bench, 3, "core_step")]
     freqs = [cycle for cycle, _ in events_of(bench, 3, "freq")]
-    assert raises[0] < commit <= raises[1] < freqs[0], (raises, commit, freqs)
+    assert raises[0] < commit <= raises[1] < steps[-1] < freqs[0], (raises, commit, steps, freqs)
 
     # Cluster 5 lowers its frequency at once and its rail only after the commit
     locks = [cycle for cycle, _ in events_of(bench, 5, "lock")]
     lowers = [cycle for cycle, _ in events_of(bench, 5, "volt_lower")]
-    assert locks[-1] < commit <= lowers[-1], (locks, commit, lowers)
+    steps = [cycle for cycle, _ in events_of(bench, 5, "core_step")]
+    assert locks[-1] < commit <= steps[-1] < lowers[-1], (locks, commit, steps, lowers)
 
     assert bench.settled(targets)
     assert bench.read()["vcode"][3] == 78 and bench.read()["vcode"][5] == bench.cfg.need(8)
@@ -704,9 +759,10 @@ async def test_commit_during_raise(dut):
     assert all(firmware.hold[cycle] for cycle in range(start + 1, lock + 1))
     assert not firmware.hold[lock + 1]
     assert lock < firmware.commits[0]
-    kinds = [name for _, name in events_of(bench, 2)][-4:]
-    assert kinds == ["freq", "lock", "volt_raise", "done"], kinds
+    kinds = sequence(bench, 2)[-6:]
+    assert kinds == ["freq", "lock", "volt_raise", "done", "core_step", "core_end"], kinds
     assert bench.read()["vcode"][2] == 60 and bench.read()["status_ratio"][2] == 24
+    assert bench.read()["status_core_vcode"][8:12] == [60] * CORES_PER_CLUSTER
 
     # Cluster 4 locks only on the retry, and the hold covers the timeout and the drain
     bench.cfg.pll_timeout = 64
@@ -758,9 +814,9 @@ async def test_cap_cuts_raise(dut):
         if b.read()["volt_req"][1]:
             b.inputs.hot = 0b10
     await bench.run(1200, heat)
-    kinds = [name for _, name in events_of(bench, 1)]
-    assert kinds == ["volt_lower", "done", "volt_raise", "done", "freq", "lock", "volt_lower",
-                     "done"], kinds
+    kinds = sequence(bench, 1)
+    assert kinds == ["core_step", "core_end", "volt_lower", "done", "volt_raise", "done",
+                     "core_step", "core_end", "freq", "lock", "volt_lower", "done"], kinds
     outputs = bench.read()
     assert outputs["status_ratio"][1] == 24 and outputs["vcode"][1] == bench.cfg.need(24)
 
@@ -970,6 +1026,462 @@ async def test_fault_lower_retry_after_commit(dut):
     assert outputs["vcode"][5] == 105 < bench.cfg.need(16)
 
 
+# ============================================================================
+# Core rails
+# ============================================================================
+def cores_of(cluster):
+    return range(cluster * CORES_PER_CLUSTER, (cluster + 1) * CORES_PER_CLUSTER)
+
+
+def core_targets(cfg, cluster, ratio, cores=None):
+    cores = cores_of(cluster) if cores is None else cores
+    return [min(255, max(0, cfg.need(ratio) + cfg.core_trim[n])) for n in cores]
+
+
+def rail_target(cfg, cluster, ratio, cores=None):
+    return min(255, max([cfg.need(ratio)]
+                        + [code + cfg.dropout for code in core_targets(cfg, cluster, ratio, cores)]))
+
+
+def at_point(bench, cluster, ratio):
+    """Cluster idle at the ratio with every core and the rail exactly at their targets."""
+    seen = bench.read()
+    cores = bench.cores_of(cluster)
+    codes = [seen["status_core_vcode"][n] for n in cores]
+    return (seen["status_ratio"][cluster] == ratio and not seen["status_busy"][cluster]
+            and codes == core_targets(bench.cfg, cluster, ratio, cores)
+            and seen["vcode"][cluster] == rail_target(bench.cfg, cluster, ratio, cores)
+            and not any(seen["status_core_uncertain"][n] for n in cores))
+
+
+class BankCommit:
+    """Register block side of a commit of the table bank (table, trims and dropout): made at
+    the end of cycle 319 unless the hold is high in that cycle."""
+
+    def __init__(self, change):
+        self.change = change
+        self.request_cycle = None
+        self.due = False
+        self.held = 0
+        self.commits = []
+        self.hold = {}
+
+    def __call__(self, bench, cycle):
+        seen = bench.read()
+        self.hold[cycle] = seen["commit_hold"]
+        if self.due:
+            self.change(bench.cfg)
+            bench.inputs.commit_pending = 0
+            self.due = False
+            self.commits.append(cycle)
+        if cycle == self.request_cycle:
+            bench.inputs.commit_pending = 1
+        if cycle % EPOCH_CYCLES == EPOCH_CYCLES - 1 and bench.inputs.commit_pending:
+            if seen["commit_hold"]:
+                self.held += 1
+            else:
+                self.due = True
+
+
+@cocotb.test()
+async def test_core_trims_raise_lower(dut):
+    """A raise orders rail, cores and PLL, and a lower PLL, cores and rail, with trims of both
+    signs at their limits and a nonzero dropout."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.cfg.core_trim[8:12] = [-8, 7, -3, 2]
+    bench.cfg.core_trim[20:24] = [3, -1, 0, -8]
+    bench.cfg.dropout = 12
+    await bench.run(600)
+    for c in range(CLUSTERS):
+        assert at_point(bench, c, BOOT_RATIO), (c, bench.read()["status_core_vcode"])
+    bench.check_rails = True
+    first_step = len(bench.core_log)
+
+    marks = {}
+    for name, ratio in (("raise", 64), ("lower", BOOT_RATIO)):
+        marks[name] = len(bench.model.events)
+        bench.set_targets([ratio] * CLUSTERS)
+        await bench.run(1600)
+        for c in range(CLUSTERS):
+            assert at_point(bench, c, ratio), (name, c)
+
+    # Ratio 16 needs 48, so cluster 2 ends with its cores at 40, 55, 45 and 50 under a rail at
+    # 67, and its raise to ratio 64 (need 96) took them to 88, 103, 93 and 98
+    seen = bench.read()
+    assert [seen["status_core_vcode"][n] for n in cores_of(2)] == [40, 55, 45, 50]
+    assert seen["vcode"][2] == 67 and seen["vcode"][0] == 60
+    up = [name for _, c, name in bench.model.events[marks["raise"]:marks["lower"]]
+          if c == 2 and not name.startswith("core_done")]
+    down = [name for _, c, name in bench.model.events[marks["lower"]:]
+            if c == 2 and not name.startswith("core_done")]
+    assert up == ["volt_raise", "done", "core_step", "core_end", "freq", "lock"], up
+    assert down == ["freq", "lock", "core_step", "core_end", "volt_lower", "done"], down
+    raised = [code for _, n, code in bench.core_log[first_step:] if n in cores_of(2)]
+    assert sorted(set(raised)) == sorted(set([88, 103, 93, 98, 40, 55, 45, 50])), raised
+    assert bench.order_checks > 50000
+
+
+@cocotb.test()
+async def test_cores_complete_apart(dut):
+    """Each core of a step completes on its own done, and the frequency follows the last."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    delays = [5, 60, 130, 210]
+    for n, delay in zip(cores_of(4), delays):
+        bench.core[n] = Responder(rise_delay=delay, fall_delay=3)
+    falls = {}
+    mixed = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        requests = [seen["core_vreq"][n] for n in cores_of(4)]
+        for n in cores_of(4):
+            if b.previous_requests[n % CORES_PER_CLUSTER] and not seen["core_vreq"][n]:
+                falls[n] = cycle
+            assert seen["status_core_req"][n] == seen["core_vreq"][n]
+        if any(requests) and not all(requests):
+            mixed.append(cycle)
+        b.previous_requests = requests
+    bench.previous_requests = [0] * CORES_PER_CLUSTER
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[4] = 40
+    bench.set_targets(targets)
+    await bench.run(1200, watch)
+
+    order = sorted(falls, key=falls.get)
+    assert order == list(cores_of(4)), falls
+    assert falls[19] - falls[16] > 150 and mixed
+    end = events_of(bench, 4, "core_end")[-1][0]
+    freq = events_of(bench, 4, "freq")[-1][0]
+    assert falls[19] <= end + 1 < freq
+    assert at_point(bench, 4, 40)
+
+
+@cocotb.test()
+async def test_core_timeout_retry(dut):
+    """A core that answers late times out, drains and completes on the retry, which raises only
+    that core again."""
+    bench = Bench(dut)
+    bench.cfg.core_timeout = 4
+    await bench.start()
+    await bench.run(300)
+    bench.core[13] = Responder(mode="late", late_delay=700)
+    first_step = len(bench.core_log)
+    cause = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        if seen["status_core_cause"][13]:
+            cause.append((cycle, seen["status_core_uncertain"][13]))
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[3] = 40
+    bench.set_targets(targets)
+    await bench.run(3000, watch)
+
+    kinds = sequence(bench, 3)
+    assert kinds[-8:] == ["volt_raise", "done", "core_step", "core_timeout", "core_retry",
+                          "core_end", "freq", "lock"], kinds
+    rises = [n for _, n, _ in bench.core_log[first_step:] if n in cores_of(3)]
+    assert sorted(rises) == [12, 13, 13, 14, 15], rises
+    assert cause and cause[0][1] == 1
+    seen = bench.read()
+    assert not seen["fault"][3] and seen["status_core_cause"][12:16] == [0, 1, 0, 0]
+    assert at_point(bench, 3, 40)
+
+
+@cocotb.test()
+async def test_core_fault_safe_ratio(dut):
+    """A core that never answers times out twice, faults its cluster, which falls to the safe
+    ratio and requests no rail or core again."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.core[26] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[6] = 64
+    bench.set_targets(targets)
+    await bench.run(3000)
+
+    assert event_count(bench, "core_timeout", 6) == 2 and event_count(bench, "core_retry", 6) == 1
+    seen = bench.read()
+    assert seen["fault"] == [0, 0, 0, 0, 0, 0, 1, 0]
+    assert seen["status_ratio"][6] == bench.cfg.safe_ratio
+    assert seen["status_core_cause"][24:28] == [0, 0, 1, 0]
+    assert seen["status_core_uncertain"][24:28] == [0, 0, 1, 0]
+    # The core may be anywhere between its old code and the payload, and status shows the lower
+    assert seen["core_vtarget"][26] == bench.cfg.need(64)
+    assert seen["status_core_vcode"][26] == bench.cfg.need(BOOT_RATIO)
+    rises = dict(bench.rises)
+    await bench.run(800)
+    assert bench.rises["volt"] == rises["volt"] and bench.rises["core"] == rises["core"]
+
+
+@cocotb.test()
+async def test_core_done_stuck(dut):
+    """A core done stuck high faults the cluster as stuck with its cause bit, and the PLL is still
+    lowered to the safe ratio."""
+    bench = Bench(dut)
+    await bench.start()
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[1] = 64
+    bench.set_targets(targets)
+    await bench.run(1500)
+    assert at_point(bench, 1, 64)
+
+    bench.core[6] = Responder(mode="stuck")
+    targets[1] = 32
+    bench.set_targets(targets)
+    await bench.run(2500)
+    seen = bench.read()
+    assert seen["stuck"][1] and seen["fault"][1]
+    assert seen["status_core_cause"][4:8] == [0, 0, 1, 0]
+    assert seen["status_ratio"][1] == bench.cfg.safe_ratio and not seen["freq_req"][1]
+    # Each drain wait after the lower expires on the done again and sets stuck once more
+    kinds = sequence(bench, 1)
+    first = kinds.index("stuck")
+    assert kinds[first - 4:first + 3] == ["freq", "lock", "core_step", "core_end", "stuck", "freq",
+                                          "lock"], kinds
+    assert set(kinds[first + 3:]) == {"stuck"}, kinds
+    assert bench.core[6].ack
+
+
+@cocotb.test()
+async def test_core_spurious_done(dut):
+    """A core done with no request drains before the cluster issues any request."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.core[21] = Responder(fall_delay=160)
+    bench.core[21].ack = 1
+    await bench.run(20)
+    assert bench.read()["status_busy"][5]
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[5] = 40
+    bench.set_targets(targets)
+    quiet = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        if b.spurious and b.core[21].ack:
+            quiet.append(seen["volt_req"][5] or any(seen["core_vreq"][n] for n in cores_of(5)))
+        b.spurious = b.spurious and b.core[21].ack
+    bench.spurious = True
+    await bench.run(1500, watch)
+    assert len(quiet) >= 120 and not any(quiet), quiet
+    assert not bench.read()["fault"][5]
+    assert sequence(bench, 5)[-6:] == ["volt_raise", "done", "core_step", "core_end", "freq",
+                                       "lock"]
+    assert at_point(bench, 5, 40)
+
+
+@cocotb.test()
+async def test_trim_commit_held_by_step(dut):
+    """A trim commit waits for a core step in flight, and the trim then raises its core with the
+    rail first."""
+    bench = Bench(dut)
+    bench.cfg.core_timeout = 400
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(5):
+        bench.core[n] = Responder(rise_delay=500)
+
+    def trim(cfg):
+        cfg.core_trim[21] = 5
+    firmware = BankCommit(trim)
+
+    def stimulus(b, cycle):
+        seen = b.read()
+        if firmware.request_cycle is None and seen["core_vreq"][21]:
+            firmware.request_cycle = cycle + 1
+        firmware(b, cycle)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[5] = 40
+    bench.set_targets(targets)
+    await bench.run(3000, stimulus)
+
+    step = events_of(bench, 5, "core_step")[-2][0]
+    end = events_of(bench, 5, "core_end")[-2][0]
+    assert firmware.held >= 1 and len(firmware.commits) == 1, (firmware.held, firmware.commits)
+    commit = firmware.commits[0]
+    assert all(firmware.hold[cycle] for cycle in range(step + 1, end + 1))
+    assert end < commit
+    kinds = sequence(bench, 5)[-10:]
+    assert kinds == ["volt_raise", "done", "core_step", "core_end", "volt_raise", "done",
+                     "core_step", "core_end", "freq", "lock"], kinds
+    assert commit < events_of(bench, 5, "volt_raise")[-1][0]
+    assert bench.read()["status_core_vcode"][20:24] == [72, 77, 72, 72]
+    assert at_point(bench, 5, 40)
+
+
+@cocotb.test()
+async def test_uncertain_core_after_clear(dut):
+    """A core left uncertain by a fault steps to its higher bound first after the clear, and
+    only then down to its target."""
+    bench = Bench(dut)
+    bench.cfg.safe_ratio = BOOT_RATIO
+    await bench.start()
+    await bench.run(300)
+    bench.core[29] = Responder(mode="never")
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[7] = 40
+    bench.set_targets(targets)
+    await bench.run(3000)
+    seen = bench.read()
+    assert seen["fault"][7] and seen["status_core_uncertain"][28:32] == [0, 1, 0, 0]
+    low, high = bench.cfg.need(BOOT_RATIO), bench.cfg.need(40)
+    assert seen["status_core_vcode"][28:32] == [high, low, high, high]
+
+    bench.core[29] = Responder()
+    targets[7] = BOOT_RATIO
+    bench.set_targets(targets)
+    first_step = len(bench.core_log)
+
+    def clear(b, cycle):
+        if cycle == b.cycle_clear:
+            b.inputs.fault_clear = 1 << 7
+    bench.cycle_clear = bench.cycle + 4
+    await bench.run(2000, clear)
+    steps = {}
+    for cycle, n, code in bench.core_log[first_step:]:
+        if n in cores_of(7):
+            steps.setdefault(cycle, {})[n] = code
+    payloads = [steps[cycle] for cycle in sorted(steps)]
+    assert payloads == [{28: low, 29: high, 30: low, 31: low}, {29: low}], payloads
+    assert sequence(bench, 7)[-6:] == ["core_step", "core_end", "core_step", "core_end",
+                                       "volt_lower", "done"]
+    assert at_point(bench, 7, BOOT_RATIO)
+
+
+@cocotb.test()
+async def test_core_reset_mid_step(dut):
+    """A reset in the middle of a core step returns every core to the boot code, and no request
+    rises before the first visits or while a done is still high."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(2):
+        bench.core[n] = Responder(rise_delay=400, fall_delay=20)
+    bench.core[9] = Responder(rise_delay=40, fall_delay=60)
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[2] = 64
+    bench.set_targets(targets)
+
+    def started(b, cycle):
+        if b.core[9].ack and any(b.read()["core_vreq"][n] for n in cores_of(2)):
+            b.mid_step = cycle
+    bench.mid_step = None
+    while bench.mid_step is None:
+        await bench.run(1, started)
+    await bench.reset_pulse()
+
+    seen = bench.read()
+    assert seen["core_vtarget"] == [BOOT_CORE_VCODE] * NUM_CORES
+    assert seen["status_core_vcode"] == [BOOT_CORE_VCODE] * NUM_CORES
+    assert not any(seen["core_vreq"]) and not any(seen["status_core_uncertain"])
+    assert bench.inputs.core_vdone & (1 << 9)
+    early = []
+    done_seen = []
+    requests = [0] * NUM_CORES
+
+    # A done driven in cycle k reaches the sequencer in cycle k + 2, and a request it saw high
+    # would rise in the cycle after
+    def watch(b, cycle):
+        seen = b.read()
+        early.append(any(seen["core_vreq"]) or any(seen["volt_req"]) or any(seen["freq_req"]))
+        for n in cores_of(2):
+            rose = seen["core_vreq"][n] and not requests[n]
+            assert not rose or not any(word >> n & 1 for word in done_seen[-3:]), (cycle, n)
+        requests[:] = seen["core_vreq"]
+        done_seen.append(b.inputs.core_vdone)
+    await bench.run(3, watch)
+    assert not any(early)
+    await bench.run(2000, watch)
+    kinds = sequence(bench, 2)
+    assert "core_step" in kinds and kinds[-2:] == ["freq", "lock"], kinds
+    assert at_point(bench, 2, 64)
+
+
+@cocotb.test()
+async def test_core_code_limit(dut):
+    """A core whose target needs a rail above code 255 is not stepped, and the frequency is not
+    raised to a ratio that a core cannot reach."""
+    bench = Bench(dut)
+    bench.cfg.op_vcode[NUM_OP_POINTS - 1] = 250
+    top_ratio = bench.cfg.op_ratio[NUM_OP_POINTS - 1]
+    start_ratio = bench.cfg.op_ratio[NUM_OP_POINTS - 2]
+    await bench.start()
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[0] = start_ratio
+    bench.set_targets(targets)
+    await bench.run(1500)
+    assert at_point(bench, 0, start_ratio)
+
+    # Core 0 needs 257 at the top ratio, and the dropout puts every core out of reach
+    bench.cfg.core_trim[0:4] = [7, 0, -8, 0]
+    bench.cfg.dropout = 10
+    targets[0] = top_ratio
+    bench.set_targets(targets)
+    await bench.run(1500)
+    seen = bench.read()
+    assert seen["vcode"][0] == 255 and seen["status_ratio"][0] == start_ratio
+    assert seen["status_core_vcode"][0:4] == [bench.cfg.need(start_ratio)] * CORES_PER_CLUSTER
+    assert sequence(bench, 0)[-2:] == ["volt_raise", "done"]
+    assert not seen["fault"][0] and not seen["status_busy"][0]
+
+    # Without the dropout the cores step, but core 0 stays short of 257 and holds the PLL
+    bench.cfg.dropout = 0
+    await bench.run(1000)
+    seen = bench.read()
+    assert seen["status_core_vcode"][0:4] == [255, 250, 242, 250]
+    assert seen["status_ratio"][0] == start_ratio
+    assert sequence(bench, 0)[-2:] == ["core_step", "core_end"]
+
+    bench.cfg.core_trim[0] = 5
+    await bench.run(1000)
+    seen = bench.read()
+    assert seen["status_ratio"][0] == top_ratio
+    assert seen["status_core_vcode"][0:4] == [255, 250, 242, 250]
+    assert sequence(bench, 0)[-2:] == ["freq", "lock"]
+
+
+@cocotb.test()
+async def test_random_cores(dut):
+    """Random traffic with random trims, dropout and core responders, model compared every
+    cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(SEED_RANDOM_CORES)
+
+    def stimulus(b, cycle):
+        random_stimulus(b, rng, misbehave=True)
+        core_stimulus(b, rng)
+    await bench.run(30000, stimulus)
+    for kind in ("core_step", "core_end", "core_timeout", "core_retry"):
+        assert event_count(bench, kind) > 0, kind
+
+
+def core_stimulus(bench, rng):
+    cfg = bench.cfg
+    if rng.random() < 0.001:
+        cfg.core_trim = [rng.randrange(-8, 8) for _ in range(NUM_CORES)]
+        cfg.dropout = rng.choice([0, 0, 5, 12, 63])
+        cfg.core_slew = rng.randrange(0, 3)
+        cfg.core_timeout = rng.randrange(1, 8)
+    if rng.random() < 0.004:
+        n = rng.randrange(bench.cores)
+        mode = rng.choice(["normal", "normal", "late", "never", "stuck", "double"])
+        old = bench.core[n]
+        bench.core[n] = Responder(mode=mode, rise_delay=rng.randrange(3, 30),
+                                  fall_delay=rng.randrange(1, 40),
+                                  late_delay=rng.randrange(30, 120),
+                                  echo_gap=rng.randrange(1, 8),
+                                  echo_length=rng.randrange(1, 30),
+                                  ack=old.ack, request_seen=old.request_seen)
+
+
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random targets, caps, settings and responders, model compared every cycle."""
@@ -1033,7 +1545,7 @@ def random_stimulus(bench, rng, misbehave):
         cfg.pll_timeout = rng.randrange(1, 6)
         cfg.drain_time = rng.randrange(0, 6)
     if misbehave and rng.random() < 0.004:
-        cluster = rng.randrange(CLUSTERS)
+        cluster = rng.randrange(bench.clusters)
         rails = bench.volt if rng.random() < 0.5 else bench.freq
         mode = rng.choice(["normal", "normal", "late", "never", "stuck", "double"])
         old = rails[cluster]

@@ -7,606 +7,665 @@
 #ifndef CHB_REGS_H
 #define CHB_REGS_H
 
-#define CHB_TELEMETRY_BASE                    0xC00u
-#define CHB_TELEMETRY_SIZE                    0x100u
-
-#define CHB_ID                                0x000u
-#define CHB_ID_RESET                          0x43484201u
-#define CHB_ID_ID_SHIFT                       0u
-#define CHB_ID_ID_MASK                        0xFFFFFFFFu
-
-#define CHB_CTRL                              0x004u
-#define CHB_CTRL_RESET                        0x00000000u
-#define CHB_CTRL_COMMIT_SHIFT                 0u
-#define CHB_CTRL_COMMIT_MASK                  0x00000001u
-#define CHB_CTRL_TABLE_SHIFT                  1u
-#define CHB_CTRL_TABLE_MASK                   0x00000002u
-
-#define CHB_TIMESTAMP                         0x008u
-#define CHB_TIMESTAMP_RESET                   0x00000000u
-#define CHB_TIMESTAMP_TIMESTAMP_SHIFT         0u
-#define CHB_TIMESTAMP_TIMESTAMP_MASK          0xFFFFFFFFu
-
-#define CHB_IRQ_STATUS                        0x010u
-#define CHB_IRQ_STATUS_RESET                  0x00000000u
-#define CHB_IRQ_STATUS_DROOP_END_SHIFT        0u
-#define CHB_IRQ_STATUS_DROOP_END_MASK         0x00000001u
-#define CHB_IRQ_STATUS_EMERGENCY_SHIFT        1u
-#define CHB_IRQ_STATUS_EMERGENCY_MASK         0x00000002u
-#define CHB_IRQ_STATUS_HOT_SHIFT              2u
-#define CHB_IRQ_STATUS_HOT_MASK               0x00000004u
-#define CHB_IRQ_STATUS_CRITICAL_SHIFT         3u
-#define CHB_IRQ_STATUS_CRITICAL_MASK          0x00000008u
-#define CHB_IRQ_STATUS_SENSOR_INVALID_SHIFT   4u
-#define CHB_IRQ_STATUS_SENSOR_INVALID_MASK    0x00000010u
-#define CHB_IRQ_STATUS_POWER_OVERRUN_SHIFT    5u
-#define CHB_IRQ_STATUS_POWER_OVERRUN_MASK     0x00000020u
-#define CHB_IRQ_STATUS_LIMIT_OVERRUN_SHIFT    6u
-#define CHB_IRQ_STATUS_LIMIT_OVERRUN_MASK     0x00000040u
-#define CHB_IRQ_STATUS_LIMIT_EXCEEDED_SHIFT   7u
-#define CHB_IRQ_STATUS_LIMIT_EXCEEDED_MASK    0x00000080u
-#define CHB_IRQ_STATUS_DVFS_FAULT_SHIFT       8u
-#define CHB_IRQ_STATUS_DVFS_FAULT_MASK        0x00000100u
-#define CHB_IRQ_STATUS_DVFS_TIMEOUT_SHIFT     9u
-#define CHB_IRQ_STATUS_DVFS_TIMEOUT_MASK      0x00000200u
-#define CHB_IRQ_STATUS_LNS_OVERFLOW_SHIFT     10u
-#define CHB_IRQ_STATUS_LNS_OVERFLOW_MASK      0x00000400u
-#define CHB_IRQ_STATUS_LNS_UNDERFLOW_SHIFT    11u
-#define CHB_IRQ_STATUS_LNS_UNDERFLOW_MASK     0x00000800u
-#define CHB_IRQ_STATUS_LOG_LEVEL_SHIFT        12u
-#define CHB_IRQ_STATUS_LOG_LEVEL_MASK         0x00001000u
-#define CHB_IRQ_STATUS_LOG_DROP_SHIFT         13u
-#define CHB_IRQ_STATUS_LOG_DROP_MASK          0x00002000u
-
-#define CHB_IRQ_ENABLE                        0x014u
-#define CHB_IRQ_ENABLE_RESET                  0x00000000u
-#define CHB_IRQ_ENABLE_DROOP_END_SHIFT        0u
-#define CHB_IRQ_ENABLE_DROOP_END_MASK         0x00000001u
-#define CHB_IRQ_ENABLE_EMERGENCY_SHIFT        1u
-#define CHB_IRQ_ENABLE_EMERGENCY_MASK         0x00000002u
-#define CHB_IRQ_ENABLE_HOT_SHIFT              2u
-#define CHB_IRQ_ENABLE_HOT_MASK               0x00000004u
-#define CHB_IRQ_ENABLE_CRITICAL_SHIFT         3u
-#define CHB_IRQ_ENABLE_CRITICAL_MASK          0x00000008u
-#define CHB_IRQ_ENABLE_SENSOR_INVALID_SHIFT   4u
-#define CHB_IRQ_ENABLE_SENSOR_INVALID_MASK    0x00000010u
-#define CHB_IRQ_ENABLE_POWER_OVERRUN_SHIFT    5u
-#define CHB_IRQ_ENABLE_POWER_OVERRUN_MASK     0x00000020u
-#define CHB_IRQ_ENABLE_LIMIT_OVERRUN_SHIFT    6u
-#define CHB_IRQ_ENABLE_LIMIT_OVERRUN_MASK     0x00000040u
-#define CHB_IRQ_ENABLE_LIMIT_EXCEEDED_SHIFT   7u
-#define CHB_IRQ_ENABLE_LIMIT_EXCEEDED_MASK    0x00000080u
-#define CHB_IRQ_ENABLE_DVFS_FAULT_SHIFT       8u
-#define CHB_IRQ_ENABLE_DVFS_FAULT_MASK        0x00000100u
-#define CHB_IRQ_ENABLE_DVFS_TIMEOUT_SHIFT     9u
-#define CHB_IRQ_ENABLE_DVFS_TIMEOUT_MASK      0x00000200u
-#define CHB_IRQ_ENABLE_LNS_OVERFLOW_SHIFT     10u
-#define CHB_IRQ_ENABLE_LNS_OVERFLOW_MASK      0x00000400u
-#define CHB_IRQ_ENABLE_LNS_UNDERFLOW_SHIFT    11u
-#define CHB_IRQ_ENABLE_LNS_UNDERFLOW_MASK     0x00000800u
-#define CHB_IRQ_ENABLE_LOG_LEVEL_SHIFT        12u
-#define CHB_IRQ_ENABLE_LOG_LEVEL_MASK         0x00001000u
-#define CHB_IRQ_ENABLE_LOG_DROP_SHIFT         13u
-#define CHB_IRQ_ENABLE_LOG_DROP_MASK          0x00002000u
-
-#define CHB_LNS_STATUS                        0x018u
-#define CHB_LNS_STATUS_RESET                  0x00000000u
-#define CHB_LNS_STATUS_OVERFLOW_SHIFT         0u
-#define CHB_LNS_STATUS_OVERFLOW_MASK          0x00000001u
-#define CHB_LNS_STATUS_UNDERFLOW_SHIFT        1u
-#define CHB_LNS_STATUS_UNDERFLOW_MASK         0x00000002u
-
-#define CHB_DROOP_COUNT_COUNT                 8u
-#define CHB_DROOP_COUNT(n)                    (0x040u + 4u * (n))
-#define CHB_DROOP_COUNT_RESET                 0x00000000u
-#define CHB_DROOP_COUNT_COUNT_SHIFT           0u
-#define CHB_DROOP_COUNT_COUNT_MASK            0x0000FFFFu
-
-#define CHB_DVFS_TIMEOUT_COUNT                0x060u
-#define CHB_DVFS_TIMEOUT_COUNT_RESET          0x00000000u
-#define CHB_DVFS_TIMEOUT_COUNT_COUNT_SHIFT    0u
-#define CHB_DVFS_TIMEOUT_COUNT_COUNT_MASK     0x0000FFFFu
-
-#define CHB_POWER_OVERRUN_COUNT               0x064u
-#define CHB_POWER_OVERRUN_COUNT_RESET         0x00000000u
-#define CHB_POWER_OVERRUN_COUNT_COUNT_SHIFT   0u
-#define CHB_POWER_OVERRUN_COUNT_COUNT_MASK    0x0000FFFFu
-
-#define CHB_LIMIT_OVERRUN_COUNT               0x068u
-#define CHB_LIMIT_OVERRUN_COUNT_RESET         0x00000000u
-#define CHB_LIMIT_OVERRUN_COUNT_COUNT_SHIFT   0u
-#define CHB_LIMIT_OVERRUN_COUNT_COUNT_MASK    0x0000FFFFu
-
-#define CHB_MARGIN_DEBOUNCE                   0x100u
-#define CHB_MARGIN_DEBOUNCE_RESET             0x00000004u
-#define CHB_MARGIN_DEBOUNCE_DEBOUNCE_SHIFT    0u
-#define CHB_MARGIN_DEBOUNCE_DEBOUNCE_MASK     0x000000FFu
-
-#define CHB_MARGIN_THRESHOLD_COUNT            8u
-#define CHB_MARGIN_THRESHOLD(n)               (0x120u + 4u * (n))
-#define CHB_MARGIN_THRESHOLD_RESET            0x00000000u
-#define CHB_MARGIN_THRESHOLD_WARN_SHIFT       0u
-#define CHB_MARGIN_THRESHOLD_WARN_MASK        0x0000003Fu
-#define CHB_MARGIN_THRESHOLD_EMERG_SHIFT      8u
-#define CHB_MARGIN_THRESHOLD_EMERG_MASK       0x00003F00u
-
-#define CHB_DROOP_LEVEL                       0x140u
-#define CHB_DROOP_LEVEL_RESET                 0x00000000u
-#define CHB_DROOP_LEVEL_WARN_LEVEL_SHIFT      0u
-#define CHB_DROOP_LEVEL_WARN_LEVEL_MASK       0x00000007u
-#define CHB_DROOP_LEVEL_CRIT_LEVEL_SHIFT      4u
-#define CHB_DROOP_LEVEL_CRIT_LEVEL_MASK       0x00000070u
-#define CHB_DROOP_LEVEL_EXT_LEVEL_SHIFT       8u
-#define CHB_DROOP_LEVEL_EXT_LEVEL_MASK        0x00000700u
-
-#define CHB_DROOP_TIMING                      0x144u
-#define CHB_DROOP_TIMING_RESET                0x00200040u
-#define CHB_DROOP_TIMING_HOLD_SHIFT           0u
-#define CHB_DROOP_TIMING_HOLD_MASK            0x0000FFFFu
-#define CHB_DROOP_TIMING_DWELL_SHIFT          16u
-#define CHB_DROOP_TIMING_DWELL_MASK           0xFFFF0000u
-
-#define CHB_DROOP_SLOT                        0x148u
-#define CHB_DROOP_SLOT_RESET                  0x00000008u
-#define CHB_DROOP_SLOT_SLOT_LEN_SHIFT         0u
-#define CHB_DROOP_SLOT_SLOT_LEN_MASK          0x000000FFu
-
-#define CHB_THERMAL_CTRL                      0x180u
-#define CHB_THERMAL_CTRL_RESET                0x00040003u
-#define CHB_THERMAL_CTRL_FILTER_SHIFT_SHIFT   0u
-#define CHB_THERMAL_CTRL_FILTER_SHIFT_MASK    0x00000007u
-#define CHB_THERMAL_CTRL_EXT_IN_ENABLE_SHIFT  4u
-#define CHB_THERMAL_CTRL_EXT_IN_ENABLE_MASK   0x00000010u
-#define CHB_THERMAL_CTRL_EXT_OUT_SELECT_SHIFT 8u
-#define CHB_THERMAL_CTRL_EXT_OUT_SELECT_MASK  0x00000F00u
-#define CHB_THERMAL_CTRL_INVALID_LIMIT_SHIFT  16u
-#define CHB_THERMAL_CTRL_INVALID_LIMIT_MASK   0x00FF0000u
-
-#define CHB_THERMAL_HOT                       0x184u
-#define CHB_THERMAL_HOT_RESET                 0x03FE03FEu
-#define CHB_THERMAL_HOT_SET_SHIFT             0u
-#define CHB_THERMAL_HOT_SET_MASK              0x000003FFu
-#define CHB_THERMAL_HOT_CLEAR_SHIFT           16u
-#define CHB_THERMAL_HOT_CLEAR_MASK            0x03FF0000u
-
-#define CHB_THERMAL_CRIT                      0x188u
-#define CHB_THERMAL_CRIT_RESET                0x03FE03FEu
-#define CHB_THERMAL_CRIT_SET_SHIFT            0u
-#define CHB_THERMAL_CRIT_SET_MASK             0x000003FFu
-#define CHB_THERMAL_CRIT_CLEAR_SHIFT          16u
-#define CHB_THERMAL_CRIT_CLEAR_MASK           0x03FF0000u
-
-#define CHB_ACT_MANTISSA                      0x200u
-#define CHB_ACT_MANTISSA_RESET                0x00000000u
-#define CHB_ACT_MANTISSA_MANTISSA0_SHIFT      0u
-#define CHB_ACT_MANTISSA_MANTISSA0_MASK       0x0000000Fu
-#define CHB_ACT_MANTISSA_MANTISSA1_SHIFT      4u
-#define CHB_ACT_MANTISSA_MANTISSA1_MASK       0x000000F0u
-#define CHB_ACT_MANTISSA_MANTISSA2_SHIFT      8u
-#define CHB_ACT_MANTISSA_MANTISSA2_MASK       0x00000F00u
-#define CHB_ACT_MANTISSA_MANTISSA3_SHIFT      12u
-#define CHB_ACT_MANTISSA_MANTISSA3_MASK       0x0000F000u
-#define CHB_ACT_MANTISSA_MANTISSA4_SHIFT      16u
-#define CHB_ACT_MANTISSA_MANTISSA4_MASK       0x000F0000u
-#define CHB_ACT_MANTISSA_MANTISSA5_SHIFT      20u
-#define CHB_ACT_MANTISSA_MANTISSA5_MASK       0x00F00000u
-#define CHB_ACT_MANTISSA_MANTISSA6_SHIFT      24u
-#define CHB_ACT_MANTISSA_MANTISSA6_MASK       0x0F000000u
-#define CHB_ACT_MANTISSA_MANTISSA7_SHIFT      28u
-#define CHB_ACT_MANTISSA_MANTISSA7_MASK       0xF0000000u
-
-#define CHB_ACT_SHIFT                         0x204u
-#define CHB_ACT_SHIFT_RESET                   0x00000000u
-#define CHB_ACT_SHIFT_SHIFT0_SHIFT            0u
-#define CHB_ACT_SHIFT_SHIFT0_MASK             0x00000007u
-#define CHB_ACT_SHIFT_SHIFT1_SHIFT            4u
-#define CHB_ACT_SHIFT_SHIFT1_MASK             0x00000070u
-#define CHB_ACT_SHIFT_SHIFT2_SHIFT            8u
-#define CHB_ACT_SHIFT_SHIFT2_MASK             0x00000700u
-#define CHB_ACT_SHIFT_SHIFT3_SHIFT            12u
-#define CHB_ACT_SHIFT_SHIFT3_MASK             0x00007000u
-#define CHB_ACT_SHIFT_SHIFT4_SHIFT            16u
-#define CHB_ACT_SHIFT_SHIFT4_MASK             0x00070000u
-#define CHB_ACT_SHIFT_SHIFT5_SHIFT            20u
-#define CHB_ACT_SHIFT_SHIFT5_MASK             0x00700000u
-#define CHB_ACT_SHIFT_SHIFT6_SHIFT            24u
-#define CHB_ACT_SHIFT_SHIFT6_MASK             0x07000000u
-#define CHB_ACT_SHIFT_SHIFT7_SHIFT            28u
-#define CHB_ACT_SHIFT_SHIFT7_MASK             0x70000000u
-
-#define CHB_POWER_SCALE                       0x300u
-#define CHB_POWER_SCALE_RESET                 0x00000000u
-#define CHB_POWER_SCALE_ACT_EXPONENT_SHIFT    0u
-#define CHB_POWER_SCALE_ACT_EXPONENT_MASK     0x0000003Fu
-#define CHB_POWER_SCALE_VOLT_EXPONENT_SHIFT   8u
-#define CHB_POWER_SCALE_VOLT_EXPONENT_MASK    0x00003F00u
-#define CHB_POWER_SCALE_VOLT_OFFSET_SHIFT     16u
-#define CHB_POWER_SCALE_VOLT_OFFSET_MASK      0x00FF0000u
-
-#define CHB_POWER_LEAK                        0x304u
-#define CHB_POWER_LEAK_RESET                  0x00000000u
-#define CHB_POWER_LEAK_B_COEF_SHIFT           0u
-#define CHB_POWER_LEAK_B_COEF_MASK            0x000000FFu
-#define CHB_POWER_LEAK_B_SHIFT_SHIFT          8u
-#define CHB_POWER_LEAK_B_SHIFT_MASK           0x00000F00u
-#define CHB_POWER_LEAK_C_COEF_SHIFT           16u
-#define CHB_POWER_LEAK_C_COEF_MASK            0x00FF0000u
-#define CHB_POWER_LEAK_C_SHIFT_SHIFT          24u
-#define CHB_POWER_LEAK_C_SHIFT_MASK           0x0F000000u
-
-#define CHB_POWER_LOG_C                       0x320u
-#define CHB_POWER_LOG_C_RESET                 0x00010000u
-#define CHB_POWER_LOG_C_LNS_SHIFT             0u
-#define CHB_POWER_LOG_C_LNS_MASK              0x0001FFFFu
-
-#define CHB_POWER_LEAK_A                      0x340u
-#define CHB_POWER_LEAK_A_RESET                0x00010000u
-#define CHB_POWER_LEAK_A_LNS_SHIFT            0u
-#define CHB_POWER_LEAK_A_LNS_MASK             0x0001FFFFu
-
-#define CHB_LIMIT_CTRL                        0x400u
-#define CHB_LIMIT_CTRL_RESET                  0x00000000u
-#define CHB_LIMIT_CTRL_ENABLE_SHIFT           0u
-#define CHB_LIMIT_CTRL_ENABLE_MASK            0x00000001u
-
-#define CHB_LIMIT_SHORT                       0x404u
-#define CHB_LIMIT_SHORT_RESET                 0x00010000u
-#define CHB_LIMIT_SHORT_LNS_SHIFT             0u
-#define CHB_LIMIT_SHORT_LNS_MASK              0x0001FFFFu
-
-#define CHB_LIMIT_LONG                        0x408u
-#define CHB_LIMIT_LONG_RESET                  0x00010000u
-#define CHB_LIMIT_LONG_LNS_SHIFT              0u
-#define CHB_LIMIT_LONG_LNS_MASK               0x0001FFFFu
-
-#define CHB_ALPHA_SHORT                       0x40Cu
-#define CHB_ALPHA_SHORT_RESET                 0x00010000u
-#define CHB_ALPHA_SHORT_LNS_SHIFT             0u
-#define CHB_ALPHA_SHORT_LNS_MASK              0x0001FFFFu
-
-#define CHB_ALPHA_LONG                        0x410u
-#define CHB_ALPHA_LONG_RESET                  0x00010000u
-#define CHB_ALPHA_LONG_LNS_SHIFT              0u
-#define CHB_ALPHA_LONG_LNS_MASK               0x0001FFFFu
-
-#define CHB_KEEP_SHORT                        0x414u
-#define CHB_KEEP_SHORT_RESET                  0x00000000u
-#define CHB_KEEP_SHORT_LNS_SHIFT              0u
-#define CHB_KEEP_SHORT_LNS_MASK               0x0001FFFFu
-
-#define CHB_KEEP_LONG                         0x418u
-#define CHB_KEEP_LONG_RESET                   0x00000000u
-#define CHB_KEEP_LONG_LNS_SHIFT               0u
-#define CHB_KEEP_LONG_LNS_MASK                0x0001FFFFu
-
-#define CHB_CURRENT_MAX                       0x41Cu
-#define CHB_CURRENT_MAX_RESET                 0x00010000u
-#define CHB_CURRENT_MAX_LNS_SHIFT             0u
-#define CHB_CURRENT_MAX_LNS_MASK              0x0001FFFFu
-
-#define CHB_LIMIT_GAIN                        0x420u
-#define CHB_LIMIT_GAIN_RESET                  0x00000000u
-#define CHB_LIMIT_GAIN_COEF_SHIFT             0u
-#define CHB_LIMIT_GAIN_COEF_MASK              0x000000FFu
-#define CHB_LIMIT_GAIN_SHIFT_SHIFT            8u
-#define CHB_LIMIT_GAIN_SHIFT_MASK             0x00000F00u
-
-#define CHB_LOG_F_HOT                         0x424u
-#define CHB_LOG_F_HOT_RESET                   0x00001000u
-#define CHB_LOG_F_HOT_LOG_SHIFT               0u
-#define CHB_LOG_F_HOT_LOG_MASK                0x00007FFFu
-
-#define CHB_LOG_F_EXT                         0x428u
-#define CHB_LOG_F_EXT_RESET                   0x00001000u
-#define CHB_LOG_F_EXT_LOG_SHIFT               0u
-#define CHB_LOG_F_EXT_LOG_MASK                0x00007FFFu
-
-#define CHB_LOG_F_SAFE                        0x42Cu
-#define CHB_LOG_F_SAFE_RESET                  0x00001000u
-#define CHB_LOG_F_SAFE_LOG_SHIFT              0u
-#define CHB_LOG_F_SAFE_LOG_MASK               0x00007FFFu
-
-#define CHB_WEIGHT_COUNT                      8u
-#define CHB_WEIGHT(n)                         (0x440u + 4u * (n))
-#define CHB_WEIGHT_RESET                      0x00000000u
-#define CHB_WEIGHT_LNS_SHIFT                  0u
-#define CHB_WEIGHT_LNS_MASK                   0x0001FFFFu
-
-#define CHB_LOG_F_MIN                         0x460u
-#define CHB_LOG_F_MIN_RESET                   0x00000000u
-#define CHB_LOG_F_MIN_LOG_SHIFT               0u
-#define CHB_LOG_F_MIN_LOG_MASK                0x00007FFFu
-
-#define CHB_LOG_F_MAX                         0x480u
-#define CHB_LOG_F_MAX_RESET                   0x00002000u
-#define CHB_LOG_F_MAX_LOG_SHIFT               0u
-#define CHB_LOG_F_MAX_LOG_MASK                0x00007FFFu
-
-#define CHB_DVFS_CTRL                         0x500u
-#define CHB_DVFS_CTRL_RESET                   0x00000000u
-#define CHB_DVFS_CTRL_MANUAL_ENABLE_SHIFT     0u
-#define CHB_DVFS_CTRL_MANUAL_ENABLE_MASK      0x00000001u
-#define CHB_DVFS_CTRL_VOLT_SLEW_SHIFT         4u
-#define CHB_DVFS_CTRL_VOLT_SLEW_MASK          0x00000070u
-
-#define CHB_DVFS_TIMEOUT                      0x504u
-#define CHB_DVFS_TIMEOUT_RESET                0x04000400u
-#define CHB_DVFS_TIMEOUT_VOLT_SHIFT           0u
-#define CHB_DVFS_TIMEOUT_VOLT_MASK            0x0000FFFFu
-#define CHB_DVFS_TIMEOUT_PLL_SHIFT            16u
-#define CHB_DVFS_TIMEOUT_PLL_MASK             0xFFFF0000u
-
-#define CHB_DVFS_DRAIN                        0x508u
-#define CHB_DVFS_DRAIN_RESET                  0x00000400u
-#define CHB_DVFS_DRAIN_DRAIN_TIME_SHIFT       0u
-#define CHB_DVFS_DRAIN_DRAIN_TIME_MASK        0x0000FFFFu
-
-#define CHB_DVFS_CAP_RATIO                    0x50Cu
-#define CHB_DVFS_CAP_RATIO_RESET              0x00101010u
-#define CHB_DVFS_CAP_RATIO_SAFE_SHIFT         0u
-#define CHB_DVFS_CAP_RATIO_SAFE_MASK          0x000000FFu
-#define CHB_DVFS_CAP_RATIO_HOT_SHIFT          8u
-#define CHB_DVFS_CAP_RATIO_HOT_MASK           0x0000FF00u
-#define CHB_DVFS_CAP_RATIO_EXT_SHIFT          16u
-#define CHB_DVFS_CAP_RATIO_EXT_MASK           0x00FF0000u
-
-#define CHB_MANUAL_RATIO_LO                   0x510u
-#define CHB_MANUAL_RATIO_LO_RESET             0x10101010u
-#define CHB_MANUAL_RATIO_LO_RATIO0_SHIFT      0u
-#define CHB_MANUAL_RATIO_LO_RATIO0_MASK       0x000000FFu
-#define CHB_MANUAL_RATIO_LO_RATIO1_SHIFT      8u
-#define CHB_MANUAL_RATIO_LO_RATIO1_MASK       0x0000FF00u
-#define CHB_MANUAL_RATIO_LO_RATIO2_SHIFT      16u
-#define CHB_MANUAL_RATIO_LO_RATIO2_MASK       0x00FF0000u
-#define CHB_MANUAL_RATIO_LO_RATIO3_SHIFT      24u
-#define CHB_MANUAL_RATIO_LO_RATIO3_MASK       0xFF000000u
-
-#define CHB_MANUAL_RATIO_HI                   0x514u
-#define CHB_MANUAL_RATIO_HI_RESET             0x10101010u
-#define CHB_MANUAL_RATIO_HI_RATIO0_SHIFT      0u
-#define CHB_MANUAL_RATIO_HI_RATIO0_MASK       0x000000FFu
-#define CHB_MANUAL_RATIO_HI_RATIO1_SHIFT      8u
-#define CHB_MANUAL_RATIO_HI_RATIO1_MASK       0x0000FF00u
-#define CHB_MANUAL_RATIO_HI_RATIO2_SHIFT      16u
-#define CHB_MANUAL_RATIO_HI_RATIO2_MASK       0x00FF0000u
-#define CHB_MANUAL_RATIO_HI_RATIO3_SHIFT      24u
-#define CHB_MANUAL_RATIO_HI_RATIO3_MASK       0xFF000000u
-
-#define CHB_OP_POINT_COUNT                    16u
-#define CHB_OP_POINT(n)                       (0x540u + 4u * (n))
-#define CHB_OP_POINT_RESET                    0x000040FFu
-#define CHB_OP_POINT_RATIO_SHIFT              0u
-#define CHB_OP_POINT_RATIO_MASK               0x000000FFu
-#define CHB_OP_POINT_VCODE_SHIFT              8u
-#define CHB_OP_POINT_VCODE_MASK               0x0000FF00u
-
-#define CHB_MARGIN_STATE                      0x600u
-#define CHB_MARGIN_STATE_RESET                0x00000000u
-#define CHB_MARGIN_STATE_WARNING_SHIFT        0u
-#define CHB_MARGIN_STATE_WARNING_MASK         0x000000FFu
-#define CHB_MARGIN_STATE_EMERGENCY_SHIFT      8u
-#define CHB_MARGIN_STATE_EMERGENCY_MASK       0x0000FF00u
-#define CHB_MARGIN_STATE_EVENT_END_SHIFT      16u
-#define CHB_MARGIN_STATE_EVENT_END_MASK       0x00FF0000u
-
-#define CHB_MARGIN_LAST_EVENT_COUNT           8u
-#define CHB_MARGIN_LAST_EVENT(n)              (0x620u + 4u * (n))
-#define CHB_MARGIN_LAST_EVENT_RESET           0x00000000u
-#define CHB_MARGIN_LAST_EVENT_MIN_CODE_SHIFT  0u
-#define CHB_MARGIN_LAST_EVENT_MIN_CODE_MASK   0x0000003Fu
-#define CHB_MARGIN_LAST_EVENT_TIMESTAMP_SHIFT 6u
-#define CHB_MARGIN_LAST_EVENT_TIMESTAMP_MASK  0x1FFFFFC0u
-
-#define CHB_DROOP_LEVEL_STATE                 0x640u
-#define CHB_DROOP_LEVEL_STATE_RESET           0x00000000u
-#define CHB_DROOP_LEVEL_STATE_LEVEL0_SHIFT    0u
-#define CHB_DROOP_LEVEL_STATE_LEVEL0_MASK     0x00000007u
-#define CHB_DROOP_LEVEL_STATE_LEVEL1_SHIFT    4u
-#define CHB_DROOP_LEVEL_STATE_LEVEL1_MASK     0x00000070u
-#define CHB_DROOP_LEVEL_STATE_LEVEL2_SHIFT    8u
-#define CHB_DROOP_LEVEL_STATE_LEVEL2_MASK     0x00000700u
-#define CHB_DROOP_LEVEL_STATE_LEVEL3_SHIFT    12u
-#define CHB_DROOP_LEVEL_STATE_LEVEL3_MASK     0x00007000u
-#define CHB_DROOP_LEVEL_STATE_LEVEL4_SHIFT    16u
-#define CHB_DROOP_LEVEL_STATE_LEVEL4_MASK     0x00070000u
-#define CHB_DROOP_LEVEL_STATE_LEVEL5_SHIFT    20u
-#define CHB_DROOP_LEVEL_STATE_LEVEL5_MASK     0x00700000u
-#define CHB_DROOP_LEVEL_STATE_LEVEL6_SHIFT    24u
-#define CHB_DROOP_LEVEL_STATE_LEVEL6_MASK     0x07000000u
-#define CHB_DROOP_LEVEL_STATE_LEVEL7_SHIFT    28u
-#define CHB_DROOP_LEVEL_STATE_LEVEL7_MASK     0x70000000u
-
-#define CHB_DROOP_STRETCH                     0x644u
-#define CHB_DROOP_STRETCH_RESET               0x00000000u
-#define CHB_DROOP_STRETCH_STRETCH_SHIFT       0u
-#define CHB_DROOP_STRETCH_STRETCH_MASK        0x000000FFu
-
-#define CHB_THERMAL_TEMP_COUNT                8u
-#define CHB_THERMAL_TEMP(n)                   (0x680u + 4u * (n))
-#define CHB_THERMAL_TEMP_RESET                0x00000000u
-#define CHB_THERMAL_TEMP_TEMPERATURE_SHIFT    0u
-#define CHB_THERMAL_TEMP_TEMPERATURE_MASK     0x000003FFu
-
-#define CHB_THERMAL_STATE                     0x6A0u
-#define CHB_THERMAL_STATE_RESET               0x00000000u
-#define CHB_THERMAL_STATE_HOT_SHIFT           0u
-#define CHB_THERMAL_STATE_HOT_MASK            0x000000FFu
-#define CHB_THERMAL_STATE_CRITICAL_SHIFT      8u
-#define CHB_THERMAL_STATE_CRITICAL_MASK       0x0000FF00u
-#define CHB_THERMAL_STATE_INVALID_SHIFT       16u
-#define CHB_THERMAL_STATE_INVALID_MASK        0x00FF0000u
-#define CHB_THERMAL_STATE_EXT_ACTIVE_SHIFT    24u
-#define CHB_THERMAL_STATE_EXT_ACTIVE_MASK     0x01000000u
-#define CHB_THERMAL_STATE_HOT_RISE_SHIFT      25u
-#define CHB_THERMAL_STATE_HOT_RISE_MASK       0x02000000u
-#define CHB_THERMAL_STATE_CRIT_RISE_SHIFT     26u
-#define CHB_THERMAL_STATE_CRIT_RISE_MASK      0x04000000u
-#define CHB_THERMAL_STATE_INVALID_RISE_SHIFT  27u
-#define CHB_THERMAL_STATE_INVALID_RISE_MASK   0x08000000u
-
-#define CHB_SENSOR_INVALID                    0x6A4u
-#define CHB_SENSOR_INVALID_RESET              0x00000000u
-#define CHB_SENSOR_INVALID_INVALID_SHIFT      0u
-#define CHB_SENSOR_INVALID_INVALID_MASK       0x000000FFu
-
-#define CHB_CLUSTER_POWER_COUNT               8u
-#define CHB_CLUSTER_POWER(n)                  (0x700u + 4u * (n))
-#define CHB_CLUSTER_POWER_RESET               0x00010000u
-#define CHB_CLUSTER_POWER_LNS_SHIFT           0u
-#define CHB_CLUSTER_POWER_LNS_MASK            0x0001FFFFu
-
-#define CHB_DIE_POWER                         0x720u
-#define CHB_DIE_POWER_RESET                   0x00010000u
-#define CHB_DIE_POWER_LNS_SHIFT               0u
-#define CHB_DIE_POWER_LNS_MASK                0x0001FFFFu
-
-#define CHB_POWER_STATE                       0x724u
-#define CHB_POWER_STATE_RESET                 0x00000000u
-#define CHB_POWER_STATE_FINISH_CYCLE_SHIFT    0u
-#define CHB_POWER_STATE_FINISH_CYCLE_MASK     0x000001FFu
-#define CHB_POWER_STATE_OVERRUN_SHIFT         16u
-#define CHB_POWER_STATE_OVERRUN_MASK          0x00010000u
-
-#define CHB_AVERAGE_SHORT                     0x800u
-#define CHB_AVERAGE_SHORT_RESET               0x00400000u
-#define CHB_AVERAGE_SHORT_AVERAGE_SHIFT       0u
-#define CHB_AVERAGE_SHORT_AVERAGE_MASK        0x007FFFFFu
-
-#define CHB_AVERAGE_LONG                      0x804u
-#define CHB_AVERAGE_LONG_RESET                0x00400000u
-#define CHB_AVERAGE_LONG_AVERAGE_SHIFT        0u
-#define CHB_AVERAGE_LONG_AVERAGE_MASK         0x007FFFFFu
-
-#define CHB_HEADROOM_SHORT                    0x808u
-#define CHB_HEADROOM_SHORT_RESET              0x00010000u
-#define CHB_HEADROOM_SHORT_LNS_SHIFT          0u
-#define CHB_HEADROOM_SHORT_LNS_MASK           0x0001FFFFu
-
-#define CHB_HEADROOM_LONG                     0x80Cu
-#define CHB_HEADROOM_LONG_RESET               0x00010000u
-#define CHB_HEADROOM_LONG_LNS_SHIFT           0u
-#define CHB_HEADROOM_LONG_LNS_MASK            0x0001FFFFu
-
-#define CHB_LIMIT_STATE                       0x810u
-#define CHB_LIMIT_STATE_RESET                 0x00000000u
-#define CHB_LIMIT_STATE_EXCEEDED_SHIFT        0u
-#define CHB_LIMIT_STATE_EXCEEDED_MASK         0x00000003u
-#define CHB_LIMIT_STATE_EXCEEDED_RISE_SHIFT   2u
-#define CHB_LIMIT_STATE_EXCEEDED_RISE_MASK    0x00000004u
-#define CHB_LIMIT_STATE_OVERRUN_SHIFT         3u
-#define CHB_LIMIT_STATE_OVERRUN_MASK          0x00000008u
-#define CHB_LIMIT_STATE_CLAMPED_SHIFT         8u
-#define CHB_LIMIT_STATE_CLAMPED_MASK          0x0000FF00u
-#define CHB_LIMIT_STATE_CURRENT_LIMITED_SHIFT 16u
-#define CHB_LIMIT_STATE_CURRENT_LIMITED_MASK  0x00FF0000u
-
-#define CHB_LIMIT_FINISH                      0x814u
-#define CHB_LIMIT_FINISH_RESET                0x00000000u
-#define CHB_LIMIT_FINISH_FINISH_CYCLE_SHIFT   0u
-#define CHB_LIMIT_FINISH_FINISH_CYCLE_MASK    0x000001FFu
-
-#define CHB_LOG_F_COUNT                       8u
-#define CHB_LOG_F(n)                          (0x820u + 4u * (n))
-#define CHB_LOG_F_RESET                       0x00001000u
-#define CHB_LOG_F_LOG_SHIFT                   0u
-#define CHB_LOG_F_LOG_MASK                    0x00007FFFu
-
-#define CHB_DVFS_RATIO_LO                     0x900u
-#define CHB_DVFS_RATIO_LO_RESET               0x10101010u
-#define CHB_DVFS_RATIO_LO_RATIO0_SHIFT        0u
-#define CHB_DVFS_RATIO_LO_RATIO0_MASK         0x000000FFu
-#define CHB_DVFS_RATIO_LO_RATIO1_SHIFT        8u
-#define CHB_DVFS_RATIO_LO_RATIO1_MASK         0x0000FF00u
-#define CHB_DVFS_RATIO_LO_RATIO2_SHIFT        16u
-#define CHB_DVFS_RATIO_LO_RATIO2_MASK         0x00FF0000u
-#define CHB_DVFS_RATIO_LO_RATIO3_SHIFT        24u
-#define CHB_DVFS_RATIO_LO_RATIO3_MASK         0xFF000000u
-
-#define CHB_DVFS_RATIO_HI                     0x904u
-#define CHB_DVFS_RATIO_HI_RESET               0x10101010u
-#define CHB_DVFS_RATIO_HI_RATIO0_SHIFT        0u
-#define CHB_DVFS_RATIO_HI_RATIO0_MASK         0x000000FFu
-#define CHB_DVFS_RATIO_HI_RATIO1_SHIFT        8u
-#define CHB_DVFS_RATIO_HI_RATIO1_MASK         0x0000FF00u
-#define CHB_DVFS_RATIO_HI_RATIO2_SHIFT        16u
-#define CHB_DVFS_RATIO_HI_RATIO2_MASK         0x00FF0000u
-#define CHB_DVFS_RATIO_HI_RATIO3_SHIFT        24u
-#define CHB_DVFS_RATIO_HI_RATIO3_MASK         0xFF000000u
-
-#define CHB_DVFS_VCODE_LO                     0x908u
-#define CHB_DVFS_VCODE_LO_RESET               0x40404040u
-#define CHB_DVFS_VCODE_LO_VCODE0_SHIFT        0u
-#define CHB_DVFS_VCODE_LO_VCODE0_MASK         0x000000FFu
-#define CHB_DVFS_VCODE_LO_VCODE1_SHIFT        8u
-#define CHB_DVFS_VCODE_LO_VCODE1_MASK         0x0000FF00u
-#define CHB_DVFS_VCODE_LO_VCODE2_SHIFT        16u
-#define CHB_DVFS_VCODE_LO_VCODE2_MASK         0x00FF0000u
-#define CHB_DVFS_VCODE_LO_VCODE3_SHIFT        24u
-#define CHB_DVFS_VCODE_LO_VCODE3_MASK         0xFF000000u
-
-#define CHB_DVFS_VCODE_HI                     0x90Cu
-#define CHB_DVFS_VCODE_HI_RESET               0x40404040u
-#define CHB_DVFS_VCODE_HI_VCODE0_SHIFT        0u
-#define CHB_DVFS_VCODE_HI_VCODE0_MASK         0x000000FFu
-#define CHB_DVFS_VCODE_HI_VCODE1_SHIFT        8u
-#define CHB_DVFS_VCODE_HI_VCODE1_MASK         0x0000FF00u
-#define CHB_DVFS_VCODE_HI_VCODE2_SHIFT        16u
-#define CHB_DVFS_VCODE_HI_VCODE2_MASK         0x00FF0000u
-#define CHB_DVFS_VCODE_HI_VCODE3_SHIFT        24u
-#define CHB_DVFS_VCODE_HI_VCODE3_MASK         0xFF000000u
-
-#define CHB_DVFS_STATE                        0x910u
-#define CHB_DVFS_STATE_RESET                  0x00000000u
-#define CHB_DVFS_STATE_BUSY_SHIFT             0u
-#define CHB_DVFS_STATE_BUSY_MASK              0x000000FFu
-#define CHB_DVFS_STATE_FAULT_SHIFT            8u
-#define CHB_DVFS_STATE_FAULT_MASK             0x0000FF00u
-#define CHB_DVFS_STATE_STUCK_SHIFT            16u
-#define CHB_DVFS_STATE_STUCK_MASK             0x00FF0000u
-#define CHB_DVFS_STATE_TIMEOUT_SHIFT          24u
-#define CHB_DVFS_STATE_TIMEOUT_MASK           0x01000000u
-#define CHB_DVFS_STATE_FAULT_RISE_SHIFT       25u
-#define CHB_DVFS_STATE_FAULT_RISE_MASK        0x02000000u
-
-#define CHB_DVFS_FAULT                        0x914u
-#define CHB_DVFS_FAULT_RESET                  0x00000000u
-#define CHB_DVFS_FAULT_FAULT_SHIFT            0u
-#define CHB_DVFS_FAULT_FAULT_MASK             0x000000FFu
-
-#define CHB_ENERGY_LO_COUNT                   8u
-#define CHB_ENERGY_LO(n)                      (0xC00u + 8u * (n))
-#define CHB_ENERGY_LO_RESET                   0x00000000u
-#define CHB_ENERGY_LO_ENERGY_SHIFT            0u
-#define CHB_ENERGY_LO_ENERGY_MASK             0xFFFFFFFFu
-
-#define CHB_ENERGY_HI_COUNT                   8u
-#define CHB_ENERGY_HI(n)                      (0xC04u + 8u * (n))
-#define CHB_ENERGY_HI_RESET                   0x00000000u
-#define CHB_ENERGY_HI_ENERGY_SHIFT            0u
-#define CHB_ENERGY_HI_ENERGY_MASK             0xFFFFFFFFu
-
-#define CHB_DROOP_LOG_POP                     0xC40u
-#define CHB_DROOP_LOG_POP_RESET               0x00000000u
-#define CHB_DROOP_LOG_POP_MIN_CODE_SHIFT      0u
-#define CHB_DROOP_LOG_POP_MIN_CODE_MASK       0x0000003Fu
-#define CHB_DROOP_LOG_POP_TIMESTAMP_SHIFT     6u
-#define CHB_DROOP_LOG_POP_TIMESTAMP_MASK      0x1FFFFFC0u
-#define CHB_DROOP_LOG_POP_CLUSTER_SHIFT       29u
-#define CHB_DROOP_LOG_POP_CLUSTER_MASK        0xE0000000u
-
-#define CHB_DROOP_LOG_COUNT                   0xC44u
-#define CHB_DROOP_LOG_COUNT_RESET             0x00000000u
-#define CHB_DROOP_LOG_COUNT_COUNT_SHIFT       0u
-#define CHB_DROOP_LOG_COUNT_COUNT_MASK        0x0000003Fu
-
-#define CHB_DROOP_LOG_DROPS                   0xC48u
-#define CHB_DROOP_LOG_DROPS_RESET             0x00000000u
-#define CHB_DROOP_LOG_DROPS_DROPS_SHIFT       0u
-#define CHB_DROOP_LOG_DROPS_DROPS_MASK        0x0000FFFFu
-
-#define CHB_DROOP_LOG_LEVEL                   0xC4Cu
-#define CHB_DROOP_LOG_LEVEL_RESET             0x00000010u
-#define CHB_DROOP_LOG_LEVEL_LEVEL_SHIFT       0u
-#define CHB_DROOP_LOG_LEVEL_LEVEL_MASK        0x0000003Fu
+#define CHB_TELEMETRY_BASE                      0xC00u
+#define CHB_TELEMETRY_SIZE                      0x100u
+
+#define CHB_ID                                  0x000u
+#define CHB_ID_RESET                            0x43484201u
+#define CHB_ID_ID_SHIFT                         0u
+#define CHB_ID_ID_MASK                          0xFFFFFFFFu
+
+#define CHB_CTRL                                0x004u
+#define CHB_CTRL_RESET                          0x00000000u
+#define CHB_CTRL_COMMIT_SHIFT                   0u
+#define CHB_CTRL_COMMIT_MASK                    0x00000001u
+#define CHB_CTRL_TABLE_SHIFT                    1u
+#define CHB_CTRL_TABLE_MASK                     0x00000002u
+
+#define CHB_TIMESTAMP                           0x008u
+#define CHB_TIMESTAMP_RESET                     0x00000000u
+#define CHB_TIMESTAMP_TIMESTAMP_SHIFT           0u
+#define CHB_TIMESTAMP_TIMESTAMP_MASK            0xFFFFFFFFu
+
+#define CHB_IRQ_STATUS                          0x010u
+#define CHB_IRQ_STATUS_RESET                    0x00000000u
+#define CHB_IRQ_STATUS_DROOP_END_SHIFT          0u
+#define CHB_IRQ_STATUS_DROOP_END_MASK           0x00000001u
+#define CHB_IRQ_STATUS_EMERGENCY_SHIFT          1u
+#define CHB_IRQ_STATUS_EMERGENCY_MASK           0x00000002u
+#define CHB_IRQ_STATUS_HOT_SHIFT                2u
+#define CHB_IRQ_STATUS_HOT_MASK                 0x00000004u
+#define CHB_IRQ_STATUS_CRITICAL_SHIFT           3u
+#define CHB_IRQ_STATUS_CRITICAL_MASK            0x00000008u
+#define CHB_IRQ_STATUS_SENSOR_INVALID_SHIFT     4u
+#define CHB_IRQ_STATUS_SENSOR_INVALID_MASK      0x00000010u
+#define CHB_IRQ_STATUS_POWER_OVERRUN_SHIFT      5u
+#define CHB_IRQ_STATUS_POWER_OVERRUN_MASK       0x00000020u
+#define CHB_IRQ_STATUS_LIMIT_OVERRUN_SHIFT      6u
+#define CHB_IRQ_STATUS_LIMIT_OVERRUN_MASK       0x00000040u
+#define CHB_IRQ_STATUS_LIMIT_EXCEEDED_SHIFT     7u
+#define CHB_IRQ_STATUS_LIMIT_EXCEEDED_MASK      0x00000080u
+#define CHB_IRQ_STATUS_DVFS_FAULT_SHIFT         8u
+#define CHB_IRQ_STATUS_DVFS_FAULT_MASK          0x00000100u
+#define CHB_IRQ_STATUS_DVFS_TIMEOUT_SHIFT       9u
+#define CHB_IRQ_STATUS_DVFS_TIMEOUT_MASK        0x00000200u
+#define CHB_IRQ_STATUS_LNS_OVERFLOW_SHIFT       10u
+#define CHB_IRQ_STATUS_LNS_OVERFLOW_MASK        0x00000400u
+#define CHB_IRQ_STATUS_LNS_UNDERFLOW_SHIFT      11u
+#define CHB_IRQ_STATUS_LNS_UNDERFLOW_MASK       0x00000800u
+#define CHB_IRQ_STATUS_LOG_LEVEL_SHIFT          12u
+#define CHB_IRQ_STATUS_LOG_LEVEL_MASK           0x00001000u
+#define CHB_IRQ_STATUS_LOG_DROP_SHIFT           13u
+#define CHB_IRQ_STATUS_LOG_DROP_MASK            0x00002000u
+
+#define CHB_IRQ_ENABLE                          0x014u
+#define CHB_IRQ_ENABLE_RESET                    0x00000000u
+#define CHB_IRQ_ENABLE_DROOP_END_SHIFT          0u
+#define CHB_IRQ_ENABLE_DROOP_END_MASK           0x00000001u
+#define CHB_IRQ_ENABLE_EMERGENCY_SHIFT          1u
+#define CHB_IRQ_ENABLE_EMERGENCY_MASK           0x00000002u
+#define CHB_IRQ_ENABLE_HOT_SHIFT                2u
+#define CHB_IRQ_ENABLE_HOT_MASK                 0x00000004u
+#define CHB_IRQ_ENABLE_CRITICAL_SHIFT           3u
+#define CHB_IRQ_ENABLE_CRITICAL_MASK            0x00000008u
+#define CHB_IRQ_ENABLE_SENSOR_INVALID_SHIFT     4u
+#define CHB_IRQ_ENABLE_SENSOR_INVALID_MASK      0x00000010u
+#define CHB_IRQ_ENABLE_POWER_OVERRUN_SHIFT      5u
+#define CHB_IRQ_ENABLE_POWER_OVERRUN_MASK       0x00000020u
+#define CHB_IRQ_ENABLE_LIMIT_OVERRUN_SHIFT      6u
+#define CHB_IRQ_ENABLE_LIMIT_OVERRUN_MASK       0x00000040u
+#define CHB_IRQ_ENABLE_LIMIT_EXCEEDED_SHIFT     7u
+#define CHB_IRQ_ENABLE_LIMIT_EXCEEDED_MASK      0x00000080u
+#define CHB_IRQ_ENABLE_DVFS_FAULT_SHIFT         8u
+#define CHB_IRQ_ENABLE_DVFS_FAULT_MASK          0x00000100u
+#define CHB_IRQ_ENABLE_DVFS_TIMEOUT_SHIFT       9u
+#define CHB_IRQ_ENABLE_DVFS_TIMEOUT_MASK        0x00000200u
+#define CHB_IRQ_ENABLE_LNS_OVERFLOW_SHIFT       10u
+#define CHB_IRQ_ENABLE_LNS_OVERFLOW_MASK        0x00000400u
+#define CHB_IRQ_ENABLE_LNS_UNDERFLOW_SHIFT      11u
+#define CHB_IRQ_ENABLE_LNS_UNDERFLOW_MASK       0x00000800u
+#define CHB_IRQ_ENABLE_LOG_LEVEL_SHIFT          12u
+#define CHB_IRQ_ENABLE_LOG_LEVEL_MASK           0x00001000u
+#define CHB_IRQ_ENABLE_LOG_DROP_SHIFT           13u
+#define CHB_IRQ_ENABLE_LOG_DROP_MASK            0x00002000u
+
+#define CHB_LNS_STATUS                          0x018u
+#define CHB_LNS_STATUS_RESET                    0x00000000u
+#define CHB_LNS_STATUS_OVERFLOW_SHIFT           0u
+#define CHB_LNS_STATUS_OVERFLOW_MASK            0x00000001u
+#define CHB_LNS_STATUS_UNDERFLOW_SHIFT          1u
+#define CHB_LNS_STATUS_UNDERFLOW_MASK           0x00000002u
+
+#define CHB_DROOP_COUNT_COUNT                   8u
+#define CHB_DROOP_COUNT(n)                      (0x040u + 4u * (n))
+#define CHB_DROOP_COUNT_RESET                   0x00000000u
+#define CHB_DROOP_COUNT_COUNT_SHIFT             0u
+#define CHB_DROOP_COUNT_COUNT_MASK              0x0000FFFFu
+
+#define CHB_DVFS_TIMEOUT_COUNT                  0x060u
+#define CHB_DVFS_TIMEOUT_COUNT_RESET            0x00000000u
+#define CHB_DVFS_TIMEOUT_COUNT_COUNT_SHIFT      0u
+#define CHB_DVFS_TIMEOUT_COUNT_COUNT_MASK       0x0000FFFFu
+
+#define CHB_POWER_OVERRUN_COUNT                 0x064u
+#define CHB_POWER_OVERRUN_COUNT_RESET           0x00000000u
+#define CHB_POWER_OVERRUN_COUNT_COUNT_SHIFT     0u
+#define CHB_POWER_OVERRUN_COUNT_COUNT_MASK      0x0000FFFFu
+
+#define CHB_LIMIT_OVERRUN_COUNT                 0x068u
+#define CHB_LIMIT_OVERRUN_COUNT_RESET           0x00000000u
+#define CHB_LIMIT_OVERRUN_COUNT_COUNT_SHIFT     0u
+#define CHB_LIMIT_OVERRUN_COUNT_COUNT_MASK      0x0000FFFFu
+
+#define CHB_MARGIN_DEBOUNCE                     0x100u
+#define CHB_MARGIN_DEBOUNCE_RESET               0x00000004u
+#define CHB_MARGIN_DEBOUNCE_DEBOUNCE_SHIFT      0u
+#define CHB_MARGIN_DEBOUNCE_DEBOUNCE_MASK       0x000000FFu
+
+#define CHB_MARGIN_THRESHOLD_COUNT              8u
+#define CHB_MARGIN_THRESHOLD(n)                 (0x120u + 4u * (n))
+#define CHB_MARGIN_THRESHOLD_RESET              0x00000000u
+#define CHB_MARGIN_THRESHOLD_WARN_SHIFT         0u
+#define CHB_MARGIN_THRESHOLD_WARN_MASK          0x0000003Fu
+#define CHB_MARGIN_THRESHOLD_EMERG_SHIFT        8u
+#define CHB_MARGIN_THRESHOLD_EMERG_MASK         0x00003F00u
+
+#define CHB_DROOP_LEVEL                         0x140u
+#define CHB_DROOP_LEVEL_RESET                   0x00000000u
+#define CHB_DROOP_LEVEL_WARN_LEVEL_SHIFT        0u
+#define CHB_DROOP_LEVEL_WARN_LEVEL_MASK         0x00000007u
+#define CHB_DROOP_LEVEL_CRIT_LEVEL_SHIFT        4u
+#define CHB_DROOP_LEVEL_CRIT_LEVEL_MASK         0x00000070u
+#define CHB_DROOP_LEVEL_EXT_LEVEL_SHIFT         8u
+#define CHB_DROOP_LEVEL_EXT_LEVEL_MASK          0x00000700u
+
+#define CHB_DROOP_TIMING                        0x144u
+#define CHB_DROOP_TIMING_RESET                  0x00200040u
+#define CHB_DROOP_TIMING_HOLD_SHIFT             0u
+#define CHB_DROOP_TIMING_HOLD_MASK              0x0000FFFFu
+#define CHB_DROOP_TIMING_DWELL_SHIFT            16u
+#define CHB_DROOP_TIMING_DWELL_MASK             0xFFFF0000u
+
+#define CHB_DROOP_SLOT                          0x148u
+#define CHB_DROOP_SLOT_RESET                    0x00000008u
+#define CHB_DROOP_SLOT_SLOT_LEN_SHIFT           0u
+#define CHB_DROOP_SLOT_SLOT_LEN_MASK            0x000000FFu
+
+#define CHB_THERMAL_CTRL                        0x180u
+#define CHB_THERMAL_CTRL_RESET                  0x00040003u
+#define CHB_THERMAL_CTRL_FILTER_SHIFT_SHIFT     0u
+#define CHB_THERMAL_CTRL_FILTER_SHIFT_MASK      0x00000007u
+#define CHB_THERMAL_CTRL_EXT_IN_ENABLE_SHIFT    4u
+#define CHB_THERMAL_CTRL_EXT_IN_ENABLE_MASK     0x00000010u
+#define CHB_THERMAL_CTRL_EXT_OUT_SELECT_SHIFT   8u
+#define CHB_THERMAL_CTRL_EXT_OUT_SELECT_MASK    0x00000F00u
+#define CHB_THERMAL_CTRL_INVALID_LIMIT_SHIFT    16u
+#define CHB_THERMAL_CTRL_INVALID_LIMIT_MASK     0x00FF0000u
+
+#define CHB_THERMAL_HOT                         0x184u
+#define CHB_THERMAL_HOT_RESET                   0x03FE03FEu
+#define CHB_THERMAL_HOT_SET_SHIFT               0u
+#define CHB_THERMAL_HOT_SET_MASK                0x000003FFu
+#define CHB_THERMAL_HOT_CLEAR_SHIFT             16u
+#define CHB_THERMAL_HOT_CLEAR_MASK              0x03FF0000u
+
+#define CHB_THERMAL_CRIT                        0x188u
+#define CHB_THERMAL_CRIT_RESET                  0x03FE03FEu
+#define CHB_THERMAL_CRIT_SET_SHIFT              0u
+#define CHB_THERMAL_CRIT_SET_MASK               0x000003FFu
+#define CHB_THERMAL_CRIT_CLEAR_SHIFT            16u
+#define CHB_THERMAL_CRIT_CLEAR_MASK             0x03FF0000u
+
+#define CHB_ACT_MANTISSA                        0x200u
+#define CHB_ACT_MANTISSA_RESET                  0x00000000u
+#define CHB_ACT_MANTISSA_MANTISSA0_SHIFT        0u
+#define CHB_ACT_MANTISSA_MANTISSA0_MASK         0x0000000Fu
+#define CHB_ACT_MANTISSA_MANTISSA1_SHIFT        4u
+#define CHB_ACT_MANTISSA_MANTISSA1_MASK         0x000000F0u
+#define CHB_ACT_MANTISSA_MANTISSA2_SHIFT        8u
+#define CHB_ACT_MANTISSA_MANTISSA2_MASK         0x00000F00u
+#define CHB_ACT_MANTISSA_MANTISSA3_SHIFT        12u
+#define CHB_ACT_MANTISSA_MANTISSA3_MASK         0x0000F000u
+#define CHB_ACT_MANTISSA_MANTISSA4_SHIFT        16u
+#define CHB_ACT_MANTISSA_MANTISSA4_MASK         0x000F0000u
+#define CHB_ACT_MANTISSA_MANTISSA5_SHIFT        20u
+#define CHB_ACT_MANTISSA_MANTISSA5_MASK         0x00F00000u
+#define CHB_ACT_MANTISSA_MANTISSA6_SHIFT        24u
+#define CHB_ACT_MANTISSA_MANTISSA6_MASK         0x0F000000u
+#define CHB_ACT_MANTISSA_MANTISSA7_SHIFT        28u
+#define CHB_ACT_MANTISSA_MANTISSA7_MASK         0xF0000000u
+
+#define CHB_ACT_SHIFT                           0x204u
+#define CHB_ACT_SHIFT_RESET                     0x00000000u
+#define CHB_ACT_SHIFT_SHIFT0_SHIFT              0u
+#define CHB_ACT_SHIFT_SHIFT0_MASK               0x00000007u
+#define CHB_ACT_SHIFT_SHIFT1_SHIFT              4u
+#define CHB_ACT_SHIFT_SHIFT1_MASK               0x00000070u
+#define CHB_ACT_SHIFT_SHIFT2_SHIFT              8u
+#define CHB_ACT_SHIFT_SHIFT2_MASK               0x00000700u
+#define CHB_ACT_SHIFT_SHIFT3_SHIFT              12u
+#define CHB_ACT_SHIFT_SHIFT3_MASK               0x00007000u
+#define CHB_ACT_SHIFT_SHIFT4_SHIFT              16u
+#define CHB_ACT_SHIFT_SHIFT4_MASK               0x00070000u
+#define CHB_ACT_SHIFT_SHIFT5_SHIFT              20u
+#define CHB_ACT_SHIFT_SHIFT5_MASK               0x00700000u
+#define CHB_ACT_SHIFT_SHIFT6_SHIFT              24u
+#define CHB_ACT_SHIFT_SHIFT6_MASK               0x07000000u
+#define CHB_ACT_SHIFT_SHIFT7_SHIFT              28u
+#define CHB_ACT_SHIFT_SHIFT7_MASK               0x70000000u
+
+#define CHB_POWER_SCALE                         0x300u
+#define CHB_POWER_SCALE_RESET                   0x00000000u
+#define CHB_POWER_SCALE_ACT_EXPONENT_SHIFT      0u
+#define CHB_POWER_SCALE_ACT_EXPONENT_MASK       0x0000003Fu
+#define CHB_POWER_SCALE_VOLT_EXPONENT_SHIFT     8u
+#define CHB_POWER_SCALE_VOLT_EXPONENT_MASK      0x00003F00u
+#define CHB_POWER_SCALE_VOLT_OFFSET_SHIFT       16u
+#define CHB_POWER_SCALE_VOLT_OFFSET_MASK        0x00FF0000u
+
+#define CHB_POWER_LEAK                          0x304u
+#define CHB_POWER_LEAK_RESET                    0x00000000u
+#define CHB_POWER_LEAK_B_COEF_SHIFT             0u
+#define CHB_POWER_LEAK_B_COEF_MASK              0x000000FFu
+#define CHB_POWER_LEAK_B_SHIFT_SHIFT            8u
+#define CHB_POWER_LEAK_B_SHIFT_MASK             0x00000F00u
+#define CHB_POWER_LEAK_C_COEF_SHIFT             16u
+#define CHB_POWER_LEAK_C_COEF_MASK              0x00FF0000u
+#define CHB_POWER_LEAK_C_SHIFT_SHIFT            24u
+#define CHB_POWER_LEAK_C_SHIFT_MASK             0x0F000000u
+
+#define CHB_POWER_LOG_C                         0x320u
+#define CHB_POWER_LOG_C_RESET                   0x00010000u
+#define CHB_POWER_LOG_C_LNS_SHIFT               0u
+#define CHB_POWER_LOG_C_LNS_MASK                0x0001FFFFu
+
+#define CHB_POWER_LEAK_A                        0x340u
+#define CHB_POWER_LEAK_A_RESET                  0x00010000u
+#define CHB_POWER_LEAK_A_LNS_SHIFT              0u
+#define CHB_POWER_LEAK_A_LNS_MASK               0x0001FFFFu
+
+#define CHB_LIMIT_CTRL                          0x400u
+#define CHB_LIMIT_CTRL_RESET                    0x00000000u
+#define CHB_LIMIT_CTRL_ENABLE_SHIFT             0u
+#define CHB_LIMIT_CTRL_ENABLE_MASK              0x00000001u
+
+#define CHB_LIMIT_SHORT                         0x404u
+#define CHB_LIMIT_SHORT_RESET                   0x00010000u
+#define CHB_LIMIT_SHORT_LNS_SHIFT               0u
+#define CHB_LIMIT_SHORT_LNS_MASK                0x0001FFFFu
+
+#define CHB_LIMIT_LONG                          0x408u
+#define CHB_LIMIT_LONG_RESET                    0x00010000u
+#define CHB_LIMIT_LONG_LNS_SHIFT                0u
+#define CHB_LIMIT_LONG_LNS_MASK                 0x0001FFFFu
+
+#define CHB_ALPHA_SHORT                         0x40Cu
+#define CHB_ALPHA_SHORT_RESET                   0x00010000u
+#define CHB_ALPHA_SHORT_LNS_SHIFT               0u
+#define CHB_ALPHA_SHORT_LNS_MASK                0x0001FFFFu
+
+#define CHB_ALPHA_LONG                          0x410u
+#define CHB_ALPHA_LONG_RESET                    0x00010000u
+#define CHB_ALPHA_LONG_LNS_SHIFT                0u
+#define CHB_ALPHA_LONG_LNS_MASK                 0x0001FFFFu
+
+#define CHB_KEEP_SHORT                          0x414u
+#define CHB_KEEP_SHORT_RESET                    0x00000000u
+#define CHB_KEEP_SHORT_LNS_SHIFT                0u
+#define CHB_KEEP_SHORT_LNS_MASK                 0x0001FFFFu
+
+#define CHB_KEEP_LONG                           0x418u
+#define CHB_KEEP_LONG_RESET                     0x00000000u
+#define CHB_KEEP_LONG_LNS_SHIFT                 0u
+#define CHB_KEEP_LONG_LNS_MASK                  0x0001FFFFu
+
+#define CHB_CURRENT_MAX                         0x41Cu
+#define CHB_CURRENT_MAX_RESET                   0x00010000u
+#define CHB_CURRENT_MAX_LNS_SHIFT               0u
+#define CHB_CURRENT_MAX_LNS_MASK                0x0001FFFFu
+
+#define CHB_LIMIT_GAIN                          0x420u
+#define CHB_LIMIT_GAIN_RESET                    0x00000000u
+#define CHB_LIMIT_GAIN_COEF_SHIFT               0u
+#define CHB_LIMIT_GAIN_COEF_MASK                0x000000FFu
+#define CHB_LIMIT_GAIN_SHIFT_SHIFT              8u
+#define CHB_LIMIT_GAIN_SHIFT_MASK               0x00000F00u
+
+#define CHB_LOG_F_HOT                           0x424u
+#define CHB_LOG_F_HOT_RESET                     0x00001000u
+#define CHB_LOG_F_HOT_LOG_SHIFT                 0u
+#define CHB_LOG_F_HOT_LOG_MASK                  0x00007FFFu
+
+#define CHB_LOG_F_EXT                           0x428u
+#define CHB_LOG_F_EXT_RESET                     0x00001000u
+#define CHB_LOG_F_EXT_LOG_SHIFT                 0u
+#define CHB_LOG_F_EXT_LOG_MASK                  0x00007FFFu
+
+#define CHB_LOG_F_SAFE                          0x42Cu
+#define CHB_LOG_F_SAFE_RESET                    0x00001000u
+#define CHB_LOG_F_SAFE_LOG_SHIFT                0u
+#define CHB_LOG_F_SAFE_LOG_MASK                 0x00007FFFu
+
+#define CHB_WEIGHT_COUNT                        8u
+#define CHB_WEIGHT(n)                           (0x440u + 4u * (n))
+#define CHB_WEIGHT_RESET                        0x00000000u
+#define CHB_WEIGHT_LNS_SHIFT                    0u
+#define CHB_WEIGHT_LNS_MASK                     0x0001FFFFu
+
+#define CHB_LOG_F_MIN                           0x460u
+#define CHB_LOG_F_MIN_RESET                     0x00000000u
+#define CHB_LOG_F_MIN_LOG_SHIFT                 0u
+#define CHB_LOG_F_MIN_LOG_MASK                  0x00007FFFu
+
+#define CHB_LOG_F_MAX                           0x480u
+#define CHB_LOG_F_MAX_RESET                     0x00002000u
+#define CHB_LOG_F_MAX_LOG_SHIFT                 0u
+#define CHB_LOG_F_MAX_LOG_MASK                  0x00007FFFu
+
+#define CHB_DVFS_CTRL                           0x500u
+#define CHB_DVFS_CTRL_RESET                     0x00000000u
+#define CHB_DVFS_CTRL_MANUAL_ENABLE_SHIFT       0u
+#define CHB_DVFS_CTRL_MANUAL_ENABLE_MASK        0x00000001u
+#define CHB_DVFS_CTRL_VOLT_SLEW_SHIFT           4u
+#define CHB_DVFS_CTRL_VOLT_SLEW_MASK            0x00000070u
+
+#define CHB_DVFS_TIMEOUT                        0x504u
+#define CHB_DVFS_TIMEOUT_RESET                  0x04000400u
+#define CHB_DVFS_TIMEOUT_VOLT_SHIFT             0u
+#define CHB_DVFS_TIMEOUT_VOLT_MASK              0x0000FFFFu
+#define CHB_DVFS_TIMEOUT_PLL_SHIFT              16u
+#define CHB_DVFS_TIMEOUT_PLL_MASK               0xFFFF0000u
+
+#define CHB_DVFS_DRAIN                          0x508u
+#define CHB_DVFS_DRAIN_RESET                    0x00000400u
+#define CHB_DVFS_DRAIN_DRAIN_TIME_SHIFT         0u
+#define CHB_DVFS_DRAIN_DRAIN_TIME_MASK          0x0000FFFFu
+
+#define CHB_DVFS_CAP_RATIO                      0x50Cu
+#define CHB_DVFS_CAP_RATIO_RESET                0x00101010u
+#define CHB_DVFS_CAP_RATIO_SAFE_SHIFT           0u
+#define CHB_DVFS_CAP_RATIO_SAFE_MASK            0x000000FFu
+#define CHB_DVFS_CAP_RATIO_HOT_SHIFT            8u
+#define CHB_DVFS_CAP_RATIO_HOT_MASK             0x0000FF00u
+#define CHB_DVFS_CAP_RATIO_EXT_SHIFT            16u
+#define CHB_DVFS_CAP_RATIO_EXT_MASK             0x00FF0000u
+
+#define CHB_MANUAL_RATIO_LO                     0x510u
+#define CHB_MANUAL_RATIO_LO_RESET               0x10101010u
+#define CHB_MANUAL_RATIO_LO_RATIO0_SHIFT        0u
+#define CHB_MANUAL_RATIO_LO_RATIO0_MASK         0x000000FFu
+#define CHB_MANUAL_RATIO_LO_RATIO1_SHIFT        8u
+#define CHB_MANUAL_RATIO_LO_RATIO1_MASK         0x0000FF00u
+#define CHB_MANUAL_RATIO_LO_RATIO2_SHIFT        16u
+#define CHB_MANUAL_RATIO_LO_RATIO2_MASK         0x00FF0000u
+#define CHB_MANUAL_RATIO_LO_RATIO3_SHIFT        24u
+#define CHB_MANUAL_RATIO_LO_RATIO3_MASK         0xFF000000u
+
+#define CHB_MANUAL_RATIO_HI                     0x514u
+#define CHB_MANUAL_RATIO_HI_RESET               0x10101010u
+#define CHB_MANUAL_RATIO_HI_RATIO0_SHIFT        0u
+#define CHB_MANUAL_RATIO_HI_RATIO0_MASK         0x000000FFu
+#define CHB_MANUAL_RATIO_HI_RATIO1_SHIFT        8u
+#define CHB_MANUAL_RATIO_HI_RATIO1_MASK         0x0000FF00u
+#define CHB_MANUAL_RATIO_HI_RATIO2_SHIFT        16u
+#define CHB_MANUAL_RATIO_HI_RATIO2_MASK         0x00FF0000u
+#define CHB_MANUAL_RATIO_HI_RATIO3_SHIFT        24u
+#define CHB_MANUAL_RATIO_HI_RATIO3_MASK         0xFF000000u
+
+#define CHB_DVFS_CORE                           0x518u
+#define CHB_DVFS_CORE_RESET                     0x00000400u
+#define CHB_DVFS_CORE_CORE_TIMEOUT_SHIFT        0u
+#define CHB_DVFS_CORE_CORE_TIMEOUT_MASK         0x0000FFFFu
+#define CHB_DVFS_CORE_CORE_SLEW_SHIFT           16u
+#define CHB_DVFS_CORE_CORE_SLEW_MASK            0x00070000u
+
+#define CHB_OP_POINT_COUNT                      16u
+#define CHB_OP_POINT(n)                         (0x540u + 4u * (n))
+#define CHB_OP_POINT_RESET                      0x000040FFu
+#define CHB_OP_POINT_RATIO_SHIFT                0u
+#define CHB_OP_POINT_RATIO_MASK                 0x000000FFu
+#define CHB_OP_POINT_VCODE_SHIFT                8u
+#define CHB_OP_POINT_VCODE_MASK                 0x0000FF00u
+
+#define CHB_CORE_TRIM_COUNT                     4u
+#define CHB_CORE_TRIM(n)                        (0x580u + 4u * (n))
+#define CHB_CORE_TRIM_RESET                     0x00000000u
+#define CHB_CORE_TRIM_TRIM0_SHIFT               0u
+#define CHB_CORE_TRIM_TRIM0_MASK                0x0000000Fu
+#define CHB_CORE_TRIM_TRIM1_SHIFT               4u
+#define CHB_CORE_TRIM_TRIM1_MASK                0x000000F0u
+#define CHB_CORE_TRIM_TRIM2_SHIFT               8u
+#define CHB_CORE_TRIM_TRIM2_MASK                0x00000F00u
+#define CHB_CORE_TRIM_TRIM3_SHIFT               12u
+#define CHB_CORE_TRIM_TRIM3_MASK                0x0000F000u
+#define CHB_CORE_TRIM_TRIM4_SHIFT               16u
+#define CHB_CORE_TRIM_TRIM4_MASK                0x000F0000u
+#define CHB_CORE_TRIM_TRIM5_SHIFT               20u
+#define CHB_CORE_TRIM_TRIM5_MASK                0x00F00000u
+#define CHB_CORE_TRIM_TRIM6_SHIFT               24u
+#define CHB_CORE_TRIM_TRIM6_MASK                0x0F000000u
+#define CHB_CORE_TRIM_TRIM7_SHIFT               28u
+#define CHB_CORE_TRIM_TRIM7_MASK                0xF0000000u
+
+#define CHB_DVFS_DROPOUT                        0x590u
+#define CHB_DVFS_DROPOUT_RESET                  0x00000000u
+#define CHB_DVFS_DROPOUT_DROPOUT_SHIFT          0u
+#define CHB_DVFS_DROPOUT_DROPOUT_MASK           0x0000003Fu
+
+#define CHB_MARGIN_STATE                        0x600u
+#define CHB_MARGIN_STATE_RESET                  0x00000000u
+#define CHB_MARGIN_STATE_WARNING_SHIFT          0u
+#define CHB_MARGIN_STATE_WARNING_MASK           0x000000FFu
+#define CHB_MARGIN_STATE_EMERGENCY_SHIFT        8u
+#define CHB_MARGIN_STATE_EMERGENCY_MASK         0x0000FF00u
+#define CHB_MARGIN_STATE_EVENT_END_SHIFT        16u
+#define CHB_MARGIN_STATE_EVENT_END_MASK         0x00FF0000u
+
+#define CHB_MARGIN_LAST_EVENT_COUNT             8u
+#define CHB_MARGIN_LAST_EVENT(n)                (0x620u + 4u * (n))
+#define CHB_MARGIN_LAST_EVENT_RESET             0x00000000u
+#define CHB_MARGIN_LAST_EVENT_MIN_CODE_SHIFT    0u
+#define CHB_MARGIN_LAST_EVENT_MIN_CODE_MASK     0x0000003Fu
+#define CHB_MARGIN_LAST_EVENT_TIMESTAMP_SHIFT   6u
+#define CHB_MARGIN_LAST_EVENT_TIMESTAMP_MASK    0x1FFFFFC0u
+
+#define CHB_DROOP_LEVEL_STATE                   0x640u
+#define CHB_DROOP_LEVEL_STATE_RESET             0x00000000u
+#define CHB_DROOP_LEVEL_STATE_LEVEL0_SHIFT      0u
+#define CHB_DROOP_LEVEL_STATE_LEVEL0_MASK       0x00000007u
+#define CHB_DROOP_LEVEL_STATE_LEVEL1_SHIFT      4u
+#define CHB_DROOP_LEVEL_STATE_LEVEL1_MASK       0x00000070u
+#define CHB_DROOP_LEVEL_STATE_LEVEL2_SHIFT      8u
+#define CHB_DROOP_LEVEL_STATE_LEVEL2_MASK       0x00000700u
+#define CHB_DROOP_LEVEL_STATE_LEVEL3_SHIFT      12u
+#define CHB_DROOP_LEVEL_STATE_LEVEL3_MASK       0x00007000u
+#define CHB_DROOP_LEVEL_STATE_LEVEL4_SHIFT      16u
+#define CHB_DROOP_LEVEL_STATE_LEVEL4_MASK       0x00070000u
+#define CHB_DROOP_LEVEL_STATE_LEVEL5_SHIFT      20u
+#define CHB_DROOP_LEVEL_STATE_LEVEL5_MASK       0x00700000u
+#define CHB_DROOP_LEVEL_STATE_LEVEL6_SHIFT      24u
+#define CHB_DROOP_LEVEL_STATE_LEVEL6_MASK       0x07000000u
+#define CHB_DROOP_LEVEL_STATE_LEVEL7_SHIFT      28u
+#define CHB_DROOP_LEVEL_STATE_LEVEL7_MASK       0x70000000u
+
+#define CHB_DROOP_STRETCH                       0x644u
+#define CHB_DROOP_STRETCH_RESET                 0x00000000u
+#define CHB_DROOP_STRETCH_STRETCH_SHIFT         0u
+#define CHB_DROOP_STRETCH_STRETCH_MASK          0x000000FFu
+
+#define CHB_THERMAL_TEMP_COUNT                  8u
+#define CHB_THERMAL_TEMP(n)                     (0x680u + 4u * (n))
+#define CHB_THERMAL_TEMP_RESET                  0x00000000u
+#define CHB_THERMAL_TEMP_TEMPERATURE_SHIFT      0u
+#define CHB_THERMAL_TEMP_TEMPERATURE_MASK       0x000003FFu
+
+#define CHB_THERMAL_STATE                       0x6A0u
+#define CHB_THERMAL_STATE_RESET                 0x00000000u
+#define CHB_THERMAL_STATE_HOT_SHIFT             0u
+#define CHB_THERMAL_STATE_HOT_MASK              0x000000FFu
+#define CHB_THERMAL_STATE_CRITICAL_SHIFT        8u
+#define CHB_THERMAL_STATE_CRITICAL_MASK         0x0000FF00u
+#define CHB_THERMAL_STATE_INVALID_SHIFT         16u
+#define CHB_THERMAL_STATE_INVALID_MASK          0x00FF0000u
+#define CHB_THERMAL_STATE_EXT_ACTIVE_SHIFT      24u
+#define CHB_THERMAL_STATE_EXT_ACTIVE_MASK       0x01000000u
+#define CHB_THERMAL_STATE_HOT_RISE_SHIFT        25u
+#define CHB_THERMAL_STATE_HOT_RISE_MASK         0x02000000u
+#define CHB_THERMAL_STATE_CRIT_RISE_SHIFT       26u
+#define CHB_THERMAL_STATE_CRIT_RISE_MASK        0x04000000u
+#define CHB_THERMAL_STATE_INVALID_RISE_SHIFT    27u
+#define CHB_THERMAL_STATE_INVALID_RISE_MASK     0x08000000u
+
+#define CHB_SENSOR_INVALID                      0x6A4u
+#define CHB_SENSOR_INVALID_RESET                0x00000000u
+#define CHB_SENSOR_INVALID_INVALID_SHIFT        0u
+#define CHB_SENSOR_INVALID_INVALID_MASK         0x000000FFu
+
+#define CHB_CLUSTER_POWER_COUNT                 8u
+#define CHB_CLUSTER_POWER(n)                    (0x700u + 4u * (n))
+#define CHB_CLUSTER_POWER_RESET                 0x00010000u
+#define CHB_CLUSTER_POWER_LNS_SHIFT             0u
+#define CHB_CLUSTER_POWER_LNS_MASK              0x0001FFFFu
+
+#define CHB_DIE_POWER                           0x720u
+#define CHB_DIE_POWER_RESET                     0x00010000u
+#define CHB_DIE_POWER_LNS_SHIFT                 0u
+#define CHB_DIE_POWER_LNS_MASK                  0x0001FFFFu
+
+#define CHB_POWER_STATE                         0x724u
+#define CHB_POWER_STATE_RESET                   0x00000000u
+#define CHB_POWER_STATE_FINISH_CYCLE_SHIFT      0u
+#define CHB_POWER_STATE_FINISH_CYCLE_MASK       0x000001FFu
+#define CHB_POWER_STATE_OVERRUN_SHIFT           16u
+#define CHB_POWER_STATE_OVERRUN_MASK            0x00010000u
+
+#define CHB_AVERAGE_SHORT                       0x800u
+#define CHB_AVERAGE_SHORT_RESET                 0x00400000u
+#define CHB_AVERAGE_SHORT_AVERAGE_SHIFT         0u
+#define CHB_AVERAGE_SHORT_AVERAGE_MASK          0x007FFFFFu
+
+#define CHB_AVERAGE_LONG                        0x804u
+#define CHB_AVERAGE_LONG_RESET                  0x00400000u
+#define CHB_AVERAGE_LONG_AVERAGE_SHIFT          0u
+#define CHB_AVERAGE_LONG_AVERAGE_MASK           0x007FFFFFu
+
+#define CHB_HEADROOM_SHORT                      0x808u
+#define CHB_HEADROOM_SHORT_RESET                0x00010000u
+#define CHB_HEADROOM_SHORT_LNS_SHIFT            0u
+#define CHB_HEADROOM_SHORT_LNS_MASK             0x0001FFFFu
+
+#define CHB_HEADROOM_LONG                       0x80Cu
+#define CHB_HEADROOM_LONG_RESET                 0x00010000u
+#define CHB_HEADROOM_LONG_LNS_SHIFT             0u
+#define CHB_HEADROOM_LONG_LNS_MASK              0x0001FFFFu
+
+#define CHB_LIMIT_STATE                         0x810u
+#define CHB_LIMIT_STATE_RESET                   0x00000000u
+#define CHB_LIMIT_STATE_EXCEEDED_SHIFT          0u
+#define CHB_LIMIT_STATE_EXCEEDED_MASK           0x00000003u
+#define CHB_LIMIT_STATE_EXCEEDED_RISE_SHIFT     2u
+#define CHB_LIMIT_STATE_EXCEEDED_RISE_MASK      0x00000004u
+#define CHB_LIMIT_STATE_OVERRUN_SHIFT           3u
+#define CHB_LIMIT_STATE_OVERRUN_MASK            0x00000008u
+#define CHB_LIMIT_STATE_CLAMPED_SHIFT           8u
+#define CHB_LIMIT_STATE_CLAMPED_MASK            0x0000FF00u
+#define CHB_LIMIT_STATE_CURRENT_LIMITED_SHIFT   16u
+#define CHB_LIMIT_STATE_CURRENT_LIMITED_MASK    0x00FF0000u
+
+#define CHB_LIMIT_FINISH                        0x814u
+#define CHB_LIMIT_FINISH_RESET                  0x00000000u
+#define CHB_LIMIT_FINISH_FINISH_CYCLE_SHIFT     0u
+#define CHB_LIMIT_FINISH_FINISH_CYCLE_MASK      0x000001FFu
+
+#define CHB_LOG_F_COUNT                         8u
+#define CHB_LOG_F(n)                            (0x820u + 4u * (n))
+#define CHB_LOG_F_RESET                         0x00001000u
+#define CHB_LOG_F_LOG_SHIFT                     0u
+#define CHB_LOG_F_LOG_MASK                      0x00007FFFu
+
+#define CHB_DVFS_RATIO_LO                       0x900u
+#define CHB_DVFS_RATIO_LO_RESET                 0x10101010u
+#define CHB_DVFS_RATIO_LO_RATIO0_SHIFT          0u
+#define CHB_DVFS_RATIO_LO_RATIO0_MASK           0x000000FFu
+#define CHB_DVFS_RATIO_LO_RATIO1_SHIFT          8u
+#define CHB_DVFS_RATIO_LO_RATIO1_MASK           0x0000FF00u
+#define CHB_DVFS_RATIO_LO_RATIO2_SHIFT          16u
+#define CHB_DVFS_RATIO_LO_RATIO2_MASK           0x00FF0000u
+#define CHB_DVFS_RATIO_LO_RATIO3_SHIFT          24u
+#define CHB_DVFS_RATIO_LO_RATIO3_MASK           0xFF000000u
+
+#define CHB_DVFS_RATIO_HI                       0x904u
+#define CHB_DVFS_RATIO_HI_RESET                 0x10101010u
+#define CHB_DVFS_RATIO_HI_RATIO0_SHIFT          0u
+#define CHB_DVFS_RATIO_HI_RATIO0_MASK           0x000000FFu
+#define CHB_DVFS_RATIO_HI_RATIO1_SHIFT          8u
+#define CHB_DVFS_RATIO_HI_RATIO1_MASK           0x0000FF00u
+#define CHB_DVFS_RATIO_HI_RATIO2_SHIFT          16u
+#define CHB_DVFS_RATIO_HI_RATIO2_MASK           0x00FF0000u
+#define CHB_DVFS_RATIO_HI_RATIO3_SHIFT          24u
+#define CHB_DVFS_RATIO_HI_RATIO3_MASK           0xFF000000u
+
+#define CHB_DVFS_VCODE_LO                       0x908u
+#define CHB_DVFS_VCODE_LO_RESET                 0x40404040u
+#define CHB_DVFS_VCODE_LO_VCODE0_SHIFT          0u
+#define CHB_DVFS_VCODE_LO_VCODE0_MASK           0x000000FFu
+#define CHB_DVFS_VCODE_LO_VCODE1_SHIFT          8u
+#define CHB_DVFS_VCODE_LO_VCODE1_MASK           0x0000FF00u
+#define CHB_DVFS_VCODE_LO_VCODE2_SHIFT          16u
+#define CHB_DVFS_VCODE_LO_VCODE2_MASK           0x00FF0000u
+#define CHB_DVFS_VCODE_LO_VCODE3_SHIFT          24u
+#define CHB_DVFS_VCODE_LO_VCODE3_MASK           0xFF000000u
+
+#define CHB_DVFS_VCODE_HI                       0x90Cu
+#define CHB_DVFS_VCODE_HI_RESET                 0x40404040u
+#define CHB_DVFS_VCODE_HI_VCODE0_SHIFT          0u
+#define CHB_DVFS_VCODE_HI_VCODE0_MASK           0x000000FFu
+#define CHB_DVFS_VCODE_HI_VCODE1_SHIFT          8u
+#define CHB_DVFS_VCODE_HI_VCODE1_MASK           0x0000FF00u
+#define CHB_DVFS_VCODE_HI_VCODE2_SHIFT          16u
+#define CHB_DVFS_VCODE_HI_VCODE2_MASK           0x00FF0000u
+#define CHB_DVFS_VCODE_HI_VCODE3_SHIFT          24u
+#define CHB_DVFS_VCODE_HI_VCODE3_MASK           0xFF000000u
+
+#define CHB_DVFS_STATE                          0x910u
+#define CHB_DVFS_STATE_RESET                    0x00000000u
+#define CHB_DVFS_STATE_BUSY_SHIFT               0u
+#define CHB_DVFS_STATE_BUSY_MASK                0x000000FFu
+#define CHB_DVFS_STATE_FAULT_SHIFT              8u
+#define CHB_DVFS_STATE_FAULT_MASK               0x0000FF00u
+#define CHB_DVFS_STATE_STUCK_SHIFT              16u
+#define CHB_DVFS_STATE_STUCK_MASK               0x00FF0000u
+#define CHB_DVFS_STATE_TIMEOUT_SHIFT            24u
+#define CHB_DVFS_STATE_TIMEOUT_MASK             0x01000000u
+#define CHB_DVFS_STATE_FAULT_RISE_SHIFT         25u
+#define CHB_DVFS_STATE_FAULT_RISE_MASK          0x02000000u
+
+#define CHB_DVFS_FAULT                          0x914u
+#define CHB_DVFS_FAULT_RESET                    0x00000000u
+#define CHB_DVFS_FAULT_FAULT_SHIFT              0u
+#define CHB_DVFS_FAULT_FAULT_MASK               0x000000FFu
+
+#define CHB_DVFS_CORE_REQ                       0x918u
+#define CHB_DVFS_CORE_REQ_RESET                 0x00000000u
+#define CHB_DVFS_CORE_REQ_REQ_SHIFT             0u
+#define CHB_DVFS_CORE_REQ_REQ_MASK              0xFFFFFFFFu
+
+#define CHB_DVFS_CORE_UNCERTAIN                 0x91Cu
+#define CHB_DVFS_CORE_UNCERTAIN_RESET           0x00000000u
+#define CHB_DVFS_CORE_UNCERTAIN_UNCERTAIN_SHIFT 0u
+#define CHB_DVFS_CORE_UNCERTAIN_UNCERTAIN_MASK  0xFFFFFFFFu
+
+#define CHB_DVFS_CORE_VCODE_COUNT               8u
+#define CHB_DVFS_CORE_VCODE(n)                  (0x920u + 4u * (n))
+#define CHB_DVFS_CORE_VCODE_RESET               0x40404040u
+#define CHB_DVFS_CORE_VCODE_VCODE0_SHIFT        0u
+#define CHB_DVFS_CORE_VCODE_VCODE0_MASK         0x000000FFu
+#define CHB_DVFS_CORE_VCODE_VCODE1_SHIFT        8u
+#define CHB_DVFS_CORE_VCODE_VCODE1_MASK         0x0000FF00u
+#define CHB_DVFS_CORE_VCODE_VCODE2_SHIFT        16u
+#define CHB_DVFS_CORE_VCODE_VCODE2_MASK         0x00FF0000u
+#define CHB_DVFS_CORE_VCODE_VCODE3_SHIFT        24u
+#define CHB_DVFS_CORE_VCODE_VCODE3_MASK         0xFF000000u
+
+#define CHB_DVFS_CORE_CAUSE                     0x940u
+#define CHB_DVFS_CORE_CAUSE_RESET               0x00000000u
+#define CHB_DVFS_CORE_CAUSE_CAUSE_SHIFT         0u
+#define CHB_DVFS_CORE_CAUSE_CAUSE_MASK          0xFFFFFFFFu
+
+#define CHB_ENERGY_LO_COUNT                     8u
+#define CHB_ENERGY_LO(n)                        (0xC00u + 8u * (n))
+#define CHB_ENERGY_LO_RESET                     0x00000000u
+#define CHB_ENERGY_LO_ENERGY_SHIFT              0u
+#define CHB_ENERGY_LO_ENERGY_MASK               0xFFFFFFFFu
+
+#define CHB_ENERGY_HI_COUNT                     8u
+#define CHB_ENERGY_HI(n)                        (0xC04u + 8u * (n))
+#define CHB_ENERGY_HI_RESET                     0x00000000u
+#define CHB_ENERGY_HI_ENERGY_SHIFT              0u
+#define CHB_ENERGY_HI_ENERGY_MASK               0xFFFFFFFFu
+
+#define CHB_DROOP_LOG_POP                       0xC40u
+#define CHB_DROOP_LOG_POP_RESET                 0x00000000u
+#define CHB_DROOP_LOG_POP_MIN_CODE_SHIFT        0u
+#define CHB_DROOP_LOG_POP_MIN_CODE_MASK         0x0000003Fu
+#define CHB_DROOP_LOG_POP_TIMESTAMP_SHIFT       6u
+#define CHB_DROOP_LOG_POP_TIMESTAMP_MASK        0x1FFFFFC0u
+#define CHB_DROOP_LOG_POP_CLUSTER_SHIFT         29u
+#define CHB_DROOP_LOG_POP_CLUSTER_MASK          0xE0000000u
+
+#define CHB_DROOP_LOG_COUNT                     0xC44u
+#define CHB_DROOP_LOG_COUNT_RESET               0x00000000u
+#define CHB_DROOP_LOG_COUNT_COUNT_SHIFT         0u
+#define CHB_DROOP_LOG_COUNT_COUNT_MASK          0x0000003Fu
+
+#define CHB_DROOP_LOG_DROPS                     0xC48u
+#define CHB_DROOP_LOG_DROPS_RESET               0x00000000u
+#define CHB_DROOP_LOG_DROPS_DROPS_SHIFT         0u
+#define CHB_DROOP_LOG_DROPS_DROPS_MASK          0x0000FFFFu
+
+#define CHB_DROOP_LOG_LEVEL                     0xC4Cu
+#define CHB_DROOP_LOG_LEVEL_RESET               0x00000010u
+#define CHB_DROOP_LOG_LEVEL_LEVEL_SHIFT         0u
+#define CHB_DROOP_LOG_LEVEL_LEVEL_MASK          0x0000003Fu
 
 #endif /* CHB_REGS_H */

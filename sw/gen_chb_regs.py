@@ -14,6 +14,7 @@ from pathlib import Path
 
 BOOT_RATIO = 16
 BOOT_VCODE = 64
+BOOT_CORE_VCODE = 64
 LNS_ZERO = 0x10000
 LNS_ONE = 0x00000
 LOG_ONE = 1 << 10
@@ -153,8 +154,11 @@ REGISTERS = [
               Field("EXT", 16, 8, BOOT_RATIO)]),
     Register("MANUAL_RATIO_LO", 0x510, "RWS", packed("RATIO", 4, 8, 8, BOOT_RATIO)),
     Register("MANUAL_RATIO_HI", 0x514, "RWS", packed("RATIO", 4, 8, 8, BOOT_RATIO)),
+    Register("DVFS_CORE", 0x518, "RWS", [Field("CORE_TIMEOUT", 0, 16, 1024), Field("CORE_SLEW", 16, 3)]),
     Register("OP_POINT", 0x540, "RWS", [Field("RATIO", 0, 8, 255), Field("VCODE", 8, 8, BOOT_VCODE)],
              count=16),
+    Register("CORE_TRIM", 0x580, "RWS", packed("TRIM", 8, 4, 4), count=4),
+    Register("DVFS_DROPOUT", 0x590, "RWS", [Field("DROPOUT", 0, 6)]),
 
     # Margin and droop status
     Register("MARGIN_STATE", 0x600, "RO",
@@ -197,6 +201,10 @@ REGISTERS = [
              [Field("BUSY", 0, 8), Field("FAULT", 8, 8), Field("STUCK", 16, 8),
               Field("TIMEOUT", 24, 1), Field("FAULT_RISE", 25, 1)]),
     Register("DVFS_FAULT", 0x914, "W1P", [Field("FAULT", 0, 8)]),
+    Register("DVFS_CORE_REQ", 0x918, "RO", [Field("REQ", 0, 32)]),
+    Register("DVFS_CORE_UNCERTAIN", 0x91C, "RO", [Field("UNCERTAIN", 0, 32)]),
+    Register("DVFS_CORE_VCODE", 0x920, "RO", packed("VCODE", 4, 8, 8, BOOT_CORE_VCODE), count=8),
+    Register("DVFS_CORE_CAUSE", 0x940, "RO", [Field("CAUSE", 0, 32)]),
 ]
 
 # Registers of the telemetry unit, reached through the telemetry page

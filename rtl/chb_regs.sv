@@ -101,25 +101,33 @@ module chb_regs
   localparam int unsigned S_DVFS_RATIO = S_LOG_F + NUM_CLUSTERS;
   localparam int unsigned S_DVFS_VCODE = S_DVFS_RATIO + 2;
   localparam int unsigned S_DVFS_STATE = S_DVFS_VCODE + 2;
-  localparam int unsigned NUM_STATUS = S_DVFS_STATE + 1;
+  localparam int unsigned S_CORE_REQ = S_DVFS_STATE + 1;
+  localparam int unsigned S_CORE_UNCERTAIN = S_CORE_REQ + 1;
+  localparam int unsigned S_CORE_VCODE = S_CORE_UNCERTAIN + 1;
+  localparam int unsigned S_CORE_CAUSE = S_CORE_VCODE + NUM_CLUSTERS;
+  localparam int unsigned NUM_STATUS = S_CORE_CAUSE + 1;
 
   function automatic addr_t [NUM_STATUS-1:0] status_addresses();
     addr_t [NUM_STATUS-1:0] address;
-    address[S_ID]            = 12'h000;
-    address[S_TIMESTAMP]     = 12'h008;
-    address[S_MARGIN_STATE]  = 12'h600;
-    address[S_DROOP_LEVEL]   = 12'h640;
-    address[S_STRETCH]       = 12'h644;
-    address[S_THERMAL_STATE] = 12'h6A0;
-    address[S_DIE_POWER]     = 12'h720;
-    address[S_POWER_STATE]   = 12'h724;
-    address[S_LIMIT_STATE]   = 12'h810;
-    address[S_LIMIT_FINISH]  = 12'h814;
-    address[S_DVFS_STATE]    = 12'h910;
+    address[S_ID]             = 12'h000;
+    address[S_TIMESTAMP]      = 12'h008;
+    address[S_MARGIN_STATE]   = 12'h600;
+    address[S_DROOP_LEVEL]    = 12'h640;
+    address[S_STRETCH]        = 12'h644;
+    address[S_THERMAL_STATE]  = 12'h6A0;
+    address[S_DIE_POWER]      = 12'h720;
+    address[S_POWER_STATE]    = 12'h724;
+    address[S_LIMIT_STATE]    = 12'h810;
+    address[S_LIMIT_FINISH]   = 12'h814;
+    address[S_DVFS_STATE]     = 12'h910;
+    address[S_CORE_REQ]       = 12'h918;
+    address[S_CORE_UNCERTAIN] = 12'h91C;
+    address[S_CORE_CAUSE]     = 12'h940;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       address[S_LAST_EVENT+c]    = 12'h620 + addr_t'(4 * c);
       address[S_CLUSTER_POWER+c] = 12'h700 + addr_t'(4 * c);
       address[S_LOG_F+c]         = 12'h820 + addr_t'(4 * c);
+      address[S_CORE_VCODE+c]    = 12'h920 + addr_t'(4 * c);
     end
     for (int s = 0; s < NUM_SENSORS; s++) begin
       address[S_TEMPERATURE+s] = 12'h680 + addr_t'(4 * s);
@@ -355,6 +363,15 @@ module chb_regs
     status_value[S_DVFS_STATE][23:16] = dvfs_status_i.stuck;
     status_value[S_DVFS_STATE][24]    = dvfs_status_i.timeout_pulse;
     status_value[S_DVFS_STATE][25]    = dvfs_status_i.fault_rise;
+
+    // Core rails, four cores of a cluster to a word
+    status_value[S_CORE_REQ]          = dvfs_status_i.core_req;
+    status_value[S_CORE_UNCERTAIN]    = dvfs_status_i.core_uncertain;
+    status_value[S_CORE_CAUSE]        = dvfs_status_i.core_cause;
+    for (int n = 0; n < NUM_CORES; n++) begin
+      status_value[S_CORE_VCODE+n/BYTES_PER_WORD][VCODE_W*(n%BYTES_PER_WORD)+:VCODE_W] =
+        dvfs_status_i.core_vcode[n];
+    end
   end
 
   chb_regs_decode #(

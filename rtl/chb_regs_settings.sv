@@ -59,7 +59,9 @@ module chb_regs_settings
   localparam int unsigned F_THERMAL_CRIT = F_THERMAL_HOT + 1;
   localparam int unsigned NUM_FAST = F_THERMAL_CRIT + 1;
 
-  // Computation words, programming and active copies
+  // Computation words, programming and active copies. The table bank must stay
+  // last, from C_OP_POINT on, because the two banks are split at that index.
+  localparam int unsigned NUM_TRIM_WORDS = NUM_CORES * TRIM_W / APB_DATA_W;
   localparam int unsigned C_ACT_MANTISSA = 0;
   localparam int unsigned C_ACT_SHIFT = 1;
   localparam int unsigned C_POWER_SCALE = 2;
@@ -75,10 +77,14 @@ module chb_regs_settings
   localparam int unsigned C_DVFS_DRAIN = C_DVFS_TIMEOUT + 1;
   localparam int unsigned C_CAP_RATIO = C_DVFS_DRAIN + 1;
   localparam int unsigned C_MANUAL_RATIO = C_CAP_RATIO + 1;
-  localparam int unsigned C_OP_POINT = C_MANUAL_RATIO + 2;
-  localparam int unsigned NUM_COMP = C_OP_POINT + NUM_OP_POINTS;
+  localparam int unsigned C_DVFS_CORE = C_MANUAL_RATIO + 2;
+  localparam int unsigned C_OP_POINT = C_DVFS_CORE + 1;
+  localparam int unsigned C_CORE_TRIM = C_OP_POINT + NUM_OP_POINTS;
+  localparam int unsigned C_DROPOUT = C_CORE_TRIM + NUM_TRIM_WORDS;
+  localparam int unsigned NUM_COMP = C_DROPOUT + 1;
 
   localparam int unsigned RATIOS_PER_WORD = APB_DATA_W / RATIO_W;
+  localparam int unsigned TRIMS_PER_WORD = APB_DATA_W / TRIM_W;
 
   // ==========================================================================
   // Masks and reset values
@@ -129,9 +135,14 @@ module chb_regs_settings
     for (int w = 0; w < 2; w++) begin
       words[C_MANUAL_RATIO+w] = '{addr: 12'h510 + addr_t'(4 * w), mask: '1, reset: BOOT_RATIOS};
     end
+    words[C_DVFS_CORE] = '{addr: 12'h518, mask: 32'h0007_FFFF, reset: 32'h0000_0400};
     for (int i = 0; i < NUM_OP_POINTS; i++) begin
       words[C_OP_POINT+i] = '{addr: 12'h540 + addr_t'(4 * i), mask: 32'hFFFF, reset: OP_RESET};
     end
+    for (int w = 0; w < NUM_TRIM_WORDS; w++) begin
+      words[C_CORE_TRIM+w] = '{addr: 12'h580 + addr_t'(4 * w), mask: '1, reset: '0};
+    end
+    words[C_DROPOUT] = '{addr: 12'h590, mask: 32'h0000_003F, reset: '0};
     return words;
   endfunction
 
@@ -157,23 +168,23 @@ module chb_regs_settings
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic  [     NUM_FAST-1:0] fast_select;
-  logic  [     NUM_COMP-1:0] comp_select;
-  logic                      ctrl_select;
-  data_t [     NUM_FAST-1:0] fast_value;
-  data_t [     NUM_COMP-1:0] program_value;
-  data_t [     NUM_COMP-1:0] active_value;
-  data_t [   C_OP_POINT-1:0] main_active;
-  data_t [NUM_OP_POINTS-1:0] table_active;
-  logic                      commit_write;
-  logic                      table_write;
-  logic                      main_pending;
-  logic                      table_pending;
-  logic                      table_written;
-  logic                      main_commit;
-  logic                      table_commit;
-  logic                      main_clk;
-  logic                      table_clk;
+  logic  [           NUM_FAST-1:0] fast_select;
+  logic  [           NUM_COMP-1:0] comp_select;
+  logic                            ctrl_select;
+  data_t [           NUM_FAST-1:0] fast_value;
+  data_t [           NUM_COMP-1:0] program_value;
+  data_t [           NUM_COMP-1:0] active_value;
+  data_t [         C_OP_POINT-1:0] main_active;
+  data_t [NUM_COMP-C_OP_POINT-1:0] table_active;
+  logic                            commit_write;
+  logic                            table_write;
+  logic                            main_pending;
+  logic                            table_pending;
+  logic                            table_written;
+  logic                            main_commit;
+  logic                            table_commit;
+  logic                            main_clk;
+  logic                            table_clk;
 
   chb_regs_decode #(
     .NUM_WORDS(1 + NUM_FAST + NUM_COMP),
@@ -249,7 +260,7 @@ module chb_regs_settings
   localparam int unsigned CTRL_TABLE = 1;
 
   assign commit_write = write_i && ctrl_select && wdata_i[CTRL_COMMIT];
-  assign table_write  = write_i && (|comp_select[C_OP_POINT+:NUM_OP_POINTS]);
+  assign table_write  = write_i && (|comp_select[NUM_COMP-1:C_OP_POINT]);
 
   // The DVFS hold delays the table bank only
   assign main_commit  = main_pending && epoch_last_i;
@@ -266,7 +277,7 @@ module chb_regs_settings
   end
 
   // A COMMIT written in cycle 319 comes after a table commit on that edge,
-  // which leaves it no OP_POINT write to commit.
+  // which leaves it no table-bank write to commit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_pending <= 1'b0;
@@ -277,7 +288,7 @@ module chb_regs_settings
     end
   end
 
-  // An OP_POINT write in cycle 319 is not copied on that edge, so it stays recorded
+  // A table-bank write in cycle 319 is not copied on that edge, so it stays recorded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_written <= 1'b0;
@@ -407,6 +418,9 @@ module chb_regs_settings
     dvfs_cfg_o.volt_timeout  = active_value[C_DVFS_TIMEOUT][15:0];
     dvfs_cfg_o.pll_timeout   = active_value[C_DVFS_TIMEOUT][31:16];
     dvfs_cfg_o.drain_time    = active_value[C_DVFS_DRAIN][15:0];
+    dvfs_cfg_o.core_timeout  = active_value[C_DVFS_CORE][15:0];
+    dvfs_cfg_o.core_slew     = active_value[C_DVFS_CORE][18:16];
+    dvfs_cfg_o.dropout       = active_value[C_DROPOUT][DROPOUT_W-1:0];
     dvfs_cfg_o.safe_ratio    = active_value[C_CAP_RATIO][7:0];
     dvfs_cfg_o.hot_ratio     = active_value[C_CAP_RATIO][15:8];
     dvfs_cfg_o.ext_ratio     = active_value[C_CAP_RATIO][23:16];
@@ -417,6 +431,10 @@ module chb_regs_settings
     for (int i = 0; i < NUM_OP_POINTS; i++) begin
       dvfs_cfg_o.op_ratio[i] = active_value[C_OP_POINT+i][7:0];
       dvfs_cfg_o.op_vcode[i] = active_value[C_OP_POINT+i][15:8];
+    end
+    for (int n = 0; n < NUM_CORES; n++) begin
+      dvfs_cfg_o.core_trim[n] =
+        active_value[C_CORE_TRIM+n/TRIMS_PER_WORD][TRIM_W*(n%TRIMS_PER_WORD)+:TRIM_W];
     end
   end
 
@@ -457,6 +475,9 @@ module chb_regs_settings
     table_pending && epoch_last_i && commit_hold_i |=> table_pending && $stable(
       table_active
   ));
+
+  a_table_write_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |=> table_written);
 
   a_table_needs_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,6 +13,8 @@ NUM_CLUSTERS = 8
 NUM_SENSORS = 8
 NUM_EVENTS = 8
 NUM_OP_POINTS = 16
+NUM_CORES = 32
+TRIMS_PER_WORD = 8
 FULL_STROBE = 0xF
 
 BY_NAME = {register.name: register for register in regmap.REGISTERS}
@@ -62,10 +64,11 @@ POWER_CFG = Layout([("act_exponent", 6, 1), ("volt_offset", 8, 1), ("volt_expone
                     ("leak_c_shift", 4, 1)])
 LIMIT_CFG = Layout([("enable", 1, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
                     ("log_f_hot", 15, 1), ("log_f_ext", 15, 1), ("log_f_safe", 15, 1)])
-DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16), ("volt_slew", 3, 1),
-                   ("volt_timeout", 16, 1), ("pll_timeout", 16, 1), ("drain_time", 16, 1),
-                   ("safe_ratio", 8, 1), ("hot_ratio", 8, 1), ("ext_ratio", 8, 1),
-                   ("manual_enable", 1, 1), ("manual_ratio", 8, 8)])
+DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16), ("core_trim", 4, 32),
+                   ("dropout", 6, 1), ("volt_slew", 3, 1), ("volt_timeout", 16, 1),
+                   ("pll_timeout", 16, 1), ("drain_time", 16, 1), ("core_slew", 3, 1),
+                   ("core_timeout", 16, 1), ("safe_ratio", 8, 1), ("hot_ratio", 8, 1),
+                   ("ext_ratio", 8, 1), ("manual_enable", 1, 1), ("manual_ratio", 8, 8)])
 
 # ============================================================================
 # Status structs
@@ -82,7 +85,9 @@ LIMIT_STATUS = Layout([("average", 23, 2), ("headroom", 17, 2), ("exceeded", 2, 
                        ("log_f", 15, 8), ("clamped", 8, 1), ("current_limited", 8, 1),
                        ("finish_cycle", 9, 1), ("overrun", 1, 1), ("exceeded_rise", 1, 1)])
 DVFS_STATUS = Layout([("ratio", 8, 8), ("vcode", 8, 8), ("busy", 8, 1), ("fault", 8, 1),
-                      ("stuck", 8, 1), ("timeout_pulse", 1, 1), ("fault_rise", 1, 1)])
+                      ("stuck", 8, 1), ("core_vcode", 8, 32), ("core_req", 32, 1),
+                      ("core_uncertain", 32, 1), ("core_cause", 32, 1), ("timeout_pulse", 1, 1),
+                      ("fault_rise", 1, 1)])
 LNS_STATUS = Layout([("overflow", 1, 1), ("underflow", 1, 1)])
 
 
@@ -180,6 +185,11 @@ def expected_settings(image):
         "manual_ratio": manual,
         "op_ratio": [field(reg("OP_POINT", i), "OP_POINT", "RATIO") for i in range(NUM_OP_POINTS)],
         "op_vcode": [field(reg("OP_POINT", i), "OP_POINT", "VCODE") for i in range(NUM_OP_POINTS)],
+        "core_timeout": field(reg("DVFS_CORE"), "DVFS_CORE", "CORE_TIMEOUT"),
+        "core_slew": field(reg("DVFS_CORE"), "DVFS_CORE", "CORE_SLEW"),
+        "core_trim": [field(reg("CORE_TRIM", n // TRIMS_PER_WORD), "CORE_TRIM",
+                            f"TRIM{n % TRIMS_PER_WORD}") for n in range(NUM_CORES)],
+        "dropout": field(reg("DVFS_DROPOUT"), "DVFS_DROPOUT", "DROPOUT"),
     }
     return {
         "margin_cfg": MARGIN_CFG.pack(margin),
@@ -252,6 +262,11 @@ def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
     put("DVFS_STATE", 0, dvfs["busy"] | dvfs["fault"] << 8 | dvfs["stuck"] << 16
         | dvfs["timeout_pulse"] << 24 | dvfs["fault_rise"] << 25)
     put("DVFS_FAULT", 0, dvfs["fault"])
+    put("DVFS_CORE_REQ", 0, dvfs["core_req"])
+    put("DVFS_CORE_UNCERTAIN", 0, dvfs["core_uncertain"])
+    for c in range(NUM_CLUSTERS):
+        put("DVFS_CORE_VCODE", c, sum(dvfs["core_vcode"][4 * c + i] << (8 * i) for i in range(4)))
+    put("DVFS_CORE_CAUSE", 0, dvfs["core_cause"])
     return words
 
 
@@ -259,7 +274,8 @@ def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
 # Settings commit
 # ============================================================================
 CTRL_OFFSET = BY_NAME["CTRL"].offset
-TABLE_OFFSETS = frozenset(BY_NAME["OP_POINT"].offsets())
+TABLE_REGISTERS = ("OP_POINT", "CORE_TRIM", "DVFS_DROPOUT")
+TABLE_OFFSETS = frozenset(offset for name in TABLE_REGISTERS for offset in BY_NAME[name].offsets())
 MAIN_OFFSETS = frozenset(offset for register in regmap.REGISTERS if register.access == "RWS"
                          for offset in register.offsets()) - TABLE_OFFSETS
 

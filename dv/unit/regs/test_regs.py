@@ -416,7 +416,7 @@ async def test_access_errors(dut):
 
     # Writes to read-only registers
     for name in ("ID", "TIMESTAMP", "MARGIN_STATE", "CLUSTER_POWER", "DIE_POWER", "LIMIT_STATE",
-                 "DVFS_STATE", "THERMAL_TEMP"):
+                 "DVFS_STATE", "THERMAL_TEMP", "DVFS_CORE_REQ", "DVFS_CORE_VCODE"):
         await bench.apb.write(BY_NAME[name].offset, 0xFFFF_FFFF, error_expected=True)
     value = await bench.apb.read(BY_NAME["ID"].offset)
     assert value == BY_NAME["ID"].reset()
@@ -1139,6 +1139,188 @@ async def test_reset_with_table_pending(dut):
     assert await bench.ctrl_reads() == 0
     assert bench.monitor.cycles > 3 * EPOCH_CYCLES
     assert bench.monitor.ctrl_reads == 3
+
+
+# ============================================================================
+# Core rail settings and status
+# ============================================================================
+SEED_CORE_RAILS = 0x5EED_0A05
+
+DVFS_CORE_OFFSET = BY_NAME["DVFS_CORE"].offset
+DROPOUT_OFFSET = BY_NAME["DVFS_DROPOUT"].offset
+TRIM_OFFSETS = BY_NAME["CORE_TRIM"].offsets()
+CORE_STATUS = ("DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN", "DVFS_CORE_VCODE", "DVFS_CORE_CAUSE")
+
+
+def expected_dvfs(image):
+    return model.DVFS_CFG.unpack(model.expected_settings(image)["dvfs_cfg"])
+
+
+def core_fields(fields):
+    return {name: fields[name] for name in ("core_trim", "dropout", "core_timeout", "core_slew")}
+
+
+async def write_image(bench, image, offset, data, strb=0xF):
+    """Write through the bench and apply the outcome the register map gives to image."""
+    error, _ = await bench.write(offset, data, strb)
+    expected_error, updated = model.write_outcome(image, offset, data, strb)
+    assert error == expected_error, f"PSLVERR of the write to 0x{offset:03X}"
+    return updated
+
+
+@cocotb.test()
+async def test_core_trim_commit_held(dut):
+    """Trims and dropout wait for a table commit under commit_hold while DVFS_CORE commits at once."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_CORE_RAILS)
+    reset = model.reset_image()
+    image = dict(reset)
+
+    dut.commit_hold.value = 1
+    for offset in TRIM_OFFSETS:
+        image = await write_image(bench, image, offset, rng.getrandbits(32))
+    image = await write_image(bench, image, DROPOUT_OFFSET, rng.getrandbits(32))
+    image = await write_image(bench, image, DVFS_CORE_OFFSET, rng.getrandbits(32))
+    await bench.write_in_cycle(60, BY_NAME["CTRL"].offset, 1)
+    assert await bench.pending() == 1, "trims and dropout make a table commit pending"
+    assert await bench.ctrl_reads() == COMMIT | TABLE
+
+    # The main bank takes DVFS_CORE at the first boundary, the table bank waits
+    main_only = {offset: image[offset] if offset in model.MAIN_OFFSETS else value
+                 for offset, value in reset.items()}
+    for others in (True, False):
+        await bench.hold_at_boundary(held=True, others=others)
+        assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(main_only))
+        assert await bench.pending() == 1
+        assert await bench.ctrl_reads() == TABLE
+
+    await bench.hold_at_boundary(held=False, others=True)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await bench.pending() == 0
+    assert await bench.ctrl_reads() == 0
+    for offset in TRIM_OFFSETS + [DROPOUT_OFFSET, DVFS_CORE_OFFSET]:
+        assert await bench.read(offset) == (image[offset], 0)
+
+
+@cocotb.test()
+async def test_core_trim_counts_as_table_write(dut):
+    """A trim or a dropout write alone makes a table commit pending, a refused one does not."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_CORE_RAILS + 1)
+    ctrl = BY_NAME["CTRL"].offset
+    image = model.reset_image()
+
+    # Dropout alone, then each trim word alone
+    for offset in [DROPOUT_OFFSET] + TRIM_OFFSETS:
+        image = await write_image(bench, image, offset, rng.getrandbits(32))
+        await bench.write(ctrl, 1)
+        assert await bench.pending() == 1, f"write to 0x{offset:03X} counts as a table write"
+        await bench.hold_at_boundary(held=False)
+        assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+        assert await bench.pending() == 0
+
+    # DVFS_CORE is in the main bank
+    image = await write_image(bench, image, DVFS_CORE_OFFSET, rng.getrandbits(32))
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 0, "DVFS_CORE is not a table-bank register"
+    await bench.hold_at_boundary(held=True)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+
+    # Refused writes change nothing and are not table writes
+    for offset in (TRIM_OFFSETS[2], DROPOUT_OFFSET):
+        image = await write_image(bench, image, offset, rng.getrandbits(32),
+                                  strb=rng.choice((0x0, 0x3, 0x7, 0xE)))
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 0, "a refused write is not a table write"
+    await bench.hold_at_boundary(held=False)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    for offset in (TRIM_OFFSETS[2], DROPOUT_OFFSET):
+        assert await bench.read(offset) == (image[offset], 0)
+
+
+@cocotb.test()
+async def test_core_trim_in_boundary_cycle(dut):
+    """Trim and dropout writes in cycle 319 miss that edge and join the next table commit."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_CORE_RAILS + 2)
+    ctrl = BY_NAME["CTRL"].offset
+    trim = TRIM_OFFSETS[1]
+    image = model.reset_image()
+
+    # Table commit made on the edge of the write: the new trim waits for the next COMMIT
+    image = await write_image(bench, image, trim, rng.getrandbits(32))
+    await bench.write(ctrl, 1)
+    old = dict(image)
+    new = rng.getrandbits(32)
+    await bench.write_in_cycle(319, trim, new)
+    image[trim] = new
+    assert await bench.cycle() == 0
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(old))
+    assert await bench.pending() == 0
+    await bench.hold_at_boundary(held=False)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(old))
+    await bench.write(ctrl, 1)
+    assert await bench.pending() == 1, "the trim written in cycle 319 counts as written"
+    await bench.hold_at_boundary(held=False)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+
+    # Table commit held on the edge: the new dropout joins the pending commit
+    committed = dict(image)
+    image = await write_image(bench, image, TRIM_OFFSETS[3], rng.getrandbits(32))
+    await bench.write(ctrl, 1)
+    await bench.wait_epoch_cycle(300)
+    dut.commit_hold.value = 1
+    dropout = rng.getrandbits(6) | 1
+    await bench.write_in_cycle(319, DROPOUT_OFFSET, dropout)
+    image[DROPOUT_OFFSET] = dropout
+    assert await bench.cycle() == 0
+    dut.commit_hold.value = 0
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(committed))
+    assert await bench.pending() == 1
+    await bench.hold_at_boundary(held=False)
+    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await bench.pending() == 0
+    assert await bench.ctrl_reads() == 0
+
+
+@cocotb.test()
+async def test_core_status_registers(dut):
+    """Each core's code, request, uncertain and cause bit reads from its place, and writes are refused."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(SEED_CORE_RAILS + 3)
+    offsets = [offset for name in CORE_STATUS for offset in BY_NAME[name].offsets()]
+
+    # Walking bits find a core placed in the wrong lane, random words the rest
+    patterns = [{"core_vcode": [1 << (n % 8) for n in range(model.NUM_CORES)],
+                 "core_req": 1 << k, "core_uncertain": 1 << (31 - k), "core_cause": 1 << (k + 7) % 32}
+                for k in (0, 9, 20)]
+    patterns += [{"core_vcode": [rng.getrandbits(8) for _ in range(model.NUM_CORES)],
+                  "core_req": rng.getrandbits(32), "core_uncertain": rng.getrandbits(32),
+                  "core_cause": rng.getrandbits(32)} for _ in range(3)]
+    for pattern in patterns:
+        status = model.DVFS_STATUS.pack(pattern)
+        bench.set_status("dvfs_status", status)
+        idle = [layout.unpack(0) for layout in (model.MARGIN_STATUS, model.DROOP_STATUS,
+                                                 model.THERMAL_STATUS, model.POWER_STATUS,
+                                                 model.LIMIT_STATUS)]
+        expected = model.expected_status_registers(*idle, model.DVFS_STATUS.unpack(status))
+        for offset in offsets:
+            value, error = await bench.read(offset)
+            assert error == 0
+            assert value == expected[offset], \
+                f"0x{offset:03X} reads 0x{value:08X}, expected 0x{expected[offset]:08X}"
+
+    # Read-only: a write is refused and the register still shows the unit
+    for offset in offsets:
+        error, _ = await bench.write(offset, 0xFFFF_FFFF)
+        assert error == 1, f"write to read-only 0x{offset:03X}"
+        value, _ = await bench.read(offset)
+        assert value == expected[offset]
+    bench.set_status("dvfs_status", 0)
 
 
 # ============================================================================

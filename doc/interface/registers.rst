@@ -563,7 +563,7 @@ Flop inventory
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 1,760 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 2,066 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
 the slave is flattened. The 18 settings held in register files (301 bits of each copy) are not
 flops. They take three register-file macros, the power settings file (4 x 23), the limit settings
@@ -573,13 +573,14 @@ file (32 x 23) and the APB read file (18 x 23).
 State                           Bits   Why it is held
 =============================== ====== ==============================================================
 Fast-path words                 209    Single-copy settings, read back and driven to the units
-Programming copies              572    Shadowed settings in flops as written, returned by reads
-Active copies, main bank        316    Main-bank settings in flops in force, loaded only by a main
+Programming copies              725    Shadowed settings in flops as written, returned by reads
+Active copies, main bank        335    Main-bank settings in flops in force, loaded only by a main
                                        commit
-Active copies, table bank       256    Operating-point table in force, loaded only by a table commit
+Active copies, table bank       390    Operating-point table, core trims and dropout in force, loaded
+                                       only by a table commit
 ``CTRL.COMMIT``                 1      Main commit request until the next boundary
 ``CTRL.TABLE``                  1      Table commit request until a boundary without a hold
-``OP_POINT`` written            1      An ``OP_POINT`` write since the last table commit
+Table bank written              1      A table-bank write since the last table commit
 Settings file flags             54     Slot select, written and valid flag of each of the 18 file
                                        words
 Settings stores                 30     Data of the write accepted in the last cycle, shared by both
@@ -599,5 +600,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           1,760
+Total                           2,066
 =============================== ====== ==============================================================

@@ -37,6 +37,11 @@ module chb_top
   output logic [CFG.num_clusters-1:0]              volt_req,
   input  logic [CFG.num_clusters-1:0]              volt_done,
 
+  // Core regulators
+  output logic [CFG.num_cores-1:0][VCODE_W-1:0] core_vtarget,
+  output logic [CFG.num_cores-1:0]              core_vreq,
+  input  logic [CFG.num_cores-1:0]              core_vdone,
+
   // Thermal sensors
   input logic [CFG.num_sensors-1:0][THERMAL_W-1:0] thermal_code,
   input logic [CFG.num_sensors-1:0]                thermal_valid,
@@ -49,6 +54,7 @@ module chb_top
 
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS = CFG.num_sensors;
+  localparam int unsigned NC = CFG.num_cores;
 
   // ==========================================================================
   // Reset and synchronizers
@@ -57,6 +63,7 @@ module chb_top
   logic           ext_throttle_sync;
   logic [NCL-1:0] freq_lock_sync;
   logic [NCL-1:0] volt_done_sync;
+  logic [ NC-1:0] core_vdone_sync;
 
   chb_reset_sync u_reset_sync (
     .clk    (clk),
@@ -90,6 +97,15 @@ module chb_top
     .rst_n(rst_sync_n),
     .d_i  (volt_done),
     .q_o  (volt_done_sync)
+  );
+
+  chb_sync #(
+    .WIDTH(NC)
+  ) u_sync_core_done (
+    .clk  (clk),
+    .rst_n(rst_sync_n),
+    .d_i  (core_vdone),
+    .q_o  (core_vdone_sync)
   );
 
   // ==========================================================================
@@ -373,9 +389,11 @@ module chb_top
   logic         [     LNS_W-1:0]              die_power;
   logic         [       NCL-1:0][  LNS_W-1:0] cluster_log_v;
   logic         [       NCL-1:0][VCODE_W-1:0] applied_vcode;
+  logic         [        NC-1:0][VCODE_W-1:0] core_vcode;
 
   // Status fields, sized for the product, carry the applied codes and flags
   assign applied_vcode = dvfs_status.vcode[NCL-1:0];
+  assign core_vcode    = dvfs_status.core_vcode[NC-1:0];
   assign dvfs_fault    = dvfs_status.fault[NCL-1:0];
   assign dvfs_stuck    = dvfs_status.stuck[NCL-1:0];
 
@@ -416,6 +434,7 @@ module chb_top
     .act_core_i     (act_core),
     .act_sum_i      (act_sum),
     .vcode_i        (applied_vcode),
+    .core_vcode_i   (core_vcode),
     .temperature_i  (temperature),
     .log_req_valid_o(log_req_valid),
     .log_req_o      (log_req),
@@ -560,6 +579,9 @@ module chb_top
     .volt_slew_o     (volt_slew),
     .volt_req_o      (volt_req),
     .volt_done_i     (volt_done_sync),
+    .core_vtarget_o  (core_vtarget),
+    .core_vreq_o     (core_vreq),
+    .core_vdone_i    (core_vdone_sync),
     .status_o        (dvfs_status)
   );
 
@@ -628,6 +650,7 @@ module chb_top
     ) |-> volt_target[c] >= table_need);
   end
 
+  // The hold covers the whole table bank, trims and dropout included
   a_table_held_under_lower :
   assert property (@(posedge clk) disable iff (!rst_sync_n) $past(
       commit_hold
@@ -635,6 +658,10 @@ module chb_top
       dvfs_cfg.op_ratio
   ) && $stable(
       dvfs_cfg.op_vcode
+  ) && $stable(
+      dvfs_cfg.core_trim
+  ) && $stable(
+      dvfs_cfg.dropout
   ));
 
   a_lns_one_grant :

@@ -37,10 +37,11 @@ foreach group [list $apb_inputs $core_inputs $sensor_inputs] {
 # ============================================================================
 # rst_n is asserted asynchronously and released through chb_reset_sync, so
 # only the synchronizer's asynchronous pins see it. The external throttle and
-# the lock and done acknowledges come from other clock domains and enter
-# two-flop synchronizers, so no path from them is timed. The delays give the
-# timer a launch point; the false path removes the check.
-set async_inputs [get_ports {rst_n ext_throttle_in freq_lock[*] volt_done[*]}]
+# the lock and done acknowledges of the PLLs and the cluster and core
+# regulators come from other clock domains and enter two-flop synchronizers,
+# so no path from them is timed. The delays give the timer a launch point;
+# the false path removes the check.
+set async_inputs [get_ports {rst_n ext_throttle_in freq_lock[*] volt_done[*] core_vdone[*]}]
 
 set_input_delay -max $input_max -clock clk $async_inputs
 set_input_delay -min $input_min -clock clk $async_inputs

@@ -65,6 +65,9 @@ module chb_gate_tb;
   wire  [NUM_CLUSTERS*SLEW_W-1:0]                 volt_slew;
   wire  [NUM_CLUSTERS-1:0]                        volt_req;
   logic [NUM_CLUSTERS-1:0]                        volt_done;
+  wire  [NUM_CORES*VCODE_W-1:0]                   core_vtarget;
+  wire  [NUM_CORES-1:0]                           core_vreq;
+  logic [NUM_CORES-1:0]                           core_vdone;
 
   logic [NUM_SENSORS*THERMAL_W-1:0]               thermal_code;
   logic [NUM_SENSORS-1:0]                         thermal_valid;
@@ -97,6 +100,9 @@ module chb_gate_tb;
     .volt_slew       (volt_slew),
     .volt_req        (volt_req),
     .volt_done       (volt_done),
+    .core_vtarget    (core_vtarget),
+    .core_vreq       (core_vreq),
+    .core_vdone      (core_vdone),
     .thermal_code    (thermal_code),
     .thermal_valid   (thermal_valid),
     .ext_throttle_in (ext_throttle_in),
@@ -138,11 +144,13 @@ module chb_gate_tb;
   int unsigned partial_throttle_cycles;
   int unsigned freq_requests;
   int unsigned volt_requests;
+  int unsigned core_requests;
   int unsigned irq_cycles;
   int unsigned ext_out_cycles;
   int unsigned ratio_moves;
   logic [NUM_CLUSTERS-1:0] freq_req_last;
   logic [NUM_CLUSTERS-1:0] volt_req_last;
+  logic [NUM_CORES-1:0]    core_vreq_last;
 
   function automatic int unsigned random_below(input int unsigned limit);
     return $unsigned($random(seed)) % limit;
@@ -179,6 +187,8 @@ module chb_gate_tb;
     expect_known("volt_target",      volt_target,      $bits(volt_target));
     expect_known("volt_slew",        volt_slew,        $bits(volt_slew));
     expect_known("volt_req",         volt_req,         $bits(volt_req));
+    expect_known("core_vtarget",     core_vtarget,     $bits(core_vtarget));
+    expect_known("core_vreq",        core_vreq,        $bits(core_vreq));
     expect_known("ext_throttle_out", ext_throttle_out, 1);
     expect_known("irq",              irq,              1);
     expect_known("pready",           pready,           1);
@@ -213,14 +223,16 @@ module chb_gate_tb;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (issue_throttle[core*THROTTLE_W+:THROTTLE_W] == '1) full_throttle_cycles++;
       else if (issue_throttle[core*THROTTLE_W+:THROTTLE_W] != '0) partial_throttle_cycles++;
+      if (core_vreq[core] && !core_vreq_last[core]) core_requests++;
     end
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       if (freq_req[cluster] && !freq_req_last[cluster]) freq_requests++;
       if (volt_req[cluster] && !volt_req_last[cluster]) volt_requests++;
       if (freq_ratio[cluster*RATIO_W+:RATIO_W] != RATIO_W'(BOOT_RATIO)) ratio_moves++;
     end
-    freq_req_last = freq_req;
-    volt_req_last = volt_req;
+    freq_req_last  = freq_req;
+    volt_req_last  = volt_req;
+    core_vreq_last = core_vreq;
     if (irq) irq_cycles++;
     if (ext_throttle_out) ext_out_cycles++;
   endtask
@@ -509,6 +521,48 @@ module chb_gate_tb;
     rail_req_last[rail] = req;
   endtask
 
+  // ==========================================================================
+  // Core regulator responder
+  // ==========================================================================
+  // A few dones come after the core step timeout, so the netlist also runs
+  // through core timeouts, retries and uncertain cores.
+  responder_phase_t core_phase    [0:NUM_CORES-1];
+  int unsigned      core_count    [0:NUM_CORES-1];
+  logic             core_req_seen [0:NUM_CORES-1];
+
+  task automatic step_core(input int core, input logic req);
+    case (core_phase[core])
+      IDLE: begin
+        if (req && !core_req_seen[core]) begin
+          core_count[core] = random_below(100) < 96 ? random_between(2, 12)
+                                                    : random_between(600, 1400);
+          core_phase[core] = BUSY;
+        end
+      end
+      BUSY: begin
+        if (core_count[core] > 0) core_count[core]--;
+        if (core_count[core] == 0) begin
+          core_vdone[core] = 1'b1;
+          core_phase[core] = ACKED;
+        end
+      end
+      ACKED: begin
+        if (!req) begin
+          core_count[core] = random_between(1, 4);
+          core_phase[core] = FALLING;
+        end
+      end
+      default: begin
+        if (core_count[core] > 0) core_count[core]--;
+        if (core_count[core] == 0) begin
+          core_vdone[core] = 1'b0;
+          core_phase[core] = IDLE;
+        end
+      end
+    endcase
+    core_req_seen[core] = req;
+  endtask
+
   task automatic drive_responders();
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       step_rail(cluster, volt_req[cluster]);
@@ -516,6 +570,7 @@ module chb_gate_tb;
       volt_done[cluster] = rail_ack[cluster];
       freq_lock[cluster] = rail_ack[NUM_CLUSTERS+cluster];
     end
+    for (int core = 0; core < NUM_CORES; core++) step_core(core, core_vreq[core]);
   endtask
 
   // ==========================================================================
@@ -569,6 +624,7 @@ module chb_gate_tb;
     event_inc       = '0;
     freq_lock       = '0;
     volt_done       = '0;
+    core_vdone      = '0;
     thermal_code    = {NUM_SENSORS{THERMAL_W'(THERMAL_IDLE)}};
     thermal_valid   = '1;
     ext_throttle_in = 1'b0;
@@ -580,6 +636,7 @@ module chb_gate_tb;
     read_addr       = '0;
     freq_req_last   = '0;
     volt_req_last   = '0;
+    core_vreq_last  = '0;
     ext_gap         = random_between(300, 2500);
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       margin_gap[cluster]  = random_between(100, 1500);
@@ -595,6 +652,10 @@ module chb_gate_tb;
       rail_phase[rail]    = IDLE;
       rail_ack[rail]      = 1'b0;
       rail_req_last[rail] = 1'b0;
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_phase[core]    = IDLE;
+      core_req_seen[core] = 1'b0;
     end
 
     repeat (RESET_CYCLES) @(negedge clk);
@@ -631,18 +692,19 @@ module chb_gate_tb;
       $display("chb_gate_tb: core cycles at partial throttle   %0d", partial_throttle_cycles);
       $display("chb_gate_tb: frequency requests                %0d", freq_requests);
       $display("chb_gate_tb: voltage requests                  %0d", volt_requests);
+      $display("chb_gate_tb: core voltage requests             %0d", core_requests);
       $display("chb_gate_tb: irq cycles                        %0d", irq_cycles);
       $display("chb_gate_tb: ext_throttle_out cycles           %0d", ext_out_cycles);
       $display("chb_gate_tb: cluster cycles off the boot ratio %0d", ratio_moves);
       if (stretch_cycles == 0 || full_throttle_cycles == 0 || partial_throttle_cycles == 0
-          || freq_requests == 0 || volt_requests == 0 || irq_cycles == 0 || ext_out_cycles == 0
-          || ratio_moves == 0) begin
+          || freq_requests == 0 || volt_requests == 0 || core_requests == 0 || irq_cycles == 0
+          || ext_out_cycles == 0 || ratio_moves == 0) begin
         $display("chb_gate_tb: FAIL the programmed settings left a feature unused");
         $fatal(1);
       end
     end
 
-    $display("chb_gate_tb: PASS %s settings, %0d cycles after reset, %0d writes, 11 outputs known,",
+    $display("chb_gate_tb: PASS %s settings, %0d cycles after reset, %0d writes, 13 outputs known,",
              run_name, run_cycles, writes_done);
     $display("chb_gate_tb: prdata known in %0d reads", reads);
     $finish;

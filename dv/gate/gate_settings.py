@@ -23,6 +23,8 @@ from power_bench import (loop_settings, manual_words, op_table_words,  # noqa: E
 CASE_FILE    = ROOT / "dv" / "tests" / "cases" / "gate_settings.txt"
 EPOCH_CYCLES = 320
 NUM_CLUSTERS = 8
+NUM_CORES    = 32
+TRIM_MASK    = 0xF
 RUN_EPOCHS   = 48
 GROUP_OFFSET = 16
 SERVICE_STEP = 3
@@ -44,6 +46,14 @@ def thresholds(emergency, warning):
 
 def thermal_ctrl(filter_shift, ext_in, ext_out, invalid_limit):
     return (invalid_limit << 16) | (ext_out << 8) | (ext_in << 4) | filter_shift
+
+
+def core_rails(trims, dropout):
+    """CORE_TRIM words of 32 signed trims, eight to a word, and the dropout."""
+    words = {f"CORE_TRIM{j}": sum((trims[8 * j + i] & TRIM_MASK) << (4 * i) for i in range(8))
+             for j in range(NUM_CORES // 8)}
+    words["DVFS_DROPOUT"] = dropout
+    return words
 
 
 def first_group():
@@ -69,8 +79,10 @@ def first_group():
         "DVFS_TIMEOUT":   (24 << 16) | 24,
         "DVFS_DRAIN":     16,
         "DVFS_CAP_RATIO": (20 << 16) | (24 << 8) | 12,
+        "DVFS_CORE":      (1 << 16) | 24,
     })
     words.update(op_table_words())
+    words.update(core_rails([n % 5 - 2 for n in range(NUM_CORES)], 6))
     return words
 
 
@@ -81,6 +93,9 @@ def second_group():
         gain_coef=30, gain_shift=6, ratio_hot=18, ratio_ext=16, ratio_safe=10).registers()
     words.update({f"OP_POINT{i}": (12 + 2 * i) | ((34 + 5 * i) << 8) for i in range(16)})
     words["DVFS_TIMEOUT"] = (8 << 16) | 40
+    # The extreme trims -8 and 7 on the first and last core
+    trims = [-8] + [(3 * n) % 11 - 5 for n in range(1, NUM_CORES - 1)] + [7]
+    words.update(core_rails(trims, 12))
     return words
 
 
@@ -102,6 +117,7 @@ def last_group():
         "DROOP_LOG_LEVEL": 32,
         "DVFS_CTRL":       0,
         "DVFS_TIMEOUT":    (1 << 16) | 1,
+        "DVFS_CORE":       (7 << 16) | 1,
     })
     words.update(loop_settings(enable=True, limit=(200.0, 60.0), alpha=(1.0 / 2, 1.0 / 64),
                                current_max=1000.0, ratio_min=12).registers())

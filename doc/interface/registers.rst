@@ -57,7 +57,8 @@ of ``chb_regs`` towards the other units are listed in the following table.
 Port                       Dir    Description
 ========================== ====== ===================================================================
 ``epoch_last_i``           in     High in cycle 319, selects the boundary edge for a commit
-``commit_hold_i``          in     A DVFS lower or frequency raise is in flight, the table waits
+``commit_hold_i``          in     A DVFS lower, frequency raise or core step is in flight, the table
+                                  waits
 ``commit_pending_o``       out    A table commit is pending, towards the DVFS sequencer
 ``timestamp_i``            in     Cycle timestamp, read through ``TIMESTAMP``
 ``margin_cfg_o``           out    Margin settings, single copy
@@ -251,8 +252,8 @@ from cycle 0 of the next epoch. A table commit takes place at the first boundary
 pending, and the main commit is made as usual.
 
 ``commit_pending_o`` is ``CTRL.TABLE`` and ``commit_hold_i`` comes from the DVFS sequencer, which
-starts no voltage lower and no frequency raise while a table commit is pending and holds the table
-commit while one is in flight (see the table commit during a request in the DVFS sequencer). A
+starts no voltage lower, frequency raise or core step while a table commit is pending and holds the
+table commit while one is in flight (see the table commit during a request in the DVFS sequencer). A
 table commit is therefore made at most one DVFS request lifetime and one epoch after ``COMMIT`` is
 set, and a main commit at most one epoch after. The following rules apply to writes in the boundary
 cycle (cycle 319):

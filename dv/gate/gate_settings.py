@@ -117,7 +117,7 @@ def last_group():
         "DROOP_LOG_LEVEL": 32,
         "DVFS_CTRL":       0,
         "DVFS_TIMEOUT":    (1 << 16) | 1,
-        "DVFS_CORE":       (7 << 16) | 1,
+        "DVFS_CORE":       1,
     })
     words.update(loop_settings(enable=True, limit=(200.0, 60.0), alpha=(1.0 / 2, 1.0 / 64),
                                current_max=1000.0, ratio_min=12).registers())

@@ -423,7 +423,7 @@ async def test_access_errors(dut):
 
     # Partial strobes are refused on every kind of writable register
     for name in ("DROOP_TIMING", "WEIGHT", "CTRL", "IRQ_ENABLE", "IRQ_STATUS", "DROOP_COUNT",
-                 "SENSOR_INVALID"):
+                 "SENSOR_INVALID", "DVFS_CORE", "CORE_TRIM", "DVFS_DROPOUT"):
         register = BY_NAME[name]
         for strobe in (0x0, 0x1, 0x7, 0xE):
             await bench.apb.write(register.offset, 0xFFFF_FFFF, strb=strobe, error_expected=True)

@@ -4,14 +4,13 @@ Power sequencer
 The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and die
 power. It is the only client of the log converter, converts every activity sum as it arrives, and
 writes the log activities into a register file. At the boundary that starts a run it samples the
-applied voltage codes and the filtered temperatures. The run then issues a fixed list of 119 LNS
-operations from a fixed epoch cycle, software-pipelined across the clusters. Every value the run
-computes is written to one of two operand register files, one for operand A and one for operand B of
-the requests, and each request reads at most one word of each. A core power is written to the word
-that its pair sum reads and is neither kept nor readable. The register files, the result register
+rail voltage codes, the core voltage codes and the filtered temperatures, and it converts the
+voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
+epoch cycles, in the cycles that the limit stage leaves free. Every value the run computes is
+written to one of two operand register files, one for operand A and one for operand B of the
+requests, and each request reads at most one word of each. The register files, the result register
 and the flops per cluster are held in ``chb_power_store``. The cluster and die powers are published
-at the boundary that ends the epoch of the run. The voltage logs are driven straight from their
-flops, so they take the new values during the run. ``LOG_C`` and ``LEAK_A`` are read from the power
+at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the power
 model settings file of the register block.
 
 Each core runs from its own linear regulator, which draws its output current from the cluster
@@ -38,6 +37,7 @@ operations below apply them. The current limit of the limit controller compares 
 multiplication by ``V'_c`` adds the same log to both sides. The two differ only where a product
 saturates at the ends of the format. The frequency ratio does not appear, because the epoch activity count
 already scales with frequency.
+
 
 Ports
 ~~~~~
@@ -71,7 +71,11 @@ The ports of the unit are listed in the following table.
    * - ``vcode_i``
      - 8 x 8
      - in
-     - Applied voltage code per cluster
+     - Applied rail voltage code per cluster
+   * - ``core_vcode_i``
+     - 32 x 8
+     - in
+     - Present voltage code per core regulator (status ``core_vcode`` of the DVFS sequencer)
    * - ``temperature_i``
      - 8 x 10
      - in
@@ -111,7 +115,7 @@ The ports of the unit are listed in the following table.
    * - ``cluster_log_v_o``
      - 8 x 17
      - out
-     - ``log2 V'`` per cluster of the latest run (LNS word of ``V'``)
+     - ``log2 V'_c`` of the cluster rail per cluster (LNS word of ``V'_c``)
    * - ``status_o``
      - ``chb_power_status_t``
      - out
@@ -151,128 +155,237 @@ sums of window n + 1, as a commit of the event weights does, and its first power
 on the boundary that ends epoch n + 2. The run of epoch n + 1 converts every sum of window n with
 the old value.
 
-At the boundary that starts a run, ``vcode_i[c]`` and ``temperature_i[c]`` are sampled for every
-cluster. The voltage conversion of cluster c is presented in epoch cycle 17 + c of the run epoch
-with ``value = vcode[c] + VOLT_OFFSET`` (a 9-bit sum), ``exponent = VOLT_EXPONENT`` and
-``tag = 32 + c``. Its result is ``L_V[c]``, the LNS word of ``V'_c``, and ``cluster_log_v_o[c]``
-takes it at the end of the cycle in which it arrives. Activity sums must not arrive in cycles 16
-to 23 of a run epoch. The converter flags are not used.
+The voltage conversions of a run use the converter cycles after the last activity request of the
+window. Each has ``exponent = VOLT_EXPONENT`` and the value ``code + VOLT_OFFSET``, a 9-bit sum that
+reaches 510 for code 255 and offset 255 without wrapping. The conversions and their cycles in the
+run epoch are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 12 42
+
+   * - Cycle
+     - Code
+     - Tag
+     - Result
+   * - ``4 + c``, c = 0 to 7
+     - Rail code ``vcode[c]``
+     - ``32 + c``
+     - ``L_V[c]``, the LNS word of ``V'_c``, written to word c of store B
+   * - ``12 + k``, k = 0 to 31
+     - Core code ``core_vcode[k]``
+     - ``32 + k``
+     - ``L_V'k``, the LNS word of ``V'_k``, written to bits 31:16 of word k of the activity store
+
+The converter answers in request order, so the first eight voltage results of a run are the rails.
+A flag set at the run start and cleared by the rail result with tag 39 tells them from the core
+results with the same tags. Activity sums must not arrive in cycles 3 to 42 of a run epoch, so that
+no activity request falls in cycles 4 to 43. The converter flags are not used.
+
+The highest core code ``m_c`` of a cluster and the core that holds it are found while the core
+codes are read for their requests, in cycles 11 to 42. The lowest-numbered core wins a tie, which
+has no effect on the result because equal codes convert to equal logs. ``m_c`` is written to bits
+39:32 of word ``4c + 3`` of the activity store together with the result of core ``4c + 3``, and
+the index of the core within the cluster is held in flops. ``L_V'(m_c)`` is then the core log in
+the word of that core.
 
 Run start
 ~~~~~~~~~
 
 A run starts at a boundary when at least one activity sum has been received since reset and the
-previous run has completed. The boundary then samples the codes above, and the first LNS request
-is presented in epoch cycle 24 (``S`` below). The run fetches the first log activity in cycle
-``S + 39``, so the sums of cores 29 to 31, which arrive in cycles 0 to 2, are part of it.
+previous run has completed. The boundary samples ``vcode_i``, ``core_vcode_i`` and
+``temperature_i`` for every cluster and core, and the first LNS request is presented in epoch cycle
+14. The log activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store
+by cycle 7, long before the first core current is requested in cycle 108.
 
-The log activity of core k is written to word k of the activity store when it returns from the
-converter. The sums must therefore arrive exactly once per core between two runs, as the activity
-accumulator sends them. Their order does not matter to the store, and ``act_core_i`` is checked
-against core order by an assertion only.
+The log activity of core k is written to bits 15:0 of word k of the activity store when it returns
+from the converter. The sums must therefore arrive exactly once per core between two runs, as the
+activity accumulator sends them. Their order does not matter to the store, and ``act_core_i`` is
+checked against core order by an assertion only.
 
 Operations
 ~~~~~~~~~~
 
-The run presents each request at a fixed cycle and nothing in the cycles between. The power stage
-has the high-priority arbiter port, so each request is accepted in the cycle it is presented. Every
-request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a SCALE.
-Operand B is the zero word for SCALE. A raw code placed in an operand is the word with zero 0, sign
-0 and the code as its log field, so temperature code 512 is the value ``2^(512/1024)``. The index c
-runs over the clusters 0 to 7, i over the cores of a cluster (0 to 3), and k is ``4c + i``. The
-requests and their cycles are listed in the following table.
+The run presents its requests in a fixed order, round by round. A round takes one cluster after the
+other and, within a cluster, the slots in the order listed. Each request is presented in the first
+cycle that is free for it. A cycle is free when the limit stage would present an item in it in an
+epoch without a power run, which is cycles 2 to 13, 15, 16, 25 to 28, 36, 46 to 53, 63 to 70, 75
+to 82, 90 to 93, 103, 104, 115, 126, 137 to 144, 148 to 155 and 159 to 166, and when a gap
+given below has passed since the last request of the previous round. The limit stage therefore
+never waits for the power stage, and both keep the cycles listed here.
+
+Every request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a
+SCALE. Operand B is the zero word for SCALE. A raw code placed in an operand is the word with zero
+0, sign 0 and the code as its log field, so temperature code 512 is the value ``2^(512/1024)``. The
+index c runs over the clusters 0 to 7, i over the cores of a cluster (0 to 3), k is ``4c + i`` and
+``n_c`` is the core of cluster c with the highest code. The rounds are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 24 24 26
+   :widths: 12 6 14 22 22 24
 
-   * - Cycle
+   * - Round
+     - Gap
      - Op
      - A
      - B
      - Result
-   * - ``S + 2c``
+   * - Source
+     - 0
      - SCALE
      - raw ``T_c``, ``coef = LEAK_B_COEF``, ``shift = LEAK_B_SHIFT``
      - zero
      - ``t_c``
-   * - ``S + 2c + 1``
-     - MUL
-     - ``L_V[c]``
-     - ``L_V[c]``
-     - ``q_c`` (``V'^2``)
-   * - ``S + 16 + 3c``
-     - MUL
-     - ``LEAK_A``
-     - ``t_c``
-     - ``u_c``
-   * - ``S + 17 + 3c``
-     - MUL
-     - ``LOG_C``
-     - ``q_c``
-     - ``K_c``
-   * - ``S + 18 + 3c``
+   * - Factor
+     - 0
      - SCALE
-     - raw ``v_c``, ``coef = LEAK_C_COEF``, ``shift = LEAK_C_SHIFT``
+     - raw ``m_c``, ``coef = LEAK_C_COEF``, ``shift = LEAK_C_SHIFT``
      - zero
      - ``w_c``
-   * - ``S + 40 + 3c``
+   * -
+     -
+     - MUL, i = 0 to 3
+     - ``LOG_C``
+     - ``L_V'k``
+     - core factor ``f_k``
+   * - Leak
+     - 0
      - MUL
+     - ``t_c``
+     - ``LEAK_A``
      - ``u_c``
+   * - Core
+     - 0
+     - MUL
      - ``w_c``
-     - leakage ``G_c``
-   * - ``S + 41 + 3c + i``, i = 0 to 1
-     - MUL
-     - ``A_k``
-     - ``K_c``
-     - core power ``p_k``
-   * - ``S + 64 + 3c``
+     - ``u_c``
+     - leakage power ``G_c``
+   * -
+     -
+     - MUL, i = 0 to 3
+     - ``f_k`` (i even), ``A_k`` (i odd)
+     - ``A_k`` (i even), ``f_k`` (i odd)
+     - core current ``i_k``
+   * - Pair
+     - 0
      - ADD
-     - ``p_4c``
-     - ``p_4c+1``
+     - ``i_4c``
+     - ``i_4c+1``
      - ``x_c``
-   * - ``S + 63 + 3c + i``, i = 2 to 3
-     - MUL
-     - ``A_k``
-     - ``K_c``
-     - core power ``p_k``
-   * - ``S + 90 + c``
+   * -
+     -
      - ADD
-     - ``p_4c+2``
-     - ``p_4c+3``
+     - ``i_4c+2``
+     - ``i_4c+3``
      - ``y_c``
-   * - ``S + 100 + c``
-     - ADD
-     - ``x_c``
-     - ``y_c``
-     - dynamic power ``D_c``
-   * - ``S + 110 + c``
-     - ADD
-     - ``D_c``
+   * - Divide
+     - 0
+     - DIV
      - ``G_c``
+     - ``L_V'n_c``
+     - leakage current ``h_c``
+   * - Quad
+     - 0
+     - ADD
+     - ``x_c``
+     - ``y_c``
+     - ``z_c``
+   * - Current
+     - 2
+     - ADD
+     - ``z_c``
+     - ``h_c``
+     - cluster current ``I_c``
+   * - Rail
+     - 2
+     - MUL
+     - ``I_c``
+     - ``L_V[c]``
      - cluster power ``P_c``
-   * - ``S + 127 + j``, j = 0 to 3
+   * - Die 1, j = 0 to 3
+     - 6
      - ADD
      - ``P_2j``
      - ``P_2j+1``
      - ``d_j``
-   * - ``S + 139 + j``, j = 0 to 1
+   * - Die 2, j = 0 to 1
+     - 8
      - ADD
      - ``d_2j``
      - ``d_2j+1``
      - ``e_j``
-   * - ``S + 150``
+   * - Die 3
+     - 9
      - ADD
      - ``e_0``
      - ``e_1``
      - die power
 
+The cycle of every request follows from the order and the free cycles, and is listed in the
+following table. Each list is in the order of c, or of k for the core requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Result
+     - Cycles
+   * - ``t_c``
+     - 14, 17, 18, 19, 20, 21, 22, 23
+   * - ``w_c``
+     - 24, 33, 39, 44, 57, 62, 83, 88
+   * - ``f_k``
+     - 29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56, 58, 59, 60, 61, 71, 72, 73,
+       74, 84, 85, 86, 87, 89, 94, 95, 96
+   * - ``u_c``
+     - 97, 98, 99, 100, 101, 102, 105, 106
+   * - ``G_c``
+     - 107, 112, 118, 123, 129, 134, 147, 168
+   * - ``i_k``
+     - 108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128, 130, 131,
+       132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172
+   * - ``x_c``, ``y_c``
+     - 173 + 2c and 174 + 2c
+   * - ``h_c``
+     - 189 + c
+   * - ``z_c``
+     - 197 + c
+   * - ``I_c``
+     - 207 + c
+   * - ``P_c``
+     - 217 + c
+   * - ``d_j``
+     - 231 + j
+   * - ``e_j``
+     - 243 + j
+   * - Die power
+     - 254
+
 Every dependent request is presented at least 10 cycles after the request it depends on, and a
 result overwrites a store word only after the last request that reads the old value has been
-presented. The list therefore holds for any LNS latency L from 1 to 8 cycles. The result of the
-last request arrives in cycle ``S + 150 + L``, which is cycle 179 with the product LNS unit
-(L = 5). The schedule has no stall, because the high-priority arbiter port accepts every request,
-and an assertion checks that ``lns_req_ready_i`` is high whenever a request is presented.
+fetched. The list therefore holds for any LNS latency L from 1 to 8 cycles. The result of the
+last request arrives in cycle ``254 + L``. The schedule has no stall, because the high-priority
+arbiter port accepts every request, and an assertion checks that ``lns_req_ready_i`` is high
+whenever a request is presented.
+
+The finish cycles of both stages with the product LNS unit (L = 5) and antilog converter (A = 2)
+are listed in the following table, as measured by
+``test_epoch_path.test_power_and_limit_on_real_arithmetic`` of ``make bench-epoch``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stage
+     - ``status_o.finish_cycle``
+     - Before this schedule
+   * - Power model (die result)
+     - 259
+     - 179
+   * - Limit controller (last antilog result)
+     - 174
+     - 273
 
 Operand storage
 ~~~~~~~~~~~~~~~
@@ -288,72 +401,89 @@ the following table.
      - Words x bits
      - Contents
    * - Activity store
-     - 32 x 16
-     - Word k holds ``A_k`` as its zero flag and log field. A log activity has no sign.
+     - 32 x 40
+     - Word k holds ``A_k`` in bits 15:0 and ``L_V'k`` in bits 31:16, each as its zero flag and log
+       field, and word ``4c + 3`` holds ``m_c`` in bits 39:32. Each is written with its own write
+       mask. A log of a positive value has no sign.
    * - Store A
      - 32 x 17
-     - Operand A of the requests, and the voltage logs ``L_V``
+     - Operand A of the requests
    * - Store B
      - 32 x 17
-     - Operand B of the requests
+     - Operand B of the requests, and the rail voltage logs ``L_V``
 
 Each value is written to the store of the operand position in which it is read, at the word
 given in the following table. A word listed with several values takes them in the order given,
-each after the last read of the one before it. Words 16 to 23 and 31 of store A and word 31 of
-store B are never written or read.
+each after the last read of the one before it. The die tree reuses words 24 to 30 of both stores
+after their last read.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 10 22 68
 
-   * - Word
-     - Store A
-     - Store B
-   * - c (0 to 7)
-     - ``L_V[c]``, ``u_c``, ``p_4c``, ``p_4c+2``
-     - ``t_c``, ``w_c``, ``p_4c+1``, ``p_4c+3``
-   * - 8 + c
-     - ``x_c``, ``D_c``
-     - ``q_c``, ``K_c``, ``y_c``
-   * - 16 + c
-     - None
-     - ``G_c``
-   * - 24 + j (0 to 3)
-     - ``P_2j``
-     - ``P_2j+1``
-   * - 28 + j (0 to 1)
-     - ``d_2j``
-     - ``d_2j+1``
-   * - 30
-     - ``e_0``
-     - ``e_1``
+   * - Store
+     - Word
+     - Values in turn
+   * - A
+     - c
+     - ``t_c``, ``G_c``
+   * - A
+     - 8 + 2c
+     - ``f_4c``, ``i_4c``, ``x_c``, ``z_c``, ``I_c``
+   * - A
+     - 9 + 2c
+     - ``f_4c+2``, ``i_4c+2``
+   * - A
+     - 24 + c
+     - ``w_c``
+   * - B
+     - c
+     - ``L_V[c]``
+   * - B
+     - 8 + c
+     - ``u_c``, ``h_c``
+   * - B
+     - 16 + 2c
+     - ``f_4c+1``, ``i_4c+1``
+   * - B
+     - 17 + 2c
+     - ``f_4c+3``, ``i_4c+3``, ``y_c``
+   * - A, B
+     - 24 + j (0 to 3)
+     - ``P_2j`` in A and ``P_2j+1`` in B, after the values above
+   * - A, B
+     - 28 + j (0 to 1)
+     - ``d_2j`` in A and ``d_2j+1`` in B, after ``P``
+   * - A, B
+     - 30
+     - ``e_0`` in A and ``e_1`` in B, after the values above
 
-The 7-bit tag of a request names the destination of its result. Bit 6 marks the die power, bit 5
-selects store B over store A and bits 4:0 give the word. A result written to word 24 + j of store
-s is also the cluster power of cluster ``2j + s`` and is written to that cluster's publication
-entry at the same time.
+The 7-bit tag of a request names the destination of its result. Bit 6 marks a result for
+publication, bit 5 selects store B over store A and bits 4:0 give the word. A result with bit 6 set
+and word 24 + j is the cluster power of cluster ``2j + s`` (s the store bit), which is written both
+to the store and to that cluster's publication entry. A result with bit 6 set and word 0 is the die
+power and is not written to a store.
 
 A request that is presented in cycle P is fetched in cycle P - 2 and formed in cycle P - 1. In the
-fetch cycle the sequencer reads operand A from store A, operand B from store B, a log activity
-from the activity store and a setting from the settings file, each at most once. In the next
-cycle the read data, the boundary samples and the settings in ``cfg_i`` form the request, which
-is registered on the edge that ends that cycle. The schedule counters therefore run one cycle
-ahead of the request they describe, and every request keeps the cycle given in the table above.
-The MUL of ``q_c`` reads ``L_V[c]`` once and places it in both operands.
+fetch cycle the sequencer reads operand A from store A, operand B from store B, one word of the
+activity store and a setting from the settings file, each at most once. In the next cycle the read
+data, the boundary samples and the settings in ``cfg_i`` form the request, which is registered on
+the edge that ends that cycle. The schedule counters therefore run one cycle ahead of the request
+they describe, and a request is fetched only when cycle P is free.
 
 A result that returns in cycle r is written on the edge that ends cycle r, and a fetch in cycle
-r + 1 reads it. A request whose operand returns in its fetch cycle, which happens at L = 8 for
-``y_c``, ``D_c``, ``p_31``, ``d_3`` and ``e_1``, does not read that store. It takes the operand
-from the result register instead, which loads every power result, because a register file must
-never read a word in the cycle in which it is written. No result is written to a word in the
-cycle in which an older value of the same word is fetched, because each overwrite comes from a
-request presented after the last fetch of the old value.
+r + 1 reads it. A request whose operand returns in its fetch cycle, which can happen at L = 8 for a
+request exactly 10 cycles after its producer, does not read that store. It takes the operand from
+the result register instead, which loads every power result, because a register file must never
+read a word in the cycle in which it is written. No result is written to a word in the cycle in
+which an older value of the same word is fetched, because each overwrite comes from a request
+presented after the last fetch of the old value.
 
-``L_V[c]`` is written to word c of store A in the cycle in which it returns, at the latest in
-cycle 28, and its MUL fetches it in cycle ``S + 2c - 1`` (23 for cluster 0). No LNS result is
-written to store A before cycle ``S + 17``, so a voltage log never meets a result at the write
-port. Log activities are written in cycles 294 to 319 and 0 to 7, and fetched from cycle
-``S + 39`` to ``S + 85``.
+``L_V[c]`` is written to word c of store B in cycles 5 to 15. The first request with a result for
+store B is ``f_1`` in cycle 30, so a rail log never meets an LNS result at the write port. The core
+logs are written to the activity store in cycles 13 to 47 and the log activities in cycles 293 to
+319 and 0 to 7, so the two never meet at its write port either, and every read of the activity
+store falls between cycle 27 and cycle 194.
 
 Words not written since reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,11 +491,12 @@ Words not written since reset
 The register files have no reset, and a word that has not been written since reset reads as an
 undefined value. The sequencer reads a word of a store only after the same run has written it.
 Every word that a request fetches from store A or store B holds a result of an earlier request of
-the same run, or a voltage log converted in the run epoch. Every word of the activity store holds
-the sum of its core for the window of the run, because a run starts only after a sum has arrived
-since reset, the accumulator sends its first sums from cycle 291 of epoch 0 and every window has
-exactly one sum per core. A reset during a run drops the run, and the next run writes every word
-again before it reads it, so no value of a run before the reset is used.
+the same run or a rail log converted in the run epoch. Bits 39:16 of every activity store word that
+a request reads were converted in the run epoch. Bits 15:0 of every word hold the sum of its core
+for the window of the run, because a run starts only after a sum has arrived since reset, the
+accumulator sends its first sums from cycle 291 of epoch 0 and every window has exactly one sum per
+core. A reset during a run drops the run, and the next run writes every word again before it reads
+it, so no value of a run before the reset is used.
 
 Settings
 ~~~~~~~~
@@ -380,17 +511,17 @@ fetch cycle of the request that takes them. The reads of a run are listed in the
    * - Cycle
      - ``set_addr_o``
      - Request that takes the setting
-   * - ``S + 14 + 3c``
-     - ``PSET_LEAK_A`` (1)
-     - MUL of ``u_c`` in cycle ``S + 16 + 3c``
-   * - ``S + 15 + 3c``
+   * - Cycle of ``f_k`` less 2
      - ``PSET_LOG_C`` (0)
-     - MUL of ``K_c`` in cycle ``S + 17 + 3c``
+     - MUL of ``f_k``
+   * - Cycle of ``u_c`` less 2
+     - ``PSET_LEAK_A`` (1)
+     - MUL of ``u_c``
 
-The slot arrives in the cycle after the read, and its bits 16:0 are placed in operand A as the
+The slot arrives in the cycle after the read, and its bits 16:0 are placed in the operand as the
 LNS word. Bits 22:17 are not used. ``set_read_o`` is low in every other cycle, and ``set_addr_o``
 has no meaning while it is low. The register block returns the slot active in the read cycle, and
-every read falls in cycles 38 to 60 of the run epoch, so a run uses the values of ``LOG_C`` and
+every read falls in cycles 27 to 104 of the run epoch, so a run uses the values of ``LOG_C`` and
 ``LEAK_A`` active in the epoch in which it runs. A commit of either setting on the boundary that
 ends epoch n therefore first applies to the run of epoch n + 1, which converts window n, and its
 first powers are published on the boundary that ends epoch n + 1. Unlike ``ACT_EXPONENT``, these
@@ -403,7 +534,7 @@ A run completes in the cycle after its die power result arrives. ``status_o.fini
 the epoch cycle in which that result arrived and holds it until the next run completes. The cluster
 powers wait for publication in eight entries of flops, and the die power waits in the result
 register. No later result reaches that register before the publication, because the next run
-presents its first request in cycle 24 of the epoch after the boundary that publishes.
+presents its first request in cycle 14 of the epoch after the boundary that publishes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
 that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
@@ -411,13 +542,13 @@ results of that run. ``result_valid_o`` is low in every other cycle.
 
 The published cluster and die powers change only on a boundary edge, all on the same edge, and
 hold for the whole epoch that follows. The limit stage therefore reads one consistent set of
-powers while the next run works in the register files. The top level checks this rule with the assertion
-``a_powers_change_at_boundary``.
+powers while the next run works in the register files. The top level checks this rule with the
+assertion ``a_powers_change_at_boundary``.
 
-The voltage logs are not held for publication. ``cluster_log_v_o`` holds the previous run up to
-cycle 18 of the run epoch and the new run from cycle 29, and between the two it can show a mix of
-both. The limit controller reads the voltage logs before they change, so it still sees the run
-whose powers it uses.
+The rail voltage logs are not held for publication. ``cluster_log_v_o[c]`` takes ``L_V[c]`` from
+operand B when the request of ``P_c`` is formed, so it holds the previous run up to cycle 216 + c
+of the run epoch and the new run from cycle 217 + c. The limit controller reads the voltage logs
+in cycles 5 to 12, so it sees the run whose powers it uses.
 
 Overrun
 ~~~~~~~
@@ -450,6 +581,8 @@ The reset values of the outputs and the run state are listed in the following ta
      - Not reset, written by the first run before any publication
    * - Register files, publication entries and result register
      - Not reset. Every word is written by the run that reads it, as described above.
+   * - Boundary samples and highest-core flops
+     - Not reset. They are loaded at the run start and in cycles 11 to 43 before any use.
    * - Window exponent
      - Not reset. It is first read in cycle 0 of epoch 1, after the boundary edge that ends epoch 0
        has loaded it.
@@ -461,18 +594,23 @@ The reset values of the outputs and the run state are listed in the following ta
 Zero and saturation
 ~~~~~~~~~~~~~~~~~~~
 
-A zero activity sum gives a zero log activity and a zero core power. A zero ``V'`` (code and
-offset both 0) gives zero dynamic power for the cluster, and a zero ``LEAK_A`` gives zero
-leakage. Zero words pass through every operation as the LNS unit defines, so an idle cluster with
-no leakage publishes a zero cluster power. Overflow and underflow are those of the LNS unit, and
-the sequencer does not act on the flags.
+A zero activity sum gives a zero log activity and a zero core current. A zero ``V'_k`` (code and
+offset both 0) gives a zero core current, and a zero ``V'(m_c)`` makes the leakage current the
+largest word with the overflow flag, as a division by zero does. A zero ``LEAK_A`` gives zero
+leakage, and a zero ``V'_c`` gives a zero cluster power. Zero words pass through every operation as
+the LNS unit defines, so an idle cluster with no leakage publishes a zero cluster power. Overflow
+and underflow are those of the LNS unit, and the sequencer does not act on the flags.
 
 Flop inventory
 ~~~~~~~~~~~~~~
 
-The log activities and every operand of the run are held in the three register files, which are
-one macro cell each. The state left in flops is listed in the following table, with the flops
-that synthesis of the unit keeps for it.
+The log activities, the core logs, the highest core codes and every operand of the run are held in
+the three register files, which are one macro cell each. The core codes are sampled into one bank
+of flops behind a single clock gate, because all 32 must be taken on the boundary edge and the
+converter takes one per cycle. A register file cannot take them, since it writes one word per
+cycle. The bank is read by the conversion index through one 8-bit multiplexer, and nothing else
+reads it. The highest core code is found on the same read and written to the activity store, so
+only its core index stays in flops. The state left in flops is listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -495,8 +633,12 @@ that synthesis of the unit keeps for it.
      - 128
      - ``L_V`` per cluster, read in parallel by the limit controller
    * - Boundary samples
-     - 144
-     - Voltage code and temperature per cluster, all sampled on one edge
+     - 400
+     - Rail code, core codes and temperature per cluster, all sampled on one edge
+   * - Highest core
+     - 36
+     - Running highest code and its core, the highest code of the last cluster until its core
+       result is written, and the core index per cluster for the leakage division
    * - Window exponent
      - 6
      - ``ACT_EXPONENT`` of the epoch that just ended, for the sums of cores 29 to 31 that arrive in
@@ -509,15 +651,15 @@ that synthesis of the unit keeps for it.
      - 37
      - Registered request and its valid
    * - Forming stage
-     - 13
+     - 12
      - Round, cluster, slot and valid of the request being formed, and the result register select
        of each operand
    * - Run control
-     - 28
-     - Round, cluster, slot and gap counters of the fetch stage, finish cycle, run state and the
-       voltage conversion flag
+     - 36
+     - Round, cluster, slot and gap counters of the fetch stage, finish cycle, run state,
+       conversion index and rail result flag
    * - Total
-     - 718
+     - 1,017
      -
 
 Test cases
@@ -572,4 +714,11 @@ every LNS latency, it covers the cases listed in the following table.
    * - ``test_saturated_activities``
      - Sums of 2^24 - 1 alone and beside zero sums, and at an exponent where the log activity
        saturates
-
+   * - ``test_cores_below_rail``
+     - Cores of every cluster at different codes below the rail, from unequal trims and a dropout,
+       with the highest core in a different position in each cluster
+   * - ``test_highest_code_and_offset``
+     - Core and rail codes of 255 with ``VOLT_OFFSET`` 255, where the converted value is 510
+   * - ``test_highest_code_per_cluster``
+     - A different highest core code in every cluster, with core codes that change after the
+       boundary sample

@@ -52,7 +52,7 @@ ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/
 
 bench-power:
 	$(SIM) --top chb_power_seq --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
-	  rtl/chb_power_store.sv rtl/chb_power_seq.sv \
+	  rtl/chb_power_conv.sv rtl/chb_power_store.sv rtl/chb_power_seq.sv \
 	  --tests dv/unit/power/test_power_seq.py --build $(TEST_DIR)/power
 
 bench-limit:
@@ -61,7 +61,7 @@ bench-limit:
 
 bench-epoch:
 	$(SIM) --top epoch_harness --sources $(PKG) rtl/chb_clock_gate.sv $(ARITH_RTL) \
-	  rtl/chb_power_store.sv rtl/chb_power_seq.sv $(LIMIT_RTL) \
+	  rtl/chb_power_conv.sv rtl/chb_power_store.sv rtl/chb_power_seq.sv $(LIMIT_RTL) \
 	  dv/unit/limit/epoch_harness.sv \
 	  --tests dv/unit/limit/test_epoch_path.py --build $(TEST_DIR)/epoch
 

@@ -22,6 +22,7 @@ rtl/chb_alog_table.sv
 rtl/chb_alog_conv.sv
 rtl/chb_lns_tables.sv
 rtl/chb_lns_unit.sv
+rtl/chb_power_conv.sv
 rtl/chb_power_store.sv
 rtl/chb_power_seq.sv
 rtl/chb_limit_seq.sv

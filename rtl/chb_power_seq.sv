@@ -23,6 +23,7 @@ module chb_power_seq
   input logic [                 4:0]                act_core_i,
   input logic [      ACTIVITY_W-1:0]                act_sum_i,
   input logic [CFG.num_clusters-1:0][  VCODE_W-1:0] vcode_i,
+  input logic [   CFG.num_cores-1:0][  VCODE_W-1:0] core_vcode_i,
   input logic [ CFG.num_sensors-1:0][THERMAL_W-1:0] temperature_i,
 
   output logic         log_req_valid_o,
@@ -59,17 +60,18 @@ module chb_power_seq
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
+  localparam int unsigned NC = CFG.num_cores;
 
-  localparam logic [EPOCH_CYCLE_W-1:0] RUN_START = EPOCH_CYCLE_W'(24);
-  localparam logic [EPOCH_CYCLE_W-1:0] VOLT_START = EPOCH_CYCLE_W'(16);
+  localparam logic [EPOCH_CYCLE_W-1:0] FIRST_FETCH = EPOCH_CYCLE_W'(12);
   localparam logic [EPOCH_CYCLE_W-1:0] WINDOW_LATE_END = EPOCH_CYCLE_W'(3);
-
-  localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
+  localparam int unsigned REQUESTS_PER_RUN = 151;
 
   // Store words, per cluster or per die tree node
-  localparam logic [4:0] WORD_CORE = 5'd0;
-  localparam logic [4:0] WORD_SUM = 5'd8;
-  localparam logic [4:0] WORD_LEAK = 5'd16;
+  localparam logic [4:0] WORD_CLUSTER = 5'd0;
+  localparam logic [4:0] WORD_LEAK = 5'd8;
+  localparam logic [4:0] WORD_EVEN = 5'd8;
+  localparam logic [4:0] WORD_ODD = 5'd16;
+  localparam logic [4:0] WORD_SOURCE = 5'd24;
   localparam logic [4:0] WORD_POWER = 5'd24;
   localparam logic [4:0] WORD_PAIR = 5'd28;
   localparam logic [4:0] WORD_HALF = 5'd30;
@@ -82,26 +84,39 @@ module chb_power_seq
     RND_WAIT,
     RND_SOURCE,
     RND_FACTOR,
-    RND_LEAD,
-    RND_TRAIL,
+    RND_LEAK,
+    RND_CORE,
     RND_PAIR,
+    RND_DIVIDE,
     RND_QUAD,
-    RND_CLUSTER,
+    RND_CURRENT,
+    RND_RAIL,
     RND_DIE1,
     RND_DIE2,
     RND_DIE3,
     RND_DRAIN
   } round_e;
 
-  // LNS tag: {die, store, word}
+  // LNS tag: {power, store, word}. A cluster power also goes to a store, the die power does not.
   typedef struct packed {
-    logic       die;
+    logic       power;
     logic       store;
     logic [4:0] word;
   } result_tag_t;
 
   function automatic logic [LNS_TAG_W-1:0] store_tag(input logic store, input logic [4:0] word);
     return {1'b0, store, word};
+  endfunction
+
+  // Cycles in which the limit stage presents an item when no power request is in its way. The
+  // power requests keep out of them, so the limit stage never waits for this one.
+  function automatic logic limit_cycle(input logic [EPOCH_CYCLE_W-1:0] cycle);
+    return cycle inside {[2 : 13], 15, 16, [25 : 28], 36, [46 : 53], [63 : 70], [75 : 82],
+                         [90 : 93], 103, 104, 115, 126, [137 : 144], [148 : 155], [159 : 166]};
+  endfunction
+
+  function automatic chb_lns_t raw_code(input logic [THERMAL_W-1:0] code);
+    return '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(code)};
   endfunction
 
   // ==========================================================================
@@ -146,87 +161,45 @@ module chb_power_seq
   end
 
   // ==========================================================================
-  // Boundary samples
+  // Samples and conversions
   // ==========================================================================
-  logic                          sample_clk;
-  logic [NCL-1:0][  VCODE_W-1:0] vcode_q;
-  logic [NCL-1:0][THERMAL_W-1:0] temperature_q;
+  logic                              act_push;
+  logic                              core_push;
+  logic                              rail_push;
+  logic [    NCL-1:0][THERMAL_W-1:0] temperature_q;
+  logic [    NCL-1:0][          1:0] high_core;
+  logic [VCODE_W-1:0]                high_code;
+  logic                              volt_busy;
 
-  chb_clock_gate u_gate_sample (
-    .clk      (clk),
-    .en_i     (run_start || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (sample_clk)
+  chb_power_conv #(
+    .CFG(CFG)
+  ) u_conv (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .act_exponent_i (cfg_i.act_exponent),
+    .volt_offset_i  (cfg_i.volt_offset),
+    .volt_exponent_i(cfg_i.volt_exponent),
+    .window_late_i  (epoch_cycle_i < WINDOW_LATE_END),
+    .epoch_last_i   (epoch_last_i),
+    .run_start_i    (run_start),
+    .act_valid_i    (act_valid_i),
+    .act_core_i     (act_core_i),
+    .act_sum_i      (act_sum_i),
+    .vcode_i        (vcode_i),
+    .core_vcode_i   (core_vcode_i),
+    .temperature_i  (temperature_i),
+    .log_req_valid_o(log_req_valid_o),
+    .log_req_o      (log_req_o),
+    .log_rsp_valid_i(log_rsp_valid_i),
+    .log_rsp_tag_i  (log_rsp_i.tag),
+    .act_push_o     (act_push),
+    .core_push_o    (core_push),
+    .rail_push_o    (rail_push),
+    .temperature_o  (temperature_q),
+    .high_core_o    (high_core),
+    .high_code_o    (high_code),
+    .volt_busy_o    (volt_busy)
   );
-
-  always_ff @(posedge sample_clk) begin
-    vcode_q       <= vcode_i;
-    temperature_q <= temperature_i[NCL-1:0];
-  end
-
-  // ==========================================================================
-  // Log conversions
-  // ==========================================================================
-  // Voltage conversions wait for cycle 16 because cluster_log_v_o is the working store, and
-  // the limit controller reads the previous run's logs from it in its first cycles.
-  logic                 volt_pending;
-  logic [          2:0] volt_cluster;
-  logic                 volt_issue;
-  logic [    VCODE_W:0] volt_value;
-  logic [  VCODE_W-1:0] vcode_read;
-  logic [THERMAL_W-1:0] temperature_read;
-
-  assign volt_cluster = epoch_cycle_i[2:0];
-  assign volt_value = {1'b0, vcode_read} + {1'b0, cfg_i.volt_offset};
-  assign volt_issue   = volt_pending
-                        && (epoch_cycle_i[EPOCH_CYCLE_W-1:3] == VOLT_START[EPOCH_CYCLE_W-1:3]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      volt_pending    <= 1'b0;
-      log_req_valid_o <= 1'b0;
-    end else begin
-      if (run_start) begin
-        volt_pending <= 1'b1;
-      end else if (volt_issue && volt_cluster == 3'(NCL - 1)) begin
-        volt_pending <= 1'b0;
-      end
-
-      log_req_valid_o <= act_valid_i || volt_issue;
-    end
-  end
-
-  // Cores 29 to 31 send their sums in cycles 0 to 2, after a commit on the boundary can have
-  // changed ACT_EXPONENT. Those sums take the value held from cycle 319.
-  logic                        window_clk;
-  logic                        window_late;
-  logic signed [LOG_EXP_W-1:0] window_exponent;
-
-  chb_clock_gate u_gate_window (
-    .clk      (clk),
-    .en_i     (epoch_last_i || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (window_clk)
-  );
-
-  always_ff @(posedge window_clk) begin
-    window_exponent <= cfg_i.act_exponent;
-  end
-
-  assign window_late = (epoch_cycle_i < WINDOW_LATE_END);
-
-  // The payload loads every cycle and is ignored while the valid is low
-  always_ff @(posedge clk) begin
-    if (act_valid_i) begin
-      log_req_o.tag      <= CONV_TAG_W'(act_core_i);
-      log_req_o.value    <= act_sum_i;
-      log_req_o.exponent <= window_late ? window_exponent : cfg_i.act_exponent;
-    end else begin
-      log_req_o.tag      <= TAG_VOLT + CONV_TAG_W'(volt_cluster);
-      log_req_o.value    <= LOG_IN_W'(volt_value);
-      log_req_o.exponent <= cfg_i.volt_exponent;
-    end
-  end
 
   // ==========================================================================
   // Schedule
@@ -234,17 +207,21 @@ module chb_power_seq
   // The schedule runs one cycle ahead of the request register. A request is fetched in
   // cycle P - 2, when the stores and the settings file are read, formed in cycle P - 1 from
   // the read data and presented in cycle P.
-  round_e       round;
-  logic   [2:0] cluster;
-  logic   [2:0] slot;
-  logic   [3:0] gap;
-  logic         fetch;
-  logic   [2:0] slot_last;
-  logic   [2:0] cluster_last;
-  round_e       round_next;
-  logic   [3:0] gap_next;
+  round_e                     round;
+  logic   [              2:0] cluster;
+  logic   [              2:0] slot;
+  logic   [              3:0] gap;
+  logic                       fetch;
+  logic   [EPOCH_CYCLE_W-1:0] present_cycle;
+  logic   [              2:0] slot_last;
+  logic   [              2:0] cluster_last;
+  round_e                     round_next;
+  logic   [              3:0] gap_next;
 
-  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]});
+  assign present_cycle = epoch_cycle_i + EPOCH_CYCLE_W'(2);
+  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]}) && !limit_cycle(
+      present_cycle
+  );
 
   // Shape of each round and the idle gap in front of the next one
   always_comb begin
@@ -253,34 +230,32 @@ module chb_power_seq
     round_next   = RND_IDLE;
     gap_next     = '0;
     unique case (round)
-      RND_SOURCE: begin
-        slot_last  = 3'd1;
-        round_next = RND_FACTOR;
-      end
+      RND_SOURCE: round_next = RND_FACTOR;
       RND_FACTOR: begin
-        slot_last  = 3'd2;
-        round_next = RND_LEAD;
+        slot_last  = 3'd4;
+        round_next = RND_LEAK;
       end
-      RND_LEAD: begin
-        slot_last  = 3'd2;
-        round_next = RND_TRAIL;
-      end
-      RND_TRAIL: begin
-        slot_last  = 3'd2;
+      RND_LEAK:   round_next = RND_CORE;
+      RND_CORE: begin
+        slot_last  = 3'd4;
         round_next = RND_PAIR;
-        gap_next   = 4'd2;
       end
       RND_PAIR: begin
-        round_next = RND_QUAD;
-        gap_next   = 4'd2;
+        slot_last  = 3'd1;
+        round_next = RND_DIVIDE;
       end
+      RND_DIVIDE: round_next = RND_QUAD;
       RND_QUAD: begin
-        round_next = RND_CLUSTER;
+        round_next = RND_CURRENT;
         gap_next   = 4'd2;
       end
-      RND_CLUSTER: begin
+      RND_CURRENT: begin
+        round_next = RND_RAIL;
+        gap_next   = 4'd2;
+      end
+      RND_RAIL: begin
         round_next = RND_DIE1;
-        gap_next   = 4'd9;
+        gap_next   = 4'd6;
       end
       RND_DIE1: begin
         cluster_last = 3'd3;
@@ -296,7 +271,7 @@ module chb_power_seq
         cluster_last = 3'd0;
         round_next   = RND_DRAIN;
       end
-      default: ;
+      default:    ;
     endcase
   end
 
@@ -312,7 +287,7 @@ module chb_power_seq
       slot    <= '0;
       gap     <= '0;
     end else if (round == RND_WAIT) begin
-      if (epoch_cycle_i == RUN_START - 3) begin
+      if (epoch_cycle_i == FIRST_FETCH - 1'b1) begin
         round <= RND_SOURCE;
       end
     end else if (round == RND_DRAIN) begin
@@ -342,85 +317,105 @@ module chb_power_seq
   // ==========================================================================
   logic              result_hit;
   result_tag_t       result_tag;
+  logic              stored;
   logic              power_hit;
   logic        [2:0] power_cluster;
+  logic              a_write;
+  logic              b_write;
 
   assign result_hit    = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
   assign result_tag    = result_tag_t'(lns_rsp_i.tag);
-  assign die_done      = result_hit && result_tag.die;
-  assign power_hit     = result_hit && !result_tag.die && (result_tag.word[4:2] == WORD_POWER[4:2]);
+  assign die_done      = result_hit && result_tag.power && !result_tag.word[4];
+  assign power_hit     = result_hit && result_tag.power && result_tag.word[4];
   assign power_cluster = {result_tag.word[1:0], result_tag.store};
-
-  logic a_write;
-  logic b_write;
-  logic act_push;
-  logic volt_push;
-
-  assign a_write   = result_hit && !result_tag.die && (result_tag.store == STORE_A);
-  assign b_write   = result_hit && !result_tag.die && (result_tag.store == STORE_B);
-
-  assign act_push  = log_rsp_valid_i && (log_rsp_i.tag < TAG_VOLT);
-  assign volt_push = log_rsp_valid_i && (log_rsp_i.tag >= TAG_VOLT);
+  assign stored        = result_hit && !die_done;
+  assign a_write       = stored && (result_tag.store == STORE_A);
+  assign b_write       = stored && (result_tag.store == STORE_B);
 
   // ==========================================================================
   // Fetch
   // ==========================================================================
-  // Operand A is read from store A, operand B from store B and a log activity from the
-  // activity store, so a request reads each register file at most once.
+  // Operand A is read from store A, operand B from store B and a core word from the activity
+  // store, so a request reads each register file at most once. Lane is the core of the
+  // cluster in the core slots 1 to 4.
   logic       a_fetch;
   logic [4:0] a_fetch_word;
   logic       b_fetch;
   logic [4:0] b_fetch_word;
   logic       act_fetch;
   logic [4:0] act_fetch_word;
+  logic [1:0] lane;
+  logic [4:0] even_word;
+  logic [4:0] odd_word;
   logic [1:0] pair;
 
-  assign pair = cluster[1:0];
+  assign lane      = 2'(slot - 3'd1);
+  assign even_word = WORD_EVEN + 5'({cluster, lane[1]});
+  assign odd_word  = WORD_ODD + 5'({cluster, lane[1]});
+  assign pair      = cluster[1:0];
 
   always_comb begin
     a_fetch        = 1'b0;
-    a_fetch_word   = WORD_CORE + 5'(cluster);
+    a_fetch_word   = WORD_EVEN + 5'({cluster, 1'b0});
     b_fetch        = 1'b0;
-    b_fetch_word   = WORD_CORE + 5'(cluster);
+    b_fetch_word   = WORD_ODD + 5'({cluster, 1'b1});
     act_fetch      = 1'b0;
-    act_fetch_word = {cluster, round == RND_TRAIL, slot[1]};
+    act_fetch_word = {cluster, lane};
     set_read_o     = 1'b0;
-    set_addr_o     = PSET_LEAK_A;
+    set_addr_o     = PSET_LOG_C;
     unique case (round)
-      RND_SOURCE: begin
-        a_fetch = (slot == 3'd1);
-      end
       RND_FACTOR: begin
-        b_fetch    = (slot != 3'd2);
-        set_read_o = (slot != 3'd2);
-        if (slot == 3'd1) begin
-          b_fetch_word = WORD_SUM + 5'(cluster);
-          set_addr_o   = PSET_LOG_C;
+        act_fetch  = 1'b1;
+        set_read_o = (slot != 3'd0);
+        if (slot == 3'd0) begin
+          act_fetch_word = {cluster, 2'd3};
         end
       end
-      RND_LEAD, RND_TRAIL: begin
-        b_fetch   = 1'b1;
-        a_fetch   = (slot == 3'd0);
-        act_fetch = (slot != 3'd0);
-        if (slot != 3'd0) begin
-          b_fetch_word = WORD_SUM + 5'(cluster);
+      RND_LEAK: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_CLUSTER + 5'(cluster);
+        set_read_o   = 1'b1;
+        set_addr_o   = PSET_LEAK_A;
+      end
+      RND_CORE: begin
+        if (slot == 3'd0) begin
+          a_fetch      = 1'b1;
+          a_fetch_word = WORD_SOURCE + 5'(cluster);
+          b_fetch      = 1'b1;
+          b_fetch_word = WORD_LEAK + 5'(cluster);
+        end else begin
+          act_fetch    = 1'b1;
+          a_fetch      = !lane[0];
+          a_fetch_word = even_word;
+          b_fetch      = lane[0];
+          b_fetch_word = odd_word;
         end
       end
       RND_PAIR: begin
+        a_fetch      = 1'b1;
+        a_fetch_word = WORD_EVEN + 5'({cluster, slot[0]});
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_ODD + 5'({cluster, slot[0]});
+      end
+      RND_DIVIDE: begin
+        a_fetch        = 1'b1;
+        a_fetch_word   = WORD_CLUSTER + 5'(cluster);
+        act_fetch      = 1'b1;
+        act_fetch_word = {cluster, high_core[cluster]};
+      end
+      RND_QUAD: begin
         a_fetch = 1'b1;
         b_fetch = 1'b1;
       end
-      RND_QUAD: begin
+      RND_CURRENT: begin
         a_fetch      = 1'b1;
-        a_fetch_word = WORD_SUM + 5'(cluster);
-        b_fetch      = 1'b1;
-        b_fetch_word = WORD_SUM + 5'(cluster);
-      end
-      RND_CLUSTER: begin
-        a_fetch      = 1'b1;
-        a_fetch_word = WORD_SUM + 5'(cluster);
         b_fetch      = 1'b1;
         b_fetch_word = WORD_LEAK + 5'(cluster);
+      end
+      RND_RAIL: begin
+        a_fetch      = 1'b1;
+        b_fetch      = 1'b1;
+        b_fetch_word = WORD_CLUSTER + 5'(cluster);
       end
       RND_DIE1: begin
         a_fetch      = 1'b1;
@@ -451,11 +446,17 @@ module chb_power_seq
   // ==========================================================================
   // Stores
   // ==========================================================================
-  chb_lns_t           a_operand;
-  chb_lns_t           b_operand;
-  chb_lns_t           act_operand;
-  chb_lns_t [NCL-1:0] power_q;
-  chb_lns_t           result_q;
+  logic                   form;
+  round_e                 form_round;
+  logic     [        2:0] form_cluster;
+  logic     [        2:0] form_slot;
+  chb_lns_t               a_operand;
+  chb_lns_t               b_operand;
+  chb_lns_t               act_operand;
+  chb_lns_t               core_operand;
+  logic     [VCODE_W-1:0] stored_high_code;
+  chb_lns_t [    NCL-1:0] power_q;
+  chb_lns_t               result_q;
 
   chb_power_store #(
     .CFG(CFG)
@@ -463,8 +464,10 @@ module chb_power_seq
     .clk            (clk),
     .rst_n          (rst_n),
     .act_write_i    (act_push),
-    .volt_write_i   (volt_push),
+    .core_write_i   (core_push),
+    .rail_write_i   (rail_push),
     .log_index_i    (log_rsp_i.tag[4:0]),
+    .high_code_i    (high_code),
     .log_result_i   (log_rsp_i.res),
     .result_valid_i (result_hit),
     .result_i       (lns_rsp_i.res),
@@ -479,9 +482,13 @@ module chb_power_seq
     .b_word_i       (b_fetch_word),
     .act_fetch_i    (act_fetch),
     .act_core_i     (act_fetch_word),
+    .log_v_write_i  (form && form_round == RND_RAIL),
+    .log_v_cluster_i(form_cluster),
     .a_operand_o    (a_operand),
     .b_operand_o    (b_operand),
     .act_operand_o  (act_operand),
+    .core_operand_o (core_operand),
+    .high_code_o    (stored_high_code),
     .power_o        (power_q),
     .result_o       (result_q),
     .log_v_o        (cluster_log_v_o)
@@ -490,11 +497,6 @@ module chb_power_seq
   // ==========================================================================
   // Request forming
   // ==========================================================================
-  logic         form;
-  round_e       form_round;
-  logic   [2:0] form_cluster;
-  logic   [2:0] form_slot;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       form         <= 1'b0;
@@ -509,26 +511,20 @@ module chb_power_seq
     end
   end
 
-  // The conversions end before the schedule reads the codes, so both share one read port
-  always_comb begin
-    vcode_read       = '0;
-    temperature_read = '0;
-    for (int k = 0; k < NCL; k++) begin
-      if ((volt_pending ? volt_cluster : form_cluster) == 3'(k)) begin
-        vcode_read = vcode_q[k];
-      end
-      if (form_cluster == 3'(k)) begin
-        temperature_read = temperature_q[k];
-      end
-    end
-  end
+  chb_lns_t                     setting;
+  chb_lns_req_t                 request;
+  logic         [          1:0] form_lane;
+  logic         [          4:0] form_even_word;
+  logic         [          4:0] form_odd_word;
+  logic         [          1:0] form_pair;
+  logic         [THERMAL_W-1:0] temperature_read;
 
-  chb_lns_t           setting;
-  chb_lns_req_t       request;
-  logic         [1:0] form_pair;
-
-  assign setting   = chb_lns_t'(set_data_i[LNS_W-1:0]);
-  assign form_pair = form_cluster[1:0];
+  assign setting          = chb_lns_t'(set_data_i[LNS_W-1:0]);
+  assign form_lane        = 2'(form_slot - 3'd1);
+  assign form_even_word   = WORD_EVEN + 5'({form_cluster, form_lane[1]});
+  assign form_odd_word    = WORD_ODD + 5'({form_cluster, form_lane[1]});
+  assign form_pair        = form_cluster[1:0];
+  assign temperature_read = temperature_q[form_cluster];
 
   always_comb begin
     request     = '0;
@@ -538,61 +534,65 @@ module chb_power_seq
     request.b   = b_operand;
     unique case (form_round)
       RND_SOURCE: begin
-        if (form_slot == 3'd0) begin
-          request.op    = LNS_OP_SCALE;
-          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(temperature_read)};
-          request.b     = LNS_ZERO;
-          request.coef  = cfg_i.leak_b_coef;
-          request.shift = cfg_i.leak_b_shift;
-          request.tag   = store_tag(STORE_B, WORD_CORE + 5'(form_cluster));
-        end else begin
-          request.op  = LNS_OP_MUL;
-          request.b   = a_operand;
-          request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
-        end
+        request.op    = LNS_OP_SCALE;
+        request.a     = raw_code(temperature_read);
+        request.b     = LNS_ZERO;
+        request.coef  = cfg_i.leak_b_coef;
+        request.shift = cfg_i.leak_b_shift;
+        request.tag   = store_tag(STORE_A, WORD_CLUSTER + 5'(form_cluster));
       end
       RND_FACTOR: begin
-        request.op = LNS_OP_MUL;
-        request.a  = setting;
         if (form_slot == 3'd0) begin
-          request.tag = store_tag(STORE_A, WORD_CORE + 5'(form_cluster));
-        end else if (form_slot == 3'd1) begin
-          request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
-        end else begin
           request.op    = LNS_OP_SCALE;
-          request.a     = '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(vcode_read)};
+          request.a     = raw_code(THERMAL_W'(stored_high_code));
           request.b     = LNS_ZERO;
           request.coef  = cfg_i.leak_c_coef;
           request.shift = cfg_i.leak_c_shift;
-          request.tag   = store_tag(STORE_B, WORD_CORE + 5'(form_cluster));
+          request.tag   = store_tag(STORE_A, WORD_SOURCE + 5'(form_cluster));
+        end else begin
+          request.op = LNS_OP_MUL;
+          request.a = setting;
+          request.b = core_operand;
+          request.tag = form_lane[0] ? store_tag(STORE_B, form_odd_word) :
+              store_tag(STORE_A, form_even_word);
         end
       end
-      RND_LEAD: begin
+      RND_LEAK: begin
+        request.op  = LNS_OP_MUL;
+        request.b   = setting;
+        request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
+      end
+      RND_CORE: begin
         request.op = LNS_OP_MUL;
         if (form_slot == 3'd0) begin
-          request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
-        end else begin
+          request.tag = store_tag(STORE_A, WORD_CLUSTER + 5'(form_cluster));
+        end else if (form_lane[0]) begin
           request.a   = act_operand;
-          request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
+          request.tag = store_tag(STORE_B, form_odd_word);
+        end else begin
+          request.b   = act_operand;
+          request.tag = store_tag(STORE_A, form_even_word);
         end
       end
-      RND_TRAIL: begin
-        if (form_slot == 3'd0) begin
-          request.tag = store_tag(STORE_A, WORD_SUM + 5'(form_cluster));
-        end else begin
-          request.op  = LNS_OP_MUL;
-          request.a   = act_operand;
-          request.tag = store_tag(form_slot[1] ? STORE_B : STORE_A, WORD_CORE + 5'(form_cluster));
-        end
+      RND_PAIR: begin
+        request.tag = form_slot[0] ? store_tag(STORE_B, WORD_ODD + 5'({form_cluster, 1'b1})) :
+            store_tag(STORE_A, WORD_EVEN + 5'({form_cluster, 1'b0}));
       end
-      RND_PAIR: request.tag = store_tag(STORE_B, WORD_SUM + 5'(form_cluster));
-      RND_QUAD: request.tag = store_tag(STORE_A, WORD_SUM + 5'(form_cluster));
-      RND_CLUSTER: begin
-        request.tag = store_tag(form_cluster[0], WORD_POWER + 5'(form_cluster[2:1]));
+      RND_DIVIDE: begin
+        request.op  = LNS_OP_DIV;
+        request.b   = core_operand;
+        request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
+      end
+      RND_QUAD, RND_CURRENT: begin
+        request.tag = store_tag(STORE_A, WORD_EVEN + 5'({form_cluster, 1'b0}));
+      end
+      RND_RAIL: begin
+        request.op  = LNS_OP_MUL;
+        request.tag = {1'b1, form_cluster[0], WORD_POWER + 5'(form_cluster[2:1])};
       end
       RND_DIE1: request.tag = store_tag(form_pair[0], WORD_PAIR + 5'(form_pair[1]));
       RND_DIE2: request.tag = store_tag(form_pair[0], WORD_HALF);
-      RND_DIE3: request.tag = {1'b1, 6'd0};
+      RND_DIE3: request.tag = {1'b1, STORE_A, 5'd0};
       default:  ;
     endcase
   end
@@ -660,54 +660,72 @@ module chb_power_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [4:0] next_core;
+  logic        [   4:0] next_core;
+  logic        [NC-1:0] core_written;
+  int unsigned          requests;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_core <= '0;
-    end else if (act_valid_i) begin
-      next_core <= act_core_i + 1'b1;
+      next_core    <= '0;
+      core_written <= '0;
+      requests     <= 0;
+    end else begin
+      if (act_valid_i) begin
+        next_core <= act_core_i + 1'b1;
+      end
+      if (run_start) begin
+        core_written <= '0;
+        requests     <= 0;
+      end else begin
+        if (core_push) begin
+          core_written[log_rsp_i.tag[4:0]] <= 1'b1;
+        end
+        if (lns_req_valid_o) begin
+          requests <= requests + 1;
+        end
+      end
     end
   end
 
   initial begin
-    assert (NCL == 8 && CFG.num_cores == 32)
+    assert (NCL == 8 && NC == 32)
     else $error("chb_power_seq: schedule is built for 8 clusters of 4 cores");
   end
 
   a_sums_in_core_order :
   assert property (@(posedge clk) disable iff (!rst_n) act_valid_i |-> act_core_i == next_core);
 
-  a_log_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    log_rsp_valid_i |-> log_rsp_i.tag < TAG_VOLT + CONV_TAG_W'(NCL));
-
   // The schedule has no stall, so the high-priority port must take every request
   a_request_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
 
+  a_request_clear_of_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> !limit_cycle(
+      epoch_cycle_i
+  ));
+
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
 
-  a_no_sum_during_volt :
-  assert property (@(posedge clk) disable iff (!rst_n) !(act_valid_i && volt_issue));
+  a_requests_per_run :
+  assert property (@(posedge clk) disable iff (!rst_n) die_done |-> requests == REQUESTS_PER_RUN);
 
-  a_volt_done_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) round == RND_LEAD |-> !volt_pending);
+  // A core log or highest code is fetched only after the run has converted it
+  a_core_log_converted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_fetch && (round inside {RND_FACTOR, RND_DIVIDE}) |-> core_written[act_fetch_word]);
+
+  a_volt_done_before_core_round :
+  assert property (@(posedge clk) disable iff (!rst_n) round == RND_CORE |-> !volt_busy);
 
   // Log activities are written between runs only
   a_act_write_outside_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_push |-> !(round inside {RND_LEAD, RND_TRAIL}));
+    act_push |-> !(round inside {[RND_SOURCE : RND_DIVIDE]}));
 
-  a_late_sum_window_exponent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    log_req_valid_o && (epoch_cycle_i inside {[1 : 3]}) |-> log_req_o.exponent == window_exponent);
-
-  a_window_exponent_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_last_i |=> window_exponent == $past(
-      cfg_i.act_exponent
-  ));
+  // Rail logs reach store B before any result does
+  a_rail_before_results :
+  assert property (@(posedge clk) disable iff (!rst_n) rail_push |-> !active || !b_write);
 `endif
 
 endmodule

@@ -15,7 +15,7 @@ from test_limit_ctrl import LIMIT_CFG_FIELDS, POWER_BUSY, STATUS_FIELDS as LIMIT
 from test_limit_ctrl import SettingsFile, base_config
 from unit.power.lns_float import (ZERO_WORD, from_float, log_convert, pack, pack_array,
                                   split, unpack, unpack_array, word)
-from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, RUN_START, model_run
+from unit.power.power_reference import CLUSTERS, CORES, DIE_REQUEST, LANES, model_run
 
 EPOCH = 320
 LNS_LATENCY_MAX = 8
@@ -64,6 +64,9 @@ async def test_power_and_limit_on_real_arithmetic(dut):
     sums = {epoch: [rng.randrange(1 << 20, 1 << 22) for _ in range(CORES)]
             for epoch in range(epochs)}
     vcodes = {epoch: [rng.randrange(60, 110) for _ in range(CLUSTERS)] for epoch in range(epochs)}
+    # Cores below the rail by a dropout of 6 and a trim of -8 to 7
+    core_vcodes = {epoch: [vcodes[epoch][k // LANES] - 6 - rng.randrange(-8, 8)
+                           for k in range(CORES)] for epoch in range(epochs)}
     temperatures = {epoch: [rng.randrange(300, 700) for _ in range(CLUSTERS)]
                     for epoch in range(epochs)}
 
@@ -85,8 +88,8 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         "log_f_safe": limit_cfg.log_f_safe,
     })
     for name in ("manual_i", "epoch_cycle_i", "epoch_last_i", "act_valid_i", "act_core_i",
-                 "act_sum_i", "vcode_i", "temperature_i", "hot_i", "critical_i", "ext_active_i",
-                 "fault_i"):
+                 "act_sum_i", "vcode_i", "core_vcode_i", "temperature_i", "hot_i", "critical_i",
+                 "ext_active_i", "fault_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
@@ -112,6 +115,7 @@ async def test_power_and_limit_on_real_arithmetic(dut):
             dut.act_core_i.value = core
             dut.act_sum_i.value = sums[window][core]
         dut.vcode_i.value = pack_array(vcodes[epoch], 8)
+        dut.core_vcode_i.value = pack_array(core_vcodes[epoch], 8)
         dut.temperature_i.value = pack_array(temperatures[epoch], 10)
         if offset == 0:
             published[epoch] = {
@@ -143,12 +147,10 @@ async def test_power_and_limit_on_real_arithmetic(dut):
     assert result_valid == [epoch * EPOCH + EPOCH - 1 for epoch in range(1, epochs)]
     for window in range(epochs - 2):
         act_logs = [log_convert(value, power_cfg["act_exponent"]) for value in sums[window]]
-        volt_logs = [log_convert(code + power_cfg["volt_offset"], power_cfg["volt_exponent"])
-                     for code in vcodes[window]]
-        _, expected = model_run(power_cfg, act_logs, volt_logs, vcodes[window],
+        _, expected = model_run(power_cfg, act_logs, vcodes[window], core_vcodes[window],
                                 temperatures[window])
         seen = published[window + 2]
-        assert seen["finish"] == RUN_START + DIE_REQUEST + lns_latency
+        assert seen["finish"] == DIE_REQUEST + lns_latency
         for c in range(CLUSTERS):
             assert close(seen["log_v"][c], expected["log_v"][c], 1)
             assert close(seen["cluster"][c], expected["cluster"][c], TOLERANCE_CLUSTER), \
@@ -160,6 +162,12 @@ async def test_power_and_limit_on_real_arithmetic(dut):
                                alog_latency)
     post = last_alog + 1
     assert target_valid == [epoch * EPOCH + post for epoch in range(2, epochs)]
+
+    # The power requests keep out of the limit items, so the limit stage runs as without them
+    _, alone = item_cycles(lambda cycle: True, 0, lns_latency, alog_latency)
+    assert last_alog == alone
+    dut._log.info("finish cycles: power %d, limit %d (LNS latency %d, antilog latency %d)",
+                  published[2]["finish"], last_alog, lns_latency, alog_latency)
 
     # A 16-unit error in the log error of a cluster moves its step by the gain
     log_f_tolerance = 2 + math.ceil(16 * abs(limit_cfg.gain_coef) / 2 ** limit_cfg.gain_shift)

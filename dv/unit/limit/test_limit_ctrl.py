@@ -15,7 +15,7 @@ from unit.power.lns_float import (ALOG_REQ_FIELDS, ALOG_RSP_FIELDS, LNS_REQ_FIEL
                                   LNS_RSP_FIELDS, OP_DIV, ZERO_WORD, ConverterResponder,
                                   LnsResponder, antilog, from_float, lns_op, pack, pack_array,
                                   signed, split, to_float, unpack, unpack_array)
-from unit.power.power_reference import model_run
+from unit.power.power_reference import request_cycles
 
 EPOCH     = 320
 
@@ -36,10 +36,7 @@ RATIO_ITEM = 60
 STEP_ITEM  = 68
 
 # Epoch cycles in which the power stage presents a request
-POWER_BUSY = {request[0] for request in model_run(
-    {"leak_b_coef": 0, "leak_b_shift": 0, "leak_c_coef": 0, "leak_c_shift": 0,
-     "log_c": ZERO_WORD, "leak_a": ZERO_WORD},
-    [ZERO_WORD] * 32, [ZERO_WORD] * CLUSTERS, [0] * CLUSTERS, [0] * CLUSTERS)[0]}
+POWER_BUSY = {cycle for cycle, _, _ in request_cycles()}
 
 LIMIT_CFG_FIELDS = [("enable", 1), ("log_f_min", 15), ("log_f_max", 15), ("log_f_hot", 15),
                     ("log_f_ext", 15), ("log_f_safe", 15)]
@@ -855,7 +852,7 @@ async def test_overrun(dut):
         bench.inputs[epoch] = random_inputs(rng)
     # Item 20 returns in cycle 319 and counts, items 21 to 26 return after the boundary, and
     # item 27, presented in cycle 318, is still waiting at the boundary and is withdrawn
-    starve = set(range(EPOCH + 40, EPOCH + 290)) | {2 * EPOCH - 2, 2 * EPOCH - 1}
+    starve = set(range(EPOCH + 40, EPOCH + 311)) | {2 * EPOCH - 2, 2 * EPOCH - 1}
     bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
     await bench.reset()
     await bench.run(EPOCH)

@@ -2,28 +2,108 @@
 # power_reference.py : power sequencer operation list from its specification
 # ============================================================================
 
-from unit.power.lns_float import OP_ADD, OP_MUL, OP_SCALE, ZERO_WORD, lns_op, word
+from unit.power.lns_float import (OP_ADD, OP_DIV, OP_MUL, OP_SCALE, ZERO_WORD, lns_op,
+                                  log_convert, word)
 
-RUN_START   = 24
-DIE_REQUEST = 150
-CLUSTERS    = 8
-CORES       = 32
+CLUSTERS = 8
+CORES    = 32
+LANES    = 4
 
 # Words of the power settings file
 SET_LOG_C   = 0
 SET_LEAK_A  = 1
 SET_SLOT_W  = 23
 
-# A setting is read two cycles ahead of the request that takes it
+# A setting is read in the fetch cycle, two cycles ahead of the request that takes it
 SET_READ_LEAD = 2
 
 # Sum of core k of a window arrives in cycle SUM_FIRST + k counted from the start of the window
 # epoch, so cores 29 to 31 arrive in cycles 0 to 2 of the next epoch
-SUM_FIRST   = 291
+SUM_FIRST = 291
+
+# Voltage conversions of the run epoch: rails, then cores
+RAIL_REQUEST = 4
+CORE_REQUEST = 12
+TAG_VOLT     = 32
+
+# First cycle in which a request may be presented
+RUN_FIRST = 14
+
+# Cycles of the limit items in an epoch without a power run, which the power requests avoid
+LIMIT_ITEM_RANGES = [(2, 13), (15, 16), (25, 28), (36, 36), (46, 53), (63, 70), (75, 82),
+                     (90, 93), (103, 104), (115, 115), (126, 126), (137, 144), (148, 155),
+                     (159, 166)]
+LIMIT_ITEM_CYCLES = {cycle for first, last in LIMIT_ITEM_RANGES
+                     for cycle in range(first, last + 1)}
+
+# Rounds in order: name, gap in front, clusters, slots per cluster
+ROUNDS = [
+    ("source", 0, 8, ["t"]),
+    ("factor", 0, 8, ["w", "f0", "f1", "f2", "f3"]),
+    ("leak", 0, 8, ["u"]),
+    ("core", 0, 8, ["G", "i0", "i1", "i2", "i3"]),
+    ("pair", 0, 8, ["x", "y"]),
+    ("divide", 0, 8, ["h"]),
+    ("quad", 0, 8, ["z"]),
+    ("current", 2, 8, ["I"]),
+    ("rail", 2, 8, ["P"]),
+    ("die1", 6, 4, ["d"]),
+    ("die2", 8, 2, ["e"]),
+    ("die3", 9, 1, ["die"]),
+]
+
+# Request cycles as the specification lists them, for cross-checking the rule above
+SPEC_CYCLES = {
+    "t": [14, 17, 18, 19, 20, 21, 22, 23],
+    "w": [24, 33, 39, 44, 57, 62, 83, 88],
+    "f": [29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56, 58, 59, 60, 61, 71,
+          72, 73, 74, 84, 85, 86, 87, 89, 94, 95, 96],
+    "u": [97, 98, 99, 100, 101, 102, 105, 106],
+    "G": [107, 112, 118, 123, 129, 134, 147, 168],
+    "i": [108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128, 130,
+          131, 132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172],
+    "x": [173 + 2 * c for c in range(CLUSTERS)],
+    "y": [174 + 2 * c for c in range(CLUSTERS)],
+    "h": [189 + c for c in range(CLUSTERS)],
+    "z": [197 + c for c in range(CLUSTERS)],
+    "I": [207 + c for c in range(CLUSTERS)],
+    "P": [217 + c for c in range(CLUSTERS)],
+    "d": [231 + j for j in range(4)],
+    "e": [243 + j for j in range(2)],
+    "die": [254],
+}
+DIE_REQUEST = SPEC_CYCLES["die"][0]
+REQUESTS = 151
 
 
 def raw(code):
     return word(False, 0, code)
+
+
+def request_cycles():
+    """(cycle, slot name, index) of every request of a run, from the round order, the gaps and
+    the free cycles."""
+    cycles = []
+    cycle = RUN_FIRST
+    for _, gap, clusters, slots in ROUNDS:
+        cycle += gap
+        for index in range(clusters):
+            for slot in slots:
+                while cycle in LIMIT_ITEM_CYCLES:
+                    cycle += 1
+                cycles.append((cycle, slot, index))
+                cycle += 1
+    return cycles
+
+
+def spec_cycles_match():
+    """The rule gives exactly the cycles listed in the specification."""
+    derived = {}
+    for cycle, slot, index in request_cycles():
+        kind = slot[0] if slot[0] in "fi" else slot
+        derived.setdefault(kind, []).append(cycle)
+    # Core requests are listed by core number, which is the issue order
+    return derived == SPEC_CYCLES
 
 
 def activity_requests(sums, act_exponent):
@@ -32,17 +112,37 @@ def activity_requests(sums, act_exponent):
     return [(SUM_FIRST + core + 1, core, value, act_exponent) for core, value in enumerate(sums)]
 
 
+def volt_requests(cfg, rail_codes, core_codes):
+    """Voltage log requests (cycle, tag, value, exponent) of a run, cycles in the run epoch."""
+    requests = [(RAIL_REQUEST + c, TAG_VOLT + c, code + cfg["volt_offset"], cfg["volt_exponent"])
+                for c, code in enumerate(rail_codes)]
+    requests += [(CORE_REQUEST + k, TAG_VOLT + k, code + cfg["volt_offset"],
+                  cfg["volt_exponent"]) for k, code in enumerate(core_codes)]
+    return requests
+
+
 def settings_reads():
     """Reads (cycle, word) of the settings file in one run, cycles from the run epoch start."""
     reads = []
-    for c in range(CLUSTERS):
-        reads.append((RUN_START + 16 + 3 * c - SET_READ_LEAD, SET_LEAK_A))
-        reads.append((RUN_START + 17 + 3 * c - SET_READ_LEAD, SET_LOG_C))
+    for cycle, slot, _ in request_cycles():
+        if slot in ("f0", "f1", "f2", "f3"):
+            reads.append((cycle - SET_READ_LEAD, SET_LOG_C))
+        elif slot == "u":
+            reads.append((cycle - SET_READ_LEAD, SET_LEAK_A))
     return reads
 
 
-def model_run(cfg, act_logs, volt_logs, vcodes, temperatures):
+def highest_core(codes):
+    """Core of the cluster with the highest code, the lowest-numbered one on a tie."""
+    return max(range(LANES), key=lambda lane: (codes[lane], -lane))
+
+
+def model_run(cfg, act_logs, rail_codes, core_codes, temperatures):
     """Requests (cycle, op, a, b, coef, shift) and results of one run."""
+    rail_logs = [log_convert(code + cfg["volt_offset"], cfg["volt_exponent"])
+                 for code in rail_codes]
+    core_logs = [log_convert(code + cfg["volt_offset"], cfg["volt_exponent"])
+                 for code in core_codes]
     requests = []
     values = {}
 
@@ -50,44 +150,53 @@ def model_run(cfg, act_logs, volt_logs, vcodes, temperatures):
         requests.append((cycle, op, a, b, coef, shift))
         values[name] = lns_op(op, a, b, 0, 0, coef, shift)[0]
 
-    s = RUN_START
-    for c in range(CLUSTERS):
-        issue(s + 2 * c, OP_SCALE, raw(temperatures[c]), ZERO_WORD, ("t", c),
-              cfg["leak_b_coef"], cfg["leak_b_shift"])
-        issue(s + 2 * c + 1, OP_MUL, volt_logs[c], volt_logs[c], ("q", c))
-    for c in range(CLUSTERS):
-        issue(s + 16 + 3 * c, OP_MUL, cfg["leak_a"], values[("t", c)], ("u", c))
-        issue(s + 17 + 3 * c, OP_MUL, cfg["log_c"], values[("q", c)], ("K", c))
-        issue(s + 18 + 3 * c, OP_SCALE, raw(vcodes[c]), ZERO_WORD, ("w", c),
-              cfg["leak_c_coef"], cfg["leak_c_shift"])
-    for c in range(CLUSTERS):
-        issue(s + 40 + 3 * c, OP_MUL, values[("u", c)], values[("w", c)], ("G", c))
-        for i in range(2):
-            k = 4 * c + i
-            issue(s + 41 + 3 * c + i, OP_MUL, act_logs[k], values[("K", c)], ("p", k))
-    for c in range(CLUSTERS):
-        issue(s + 64 + 3 * c, OP_ADD, values[("p", 4 * c)], values[("p", 4 * c + 1)], ("x", c))
-        for i in range(2, 4):
-            k = 4 * c + i
-            issue(s + 63 + 3 * c + i, OP_MUL, act_logs[k], values[("K", c)], ("p", k))
-    for c in range(CLUSTERS):
-        issue(s + 90 + c, OP_ADD, values[("p", 4 * c + 2)], values[("p", 4 * c + 3)], ("y", c))
-    for c in range(CLUSTERS):
-        issue(s + 100 + c, OP_ADD, values[("x", c)], values[("y", c)], ("D", c))
-    for c in range(CLUSTERS):
-        issue(s + 110 + c, OP_ADD, values[("D", c)], values[("G", c)], ("P", c))
-    for j in range(4):
-        issue(s + 127 + j, OP_ADD, values[("P", 2 * j)], values[("P", 2 * j + 1)], ("d", j))
-    for j in range(2):
-        issue(s + 139 + j, OP_ADD, values[("d", 2 * j)], values[("d", 2 * j + 1)], ("e", j))
-    issue(s + DIE_REQUEST, OP_ADD, values[("e", 0)], values[("e", 1)], "die")
+    for cycle, slot, index in request_cycles():
+        c = index
+        if slot == "t":
+            issue(cycle, OP_SCALE, raw(temperatures[c]), ZERO_WORD, ("t", c),
+                  cfg["leak_b_coef"], cfg["leak_b_shift"])
+        elif slot == "w":
+            high = max(core_codes[LANES * c:LANES * c + LANES])
+            issue(cycle, OP_SCALE, raw(high), ZERO_WORD, ("w", c),
+                  cfg["leak_c_coef"], cfg["leak_c_shift"])
+        elif slot[0] == "f":
+            k = LANES * c + int(slot[1])
+            issue(cycle, OP_MUL, cfg["log_c"], core_logs[k], ("f", k))
+        elif slot == "u":
+            issue(cycle, OP_MUL, values[("t", c)], cfg["leak_a"], ("u", c))
+        elif slot == "G":
+            issue(cycle, OP_MUL, values[("w", c)], values[("u", c)], ("G", c))
+        elif slot[0] == "i":
+            lane = int(slot[1])
+            k = LANES * c + lane
+            if lane % 2:
+                issue(cycle, OP_MUL, act_logs[k], values[("f", k)], ("i", k))
+            else:
+                issue(cycle, OP_MUL, values[("f", k)], act_logs[k], ("i", k))
+        elif slot == "x":
+            issue(cycle, OP_ADD, values[("i", 4 * c)], values[("i", 4 * c + 1)], ("x", c))
+        elif slot == "y":
+            issue(cycle, OP_ADD, values[("i", 4 * c + 2)], values[("i", 4 * c + 3)], ("y", c))
+        elif slot == "h":
+            top = LANES * c + highest_core(core_codes[LANES * c:LANES * c + LANES])
+            issue(cycle, OP_DIV, values[("G", c)], core_logs[top], ("h", c))
+        elif slot == "z":
+            issue(cycle, OP_ADD, values[("x", c)], values[("y", c)], ("z", c))
+        elif slot == "I":
+            issue(cycle, OP_ADD, values[("z", c)], values[("h", c)], ("I", c))
+        elif slot == "P":
+            issue(cycle, OP_MUL, values[("I", c)], rail_logs[c], ("P", c))
+        elif slot == "d":
+            issue(cycle, OP_ADD, values[("P", 2 * c)], values[("P", 2 * c + 1)], ("d", c))
+        elif slot == "e":
+            issue(cycle, OP_ADD, values[("d", 2 * c)], values[("d", 2 * c + 1)], ("e", c))
+        else:
+            issue(cycle, OP_ADD, values[("e", 0)], values[("e", 1)], "die")
     requests.sort()
 
     results = {
         "cluster": [values[("P", c)] for c in range(CLUSTERS)],
         "die": values["die"],
-        "log_v": list(volt_logs),
+        "log_v": rail_logs,
     }
     return requests, results
-
-

@@ -8,21 +8,22 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from unit.power.lns_float import (LOG_MAX, LOG_REQ_FIELDS, OP_MUL, LOG_RSP_FIELDS, ZERO_WORD,
-                                  ConverterResponder, LnsResponder, from_float, log_convert, pack,
-                                  pack_array, signed, split, unpack, unpack_array, word)
-from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, RUN_START, SET_LEAK_A,
-                                        SET_LOG_C, SET_SLOT_W, SUM_FIRST, activity_requests,
-                                        model_run, settings_reads)
+from unit.power.lns_float import (LOG_MAX, LOG_REQ_FIELDS, OP_DIV, OP_MUL, OP_SCALE,
+                                  LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder, LnsResponder,
+                                  from_float, log_convert, pack, pack_array, signed, split,
+                                  unpack, unpack_array, word)
+from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, LANES, REQUESTS,
+                                        SET_LEAK_A, SET_LOG_C, SET_SLOT_W, SPEC_CYCLES, SUM_FIRST,
+                                        TAG_VOLT, activity_requests, highest_core, model_run,
+                                        settings_reads, spec_cycles_match, volt_requests)
 
 EPOCH           = 320
 LNS_LATENCY_MAX = 8
-FINISH          = RUN_START + DIE_REQUEST + LNS_LATENCY_MAX
+FINISH          = DIE_REQUEST + LNS_LATENCY_MAX
 
-# Epoch cycles of a run epoch through which the voltage logs still hold the previous run, and
-# from which they hold the new one
-VOLT_OLD_LAST  = 18
-VOLT_NEW_FIRST = 29
+# Cluster c's voltage log holds the previous run through cycle VOLT_OLD_LAST + c of a run epoch
+# and the new one from the next cycle, as the cluster power request takes it
+VOLT_OLD_LAST = SPEC_CYCLES["P"][0] - 1
 
 SEED_RANDOM_RUNS = 0x5EED_0701
 SEED_OVERRUN     = 0x5EED_0702
@@ -34,6 +35,10 @@ SEED_BACK_TO_BACK = 0x5EED_0707
 SEED_SATURATED   = 0x5EED_0708
 SEED_FIRST_RUN   = 0x5EED_0709
 SEED_FILLER      = 0x5EED_070A
+SEED_BELOW_RAIL  = 0x5EED_070B
+SEED_CODE_LIMIT  = 0x5EED_070C
+SEED_HIGHEST     = 0x5EED_070D
+SEED_CODE_NOISE  = 0x5EED_070E
 
 ACTIVITY_MAX = (1 << 24) - 1
 SETTING_WORDS = {SET_LOG_C: "log_c", SET_LEAK_A: "leak_a"}
@@ -55,7 +60,10 @@ class PowerBench:
         self.cycle = 0
         self.sums = {}
         self.vcodes = {}
+        self.core_codes = {}
         self.temperatures = {}
+        # Core codes driven in the first cycles of an epoch, away from the boundary sample
+        self.code_noise = None
         self.cfg = self.random_cfg()
         self.commits = {}
         self.lns = LnsResponder(dut, src=0, latency=latency)
@@ -117,10 +125,11 @@ class PowerBench:
     def window(self, epoch, sums):
         self.sums[epoch] = sums
 
-    def codes(self, epoch, vcodes, temperatures):
+    def codes(self, epoch, vcodes, temperatures, core_codes):
         """Codes on the ports during the given epoch."""
         self.vcodes[epoch] = vcodes
         self.temperatures[epoch] = temperatures
+        self.core_codes[epoch] = core_codes
 
     async def reset(self):
         dut = self.dut
@@ -133,6 +142,7 @@ class PowerBench:
         dut.act_core_i.value = 0
         dut.act_sum_i.value = 0
         dut.vcode_i.value = 0
+        dut.core_vcode_i.value = 0
         dut.temperature_i.value = 0
         dut.log_rsp_valid_i.value = 0
         dut.log_rsp_i.value = 0
@@ -190,6 +200,10 @@ class PowerBench:
             vcodes = self.vcodes.get(epoch, [0] * CLUSTERS)
             temperatures = self.temperatures.get(epoch, [0] * CLUSTERS)
             dut.vcode_i.value = pack_array(vcodes, 8)
+            core_codes = self.core_codes.get(epoch, [0] * CORES)
+            if self.code_noise is not None and offset < 60:
+                core_codes = [self.code_noise.randrange(0, 256) for _ in range(CORES)]
+            dut.core_vcode_i.value = pack_array(core_codes, 8)
             dut.temperature_i.value = pack_array(temperatures, 10)
             if int(dut.log_req_valid_o.value):
                 request = unpack(LOG_REQ_FIELDS, int(dut.log_req_o.value))
@@ -244,13 +258,24 @@ class PowerBench:
         act_exponent = self.cfg_at(window)["act_exponent"]
         act_logs = [log_convert(value, act_exponent) for value in self.sums[window]]
         vcodes = self.vcodes.get(window, [0] * CLUSTERS)
+        core_codes = self.core_codes.get(window, [0] * CORES)
         temperatures = self.temperatures.get(window, [0] * CLUSTERS)
-        volt_logs = [log_convert(code + cfg["volt_offset"], cfg["volt_exponent"])
-                     for code in vcodes]
-        requests, results = model_run(cfg, act_logs, volt_logs, vcodes, temperatures)
+        requests, results = model_run(cfg, act_logs, vcodes, core_codes, temperatures)
         base = (window + 1) * EPOCH
         requests = [(base + request[0],) + request[1:] for request in requests]
         return requests, results
+
+    def expected_volt_requests(self, window):
+        """Voltage log requests of the run of a window, which executes in epoch window + 1."""
+        base = (window + 1) * EPOCH
+        requests = volt_requests(self.cfg_at(window + 1), self.vcodes.get(window, [0] * CLUSTERS),
+                                 self.core_codes.get(window, [0] * CORES))
+        return [(base + request[0],) + request[1:] for request in requests]
+
+    def volt_requests_in(self, epoch):
+        first = epoch * EPOCH
+        return [request for request in self.log_requests
+                if first <= request[0] < first + EPOCH and request[1] >= TAG_VOLT]
 
     def expected_activity_requests(self, window):
         base = window * EPOCH
@@ -280,9 +305,14 @@ def random_sums(rng, scale=1 << 22):
     return [rng.randrange(0, scale) for _ in range(CORES)]
 
 
-def random_codes(rng):
-    return ([rng.randrange(40, 120) for _ in range(CLUSTERS)],
-            [rng.randrange(200, 800) for _ in range(CLUSTERS)])
+def random_codes(rng, dropout=None):
+    """Rail codes, temperatures and core codes. Each core sits below its rail by the dropout and
+    a trim of -8 to 7 codes."""
+    if dropout is None:
+        dropout = rng.randrange(0, 16)
+    rails = [rng.randrange(40, 120) for _ in range(CLUSTERS)]
+    cores = [max(0, rails[k // LANES] - dropout - rng.randrange(-8, 8)) for k in range(CORES)]
+    return rails, [rng.randrange(200, 800) for _ in range(CLUSTERS)], cores
 
 
 def check_publication(bench, window, results):
@@ -309,6 +339,8 @@ def check_runs(bench, windows):
             assert expected == actual, f"window {window}: expected {expected}, seen {actual}"
         assert bench.settings_reads_between(base, base + EPOCH - 1) == \
             bench.expected_settings_reads(window + 1), f"window {window}: settings reads"
+        assert bench.volt_requests_in(window + 1) == bench.expected_volt_requests(window), \
+            f"window {window}: voltage log requests"
         check_publication(bench, window, results)
 
 
@@ -359,7 +391,7 @@ async def test_operation_order_and_results(dut):
         requests, results = bench.expected_run(window)
         base = (window + 1) * EPOCH
         seen = bench.accepted_between(base, base + EPOCH - 1)
-        assert len(seen) == len(requests) == 119, (
+        assert len(seen) == len(requests) == REQUESTS, (
             f"window {window}: {len(seen)} requests, model {len(requests)}")
         for expected, actual in zip(requests, seen):
             assert expected == actual, f"window {window}: expected {expected}, seen {actual}"
@@ -460,13 +492,13 @@ async def test_every_lns_latency(dut):
         requests, results = bench.expected_run(0)
         assert bench.accepted_between(EPOCH, 2 * EPOCH - 1) == requests, f"latency {latency}"
         check_publication(bench, 0, results)
-        assert bench.published[2]["finish_cycle"] == RUN_START + DIE_REQUEST + latency
+        assert bench.published[2]["finish_cycle"] == DIE_REQUEST + latency
 
 
 @cocotb.test()
 async def test_results_hold_between_boundaries(dut):
-    """Cluster and die powers change only on a boundary edge, voltage logs only inside their
-    window of the run epoch."""
+    """Cluster and die powers change only on a boundary edge, and the voltage log of a cluster
+    only when its cluster power request is formed."""
     rng = random.Random(SEED_RANDOM_RUNS + 1)
     bench = PowerBench(dut, rng)
     for epoch in range(3):
@@ -485,10 +517,11 @@ async def test_results_hold_between_boundaries(dut):
     for offset, outputs in snapshots:
         assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {offset}"
         assert outputs["die"] == first["die"], f"die power changed in cycle {offset}"
-        if offset <= VOLT_OLD_LAST:
-            assert outputs["log_v"] == old["log_v"], f"voltage log changed in cycle {offset}"
-        if offset >= VOLT_NEW_FIRST:
-            assert outputs["log_v"] == new["log_v"], f"voltage log not final in cycle {offset}"
+        for c in range(CLUSTERS):
+            want = old if offset <= VOLT_OLD_LAST + c else new
+            assert outputs["log_v"][c] == want["log_v"][c], \
+                f"voltage log of cluster {c} in cycle {offset}"
+    assert old["log_v"] != new["log_v"]
 
 
 @cocotb.test()
@@ -523,7 +556,7 @@ async def test_overrun(dut):
     original = bench.lns.step
 
     def step(cycle):
-        late = 2 * EPOCH + RUN_START + DIE_REQUEST + 8
+        late = 2 * EPOCH + DIE_REQUEST + 8
         if late in bench.lns.pending:
             held[3 * EPOCH + 10] = bench.lns.pending.pop(late)
         original(cycle)
@@ -564,7 +597,7 @@ async def test_reset_in_mid_run(dut):
         bench.window(epoch, random_sums(rng))
         bench.codes(epoch, *random_codes(rng))
     await bench.reset()
-    await bench.run(2 * EPOCH + RUN_START + 100)
+    await bench.run(2 * EPOCH + 120)
     await bench.restart()
     outputs = bench.outputs()
     assert outputs["cluster"] == [ZERO_WORD] * CLUSTERS
@@ -626,8 +659,9 @@ async def test_settings_commit_between_runs(dut):
     for window in range(5):
         run = bench.accepted_between((window + 1) * EPOCH, (window + 2) * EPOCH - 1)
         cfg = bench.cfg_at(window + 1)
-        factors = [request[2] for request in run if request[1] == 0 and request[3] != request[2]]
-        assert factors.count(cfg["leak_a"]) >= CLUSTERS and factors.count(cfg["log_c"]) >= CLUSTERS
+        products = [request for request in run if request[1] == OP_MUL]
+        assert sum(request[2] == cfg["log_c"] for request in products) >= CORES
+        assert sum(request[3] == cfg["leak_a"] for request in products) >= CLUSTERS
 
 
 @cocotb.test()
@@ -652,5 +686,120 @@ async def test_saturated_activities(dut):
     saturated = word(False, 0, LOG_MAX)
     assert log_convert(ACTIVITY_MAX, 0) == saturated
     run = bench.accepted_between(3 * EPOCH, 4 * EPOCH - 1)
-    products = [request for request in run if request[1] == OP_MUL and request[2] == saturated]
+    core_cycles = {3 * EPOCH + cycle for cycle in SPEC_CYCLES["i"]}
+    products = [request for request in run if request[0] in core_cycles]
     assert len(products) == CORES
+    for k, request in enumerate(products):
+        assert request[1] == OP_MUL and request[2 + (k + 1) % 2] == saturated, f"core {k}"
+
+
+def check_highest_core(bench, window):
+    """The leakage SCALE and division of every cluster use its highest core code."""
+    requests, _ = bench.expected_run(window)
+    base = (window + 1) * EPOCH
+    run = bench.accepted_between(base, base + EPOCH - 1)
+    core_codes = bench.core_codes[window]
+    cfg = bench.cfg_at(window + 1)
+    scales = [request for request in run if request[1] == OP_SCALE]
+    divisions = [request for request in run if request[1] == OP_DIV]
+    assert len(divisions) == CLUSTERS
+    for c in range(CLUSTERS):
+        codes = core_codes[LANES * c:LANES * c + LANES]
+        high = max(codes)
+        assert any(split(request[2])[2] == high and request[4] == signed(cfg["leak_c_coef"], 8)
+                   for request in scales), f"cluster {c}: no SCALE of code {high}"
+        top = LANES * c + highest_core(codes)
+        assert split(divisions[c][3]) == split(log_convert(core_codes[top] + cfg["volt_offset"],
+                                                           cfg["volt_exponent"]))
+
+
+@cocotb.test()
+async def test_spec_cycle_table(dut):
+    """The round order, gaps and free cycles give the cycle table of the specification, and no
+    request falls in a limit item cycle."""
+    del dut
+    assert spec_cycles_match()
+    cycles = [cycle for kind in SPEC_CYCLES.values() for cycle in kind]
+    assert len(cycles) == len(set(cycles)) == REQUESTS
+
+
+@cocotb.test()
+async def test_cores_below_rail(dut):
+    """Cores at different codes below their rail, from unequal trims and a dropout, with the
+    highest core in a different lane of each cluster."""
+    rng = random.Random(SEED_BELOW_RAIL)
+    bench = PowerBench(dut, rng)
+    dropout = 12
+    trims = [-8, 7, -3, 0, 5, -1, 2, -6]
+    for epoch in range(4):
+        rails = [rng.randrange(60, 200) for _ in range(CLUSTERS)]
+        cores = []
+        for c in range(CLUSTERS):
+            for lane in range(LANES):
+                trim = trims[(c + lane + epoch) % len(trims)]
+                cores.append(rails[c] - dropout + trim)
+            # Raise one lane to the dropout limit, in a lane that moves with the cluster
+            cores[LANES * c + (c + epoch) % LANES] = rails[c] - dropout + 7
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, rails, [rng.randrange(200, 800) for _ in range(CLUSTERS)], cores)
+    await bench.reset()
+    await bench.run(4 * EPOCH + 4)
+    check_runs(bench, range(3))
+    for window in range(3):
+        check_highest_core(bench, window)
+        cores = bench.core_codes[window]
+        assert all(code < bench.vcodes[window][k // LANES] for k, code in enumerate(cores))
+        assert len(set(cores)) > CLUSTERS
+
+
+@cocotb.test()
+async def test_highest_code_and_offset(dut):
+    """Core and rail codes of 255 with VOLT_OFFSET 255 convert the value 510, which an 8-bit
+    sum would wrap to 254."""
+    rng = random.Random(SEED_CODE_LIMIT)
+    bench = PowerBench(dut, rng)
+    bench.cfg["volt_offset"] = 255
+    bench.cfg["volt_exponent"] = -8
+    for epoch in range(3):
+        cores = [255 if k % 3 == 0 else rng.randrange(200, 256) for k in range(CORES)]
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, [255] * CLUSTERS, [rng.randrange(200, 800) for _ in range(CLUSTERS)],
+                    cores)
+    await bench.reset()
+    await bench.run(3 * EPOCH + 4)
+    check_runs(bench, range(2))
+    for window in range(2):
+        check_highest_core(bench, window)
+        values = [request[2] for request in bench.volt_requests_in(window + 1)]
+        assert values[:CLUSTERS] == [510] * CLUSTERS
+        assert max(values) == 510
+    _, results = bench.expected_run(0)
+    assert results["log_v"] == [log_convert(510, -8)] * CLUSTERS
+    assert not split(results["log_v"][0])[0] and split(results["log_v"][0])[2] < LOG_MAX
+
+
+@cocotb.test()
+async def test_highest_code_per_cluster(dut):
+    """A different highest core code in every cluster, while the core codes on the port change
+    in the first cycles of every epoch, after the boundary sample."""
+    rng = random.Random(SEED_HIGHEST)
+    bench = PowerBench(dut, rng)
+    bench.code_noise = random.Random(SEED_CODE_NOISE)
+    for epoch in range(4):
+        rails = [rng.randrange(150, 256) for _ in range(CLUSTERS)]
+        highs = rng.sample(range(60, 140), CLUSTERS)
+        cores = []
+        for c in range(CLUSTERS):
+            lanes = [rng.randrange(20, highs[c]) for _ in range(LANES)]
+            lanes[rng.randrange(LANES)] = highs[c]
+            cores += lanes
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, rails, [rng.randrange(200, 800) for _ in range(CLUSTERS)], cores)
+    await bench.reset()
+    await bench.run(4 * EPOCH + 4)
+    check_runs(bench, range(3))
+    for window in range(3):
+        check_highest_core(bench, window)
+        highs = [max(bench.core_codes[window][LANES * c:LANES * c + LANES])
+                 for c in range(CLUSTERS)]
+        assert len(set(highs)) == CLUSTERS

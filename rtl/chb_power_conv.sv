@@ -37,7 +37,8 @@ module chb_power_conv
   output logic rail_push_o,
 
   output logic [CFG.num_clusters-1:0][THERMAL_W-1:0] temperature_o,
-  output logic [CFG.num_clusters-1:0][          1:0] high_core_o,
+  input  logic                                       high_core_pop_i,
+  output logic [                 1:0]                high_core_o,
   output logic [         VCODE_W-1:0]                high_code_o,
   output logic                                       volt_busy_o
 );
@@ -161,7 +162,6 @@ module chb_power_conv
   logic [VCODE_W-1:0] run_code;
   logic [        1:0] run_core;
   logic               cluster_end;
-  logic [        2:0] end_cluster;
   logic               high_clk;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,9 +177,6 @@ module chb_power_conv
       run_code <= code_read;
       run_core <= volt_index[1:0];
     end
-    if (core_issue) begin
-      end_cluster <= volt_index[4:2];
-    end
   end
 
   chb_clock_gate u_gate_high (
@@ -193,23 +190,23 @@ module chb_power_conv
     high_code_o <= run_code;
   end
 
-  for (genvar c = 0; c < NCL; c++) begin : g_high_core
-    logic       core_clk;
-    logic [1:0] high_core;
+  // The core of the highest code waits in a queue until the leakage division of its cluster,
+  // which takes the clusters in the same order
+  logic                queue_clk;
+  logic [NCL-1:0][1:0] high_core_queue;
 
-    chb_clock_gate u_gate_core (
-      .clk      (clk),
-      .en_i     ((cluster_end && end_cluster == 3'(c)) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (core_clk)
-    );
+  chb_clock_gate u_gate_queue (
+    .clk      (clk),
+    .en_i     (cluster_end || high_core_pop_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (queue_clk)
+  );
 
-    always_ff @(posedge core_clk) begin
-      high_core <= run_core;
-    end
-
-    assign high_core_o[c] = high_core;
+  always_ff @(posedge queue_clk) begin
+    high_core_queue <= {run_core, high_core_queue[NCL-1:1]};
   end
+
+  assign high_core_o = high_core_queue[0];
 
   // ==========================================================================
   // Results
@@ -257,6 +254,9 @@ module chb_power_conv
   a_volt_results_before_next_run :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_start_i |-> !volt_pending && !rail_result_phase);
+
+  a_queue_push_or_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cluster_end && high_core_pop_i));
 
   a_volt_value_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,11 +108,12 @@ module chb_power_seq
     return {1'b0, store, word};
   endfunction
 
-  // Cycles in which the limit stage presents an item when no power request is in its way. The
-  // power requests keep out of them, so the limit stage never waits for this one.
-  function automatic logic limit_cycle(input logic [EPOCH_CYCLE_W-1:0] cycle);
-    return cycle inside {[2 : 13], 15, 16, [25 : 28], 36, [46 : 53], [63 : 70], [75 : 82],
-                         [90 : 93], 103, 104, 115, 126, [137 : 144], [148 : 155], [159 : 166]};
+  // Fetch cycles of the requests that the limit stage would present two cycles later when no
+  // power request is in its way. The power requests keep out of them, so the limit stage never
+  // waits for this one.
+  function automatic logic limit_ahead(input logic [EPOCH_CYCLE_W-1:0] cycle);
+    return cycle inside {[0 : 11], 13, 14, [23 : 26], 34, [44 : 51], [61 : 68], [73 : 80],
+                         [88 : 91], 101, 102, 113, 124, [135 : 142], [146 : 153], [157 : 164]};
   endfunction
 
   function automatic chb_lns_t raw_code(input logic [THERMAL_W-1:0] code);
@@ -167,8 +168,9 @@ module chb_power_seq
   logic                              core_push;
   logic                              rail_push;
   logic [    NCL-1:0][THERMAL_W-1:0] temperature_q;
-  logic [    NCL-1:0][          1:0] high_core;
+  logic [        1:0]                high_core;
   logic [VCODE_W-1:0]                high_code;
+  logic                              high_core_pop;
   logic                              volt_busy;
 
   chb_power_conv #(
@@ -196,6 +198,7 @@ module chb_power_seq
     .core_push_o    (core_push),
     .rail_push_o    (rail_push),
     .temperature_o  (temperature_q),
+    .high_core_pop_i(high_core_pop),
     .high_core_o    (high_core),
     .high_code_o    (high_code),
     .volt_busy_o    (volt_busy)
@@ -207,21 +210,21 @@ module chb_power_seq
   // The schedule runs one cycle ahead of the request register. A request is fetched in
   // cycle P - 2, when the stores and the settings file are read, formed in cycle P - 1 from
   // the read data and presented in cycle P.
-  round_e                     round;
-  logic   [              2:0] cluster;
-  logic   [              2:0] slot;
-  logic   [              3:0] gap;
-  logic                       fetch;
-  logic   [EPOCH_CYCLE_W-1:0] present_cycle;
-  logic   [              2:0] slot_last;
-  logic   [              2:0] cluster_last;
-  round_e                     round_next;
-  logic   [              3:0] gap_next;
+  round_e       round;
+  logic   [2:0] cluster;
+  logic   [2:0] slot;
+  logic   [3:0] gap;
+  logic         fetch;
+  logic   [2:0] slot_last;
+  logic   [2:0] cluster_last;
+  round_e       round_next;
+  logic   [3:0] gap_next;
 
-  assign present_cycle = epoch_cycle_i + EPOCH_CYCLE_W'(2);
-  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]}) && !limit_cycle(
-      present_cycle
+  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]}) && !limit_ahead(
+      epoch_cycle_i
   );
+
+  assign high_core_pop = fetch && (round == RND_DIVIDE);
 
   // Shape of each round and the idle gap in front of the next one
   always_comb begin
@@ -401,7 +404,7 @@ module chb_power_seq
         a_fetch        = 1'b1;
         a_fetch_word   = WORD_CLUSTER + 5'(cluster);
         act_fetch      = 1'b1;
-        act_fetch_word = {cluster, high_core[cluster]};
+        act_fetch_word = {cluster, high_core};
       end
       RND_QUAD: begin
         a_fetch = 1'b1;
@@ -699,8 +702,14 @@ module chb_power_seq
   a_request_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
 
+  // Presentation cycles of the limit items, listed apart from the fetch decode
+  function automatic logic limit_item(input logic [EPOCH_CYCLE_W-1:0] cycle);
+    return cycle inside {[2 : 13], 15, 16, [25 : 28], 36, [46 : 53], [63 : 70], [75 : 82],
+                         [90 : 93], 103, 104, 115, 126, [137 : 144], [148 : 155], [159 : 166]};
+  endfunction
+
   a_request_clear_of_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> !limit_cycle(
+  assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> !limit_item(
       epoch_cycle_i
   ));
 

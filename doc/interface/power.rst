@@ -185,9 +185,10 @@ no activity request falls in cycles 4 to 43. The converter flags are not used.
 The highest core code ``m_c`` of a cluster and the core that holds it are found while the core
 codes are read for their requests, in cycles 11 to 42. The lowest-numbered core wins a tie, which
 has no effect on the result because equal codes convert to equal logs. ``m_c`` is written to bits
-39:32 of word ``4c + 3`` of the activity store together with the result of core ``4c + 3``, and
-the index of the core within the cluster is held in flops. ``L_V'(m_c)`` is then the core log in
-the word of that core.
+39:32 of word ``4c + 3`` of the activity store together with the result of core ``4c + 3``. The
+index of the core within the cluster enters an eight-entry queue of flops, which the leakage
+divisions empty in the same cluster order, and ``L_V'(m_c)`` is the core log in the word of that
+core.
 
 Run start
 ~~~~~~~~~
@@ -636,22 +637,22 @@ only its core index stays in flops. The state left in flops is listed in the fol
      - 400
      - Rail code, core codes and temperature per cluster, all sampled on one edge
    * - Highest core
-     - 36
+     - 34
      - Running highest code and its core, the highest code of the last cluster until its core
-       result is written, and the core index per cluster for the leakage division
+       result is written, and the queue of core indices for the leakage divisions
    * - Window exponent
      - 6
      - ``ACT_EXPONENT`` of the epoch that just ended, for the sums of cores 29 to 31 that arrive in
        cycles 0 to 2
    * - LNS request
-     - 56
+     - 57
      - Registered request and its valid. The source and extension fields are constant and take
        no flop.
    * - Log converter request
      - 37
      - Registered request and its valid
    * - Forming stage
-     - 12
+     - 13
      - Round, cluster, slot and valid of the request being formed, and the result register select
        of each operand
    * - Run control

@@ -510,11 +510,11 @@ presented. ``target_ratio_o[c]`` changes in the cycle after its antilog result a
 completes in that cycle. ``status_o.finish_cycle`` takes the epoch cycle in which the last
 antilog result arrived.
 
-The posting cycle follows from the item rule, the power requests of the same epoch, the LNS
-latency L and the antilog latency A. While the power stage runs its list, item 75 is accepted in
-epoch cycle 265, so the last antilog request is presented in cycle 266 + L, ``finish_cycle`` is
-266 + L + A and ``target_valid_o`` is high in cycle 267 + L + A (273 and 274 with L = 5 and
-A = 2). In an epoch without a power run item 75 is accepted in cycle 166.
+The posting cycle follows from the item rule, the LNS latency L and the antilog latency A. The
+power stage presents its requests only in cycles in which no limit item is due, so item 75 is
+accepted in epoch cycle 166 whether the power stage runs or not. The last antilog request is then
+presented in cycle 167 + L, ``finish_cycle`` is 167 + L + A and ``target_valid_o`` is high in
+cycle 168 + L + A (174 and 175 with L = 5 and A = 2).
 
 Averages
 ~~~~~~~~

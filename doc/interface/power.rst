@@ -209,10 +209,11 @@ Operations
 
 The run presents its requests in a fixed order, round by round. A round takes one cluster after the
 other and, within a cluster, the slots in the order listed. Each request is presented in the first
-cycle that is free for it. A cycle is free when the limit stage would present an item in it in an
-epoch without a power run, which is cycles 2 to 13, 15, 16, 25 to 28, 36, 46 to 53, 63 to 70, 75
-to 82, 90 to 93, 103, 104, 115, 126, 137 to 144, 148 to 155 and 159 to 166, and when a gap
-given below has passed since the last request of the previous round. The limit stage therefore
+cycle that is free for it. A cycle is free unless the limit stage presents an item in it in an
+epoch without a power run, which it does in cycles 2 to 13, 15, 16, 25 to 28, 36, 46 to 53, 63 to
+70, 75 to 82, 90 to 93, 103, 104, 115, 126, 137 to 144, 148 to 155 and 159 to 166. The first
+request of a round with a gap g is also presented at least g + 1 cycles after the last request of
+the previous round. The limit stage therefore
 never waits for the power stage, and both keep the cycles listed here.
 
 Every request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a
@@ -484,7 +485,7 @@ presented after the last fetch of the old value.
 store B is ``f_1`` in cycle 30, so a rail log never meets an LNS result at the write port. The core
 logs are written to the activity store in cycles 13 to 47 and the log activities in cycles 293 to
 319 and 0 to 7, so the two never meet at its write port either, and every read of the activity
-store falls between cycle 27 and cycle 194.
+store falls between cycle 22 and cycle 194.
 
 Words not written since reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

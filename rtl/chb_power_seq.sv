@@ -108,9 +108,8 @@ module chb_power_seq
     return {1'b0, store, word};
   endfunction
 
-  // Fetch cycles of the requests that the limit stage would present two cycles later when no
-  // power request is in its way. The power requests keep out of them, so the limit stage never
-  // waits for this one.
+  // Fetch cycles two cycles ahead of a limit item, as the limit stage presents them in an epoch
+  // without a power run. No power request is fetched in them, so the limit stage never waits.
   function automatic logic limit_ahead(input logic [EPOCH_CYCLE_W-1:0] cycle);
     return cycle inside {[0 : 11], 13, 14, [23 : 26], 34, [44 : 51], [61 : 68], [73 : 80],
                          [88 : 91], 101, 102, 113, 124, [135 : 142], [146 : 153], [157 : 164]};

@@ -252,6 +252,11 @@ module chb_power_store
   a_rail_index :
   assert property (@(posedge clk) disable iff (!rst_n) rail_write_i |-> log_index_i < 5'(NCL));
 
+  a_store_no_read_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(a_fetch_i && !a_bypass && a_write_i && a_word_i == write_word_i)
+    && !(b_fetch_i && !b_bypass && b_write && b_word_i == b_write_word));
+
   a_act_no_read_in_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     (act_write_i || core_write_i) && act_fetch_i |-> act_core_i != log_index_i);

@@ -705,6 +705,8 @@ every LNS latency, it covers the cases listed in the following table.
 
    * - Test
      - Case
+   * - ``test_spec_cycle_table``
+     - The round order, gaps and free cycles give exactly the cycle table above
    * - ``test_first_run_after_reset``
      - The first run after power-up, while no register file word has been written before, and a
        run on new data after a reset at the end of a run epoch

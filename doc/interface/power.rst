@@ -213,7 +213,9 @@ cycle that is free for it. A cycle is free unless the limit stage presents an it
 epoch without a power run, which it does in cycles 2 to 13, 15, 16, 25 to 28, 36, 46 to 53, 63 to
 70, 75 to 82, 90 to 93, 103, 104, 115, 126, 137 to 144, 148 to 155 and 159 to 166. The first
 request of a round with a gap g is also presented at least g + 1 cycles after the last request of
-the previous round. The limit stage therefore
+the previous round. The requests are placed around the limit items rather than ahead of them, because
+the powers of a run wait for the boundary in any case, while the end of the limit stage decides
+when the frequency targets move. The limit stage therefore
 never waits for the power stage, and both keep the cycles listed here.
 
 Every request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a

@@ -725,6 +725,8 @@ every LNS latency, it covers the cases listed in the following table.
        with the highest core in a different position in each cluster
    * - ``test_highest_code_and_offset``
      - Core and rail codes of 255 with ``VOLT_OFFSET`` 255, where the converted value is 510
+   * - ``test_converter_latency_bounds``
+     - The log converter answering after 1 and after 4 cycles, the bound the conversions rely on
    * - ``test_highest_code_per_cluster``
      - A different highest core code in every cluster, with core codes that change after the
        boundary sample

@@ -54,7 +54,7 @@ STATUS_FIELDS = [("cluster_power", 136), ("die_power", 17), ("finish_cycle", 9),
 # ============================================================================
 class PowerBench:
 
-    def __init__(self, dut, rng, latency=LNS_LATENCY_MAX):
+    def __init__(self, dut, rng, latency=LNS_LATENCY_MAX, log_latency=3):
         self.dut = dut
         self.rng = rng
         self.cycle = 0
@@ -68,7 +68,7 @@ class PowerBench:
         self.commits = {}
         self.lns = LnsResponder(dut, src=0, latency=latency)
         self.log = ConverterResponder(dut.log_req_valid_o, dut.log_req_o, dut.log_rsp_valid_i,
-                                      dut.log_rsp_i, self.log_function)
+                                      dut.log_rsp_i, self.log_function, latency=log_latency)
         self.result_valid_cycles = []
         self.overrun_cycles = []
         self.published = {}
@@ -803,3 +803,24 @@ async def test_highest_code_per_cluster(dut):
         highs = [max(bench.core_codes[window][LANES * c:LANES * c + LANES])
                  for c in range(CLUSTERS)]
         assert len(set(highs)) == CLUSTERS
+
+
+@cocotb.test()
+async def test_converter_latency_bounds(dut):
+    """The same requests and results with the log converter answering after 1 and after 4
+    cycles, the bound that the sequencer may rely on."""
+    rng = random.Random(SEED_LATENCY + 1)
+    for log_latency in (1, 4):
+        bench = PowerBench(dut, rng, log_latency=log_latency)
+        for epoch in range(3):
+            bench.window(epoch, random_sums(rng))
+            bench.codes(epoch, *random_codes(rng))
+        if log_latency == 1:
+            await bench.reset()
+        else:
+            bench.drive_cfg()
+            await bench.restart()
+        await bench.run(3 * EPOCH + 4)
+        check_runs(bench, range(2))
+        for window in range(2):
+            check_highest_core(bench, window)

@@ -317,22 +317,20 @@ module chb_power_seq
   // ==========================================================================
   // Result decode
   // ==========================================================================
-  logic              result_hit;
-  result_tag_t       result_tag;
-  logic              stored;
-  logic              power_hit;
-  logic        [2:0] power_cluster;
-  logic              a_write;
-  logic              b_write;
+  logic        result_hit;
+  result_tag_t result_tag;
+  logic        stored;
+  logic        power_hit;
+  logic        a_write;
+  logic        b_write;
 
-  assign result_hit    = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
-  assign result_tag    = result_tag_t'(lns_rsp_i.tag);
-  assign die_done      = result_hit && result_tag.power && !result_tag.word[4];
-  assign power_hit     = result_hit && result_tag.power && result_tag.word[4];
-  assign power_cluster = {result_tag.word[1:0], result_tag.store};
-  assign stored        = result_hit && !die_done;
-  assign a_write       = stored && (result_tag.store == STORE_A);
-  assign b_write       = stored && (result_tag.store == STORE_B);
+  assign result_hit = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_POWER);
+  assign result_tag = result_tag_t'(lns_rsp_i.tag);
+  assign die_done   = result_hit && result_tag.power && !result_tag.word[4];
+  assign power_hit  = result_hit && result_tag.power && result_tag.word[4];
+  assign stored     = result_hit && !die_done;
+  assign a_write    = stored && (result_tag.store == STORE_A);
+  assign b_write    = stored && (result_tag.store == STORE_B);
 
   // ==========================================================================
   // Fetch
@@ -463,37 +461,35 @@ module chb_power_seq
   chb_power_store #(
     .CFG(CFG)
   ) u_store (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .act_write_i    (act_push),
-    .core_write_i   (core_push),
-    .rail_write_i   (rail_push),
-    .log_index_i    (log_rsp_i.tag[4:0]),
-    .high_code_i    (high_code),
-    .log_result_i   (log_rsp_i.res),
-    .result_valid_i (result_hit),
-    .result_i       (lns_rsp_i.res),
-    .a_write_i      (a_write),
-    .b_write_i      (b_write),
-    .write_word_i   (result_tag.word),
-    .power_write_i  (power_hit),
-    .power_cluster_i(power_cluster),
-    .a_fetch_i      (a_fetch),
-    .a_word_i       (a_fetch_word),
-    .b_fetch_i      (b_fetch),
-    .b_word_i       (b_fetch_word),
-    .act_fetch_i    (act_fetch),
-    .act_core_i     (act_fetch_word),
-    .log_v_write_i  (form && form_round == RND_RAIL),
-    .log_v_cluster_i(form_cluster),
-    .a_operand_o    (a_operand),
-    .b_operand_o    (b_operand),
-    .act_operand_o  (act_operand),
-    .core_operand_o (core_operand),
-    .high_code_o    (stored_high_code),
-    .power_o        (power_q),
-    .result_o       (result_q),
-    .log_v_o        (cluster_log_v_o)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .act_write_i   (act_push),
+    .core_write_i  (core_push),
+    .rail_write_i  (rail_push),
+    .log_index_i   (log_rsp_i.tag[4:0]),
+    .high_code_i   (high_code),
+    .log_result_i  (log_rsp_i.res),
+    .result_valid_i(result_hit),
+    .result_i      (lns_rsp_i.res),
+    .a_write_i     (a_write),
+    .b_write_i     (b_write),
+    .write_word_i  (result_tag.word),
+    .power_write_i (power_hit),
+    .a_fetch_i     (a_fetch),
+    .a_word_i      (a_fetch_word),
+    .b_fetch_i     (b_fetch),
+    .b_word_i      (b_fetch_word),
+    .act_fetch_i   (act_fetch),
+    .act_core_i    (act_fetch_word),
+    .log_v_write_i (form && form_round == RND_RAIL),
+    .a_operand_o   (a_operand),
+    .b_operand_o   (b_operand),
+    .act_operand_o (act_operand),
+    .core_operand_o(core_operand),
+    .high_code_o   (stored_high_code),
+    .power_o       (power_q),
+    .result_o      (result_q),
+    .log_v_o       (cluster_log_v_o)
   );
 
   // ==========================================================================
@@ -665,12 +661,14 @@ module chb_power_seq
   logic        [   4:0] next_core;
   logic        [NC-1:0] core_written;
   int unsigned          requests;
+  logic        [   2:0] powers_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_core    <= '0;
       core_written <= '0;
       requests     <= 0;
+      powers_seen  <= '0;
     end else begin
       if (act_valid_i) begin
         next_core <= act_core_i + 1'b1;
@@ -678,7 +676,11 @@ module chb_power_seq
       if (run_start) begin
         core_written <= '0;
         requests     <= 0;
+        powers_seen  <= '0;
       end else begin
+        if (power_hit) begin
+          powers_seen <= powers_seen + 1'b1;
+        end
         if (core_push) begin
           core_written[log_rsp_i.tag[4:0]] <= 1'b1;
         end
@@ -714,6 +716,11 @@ module chb_power_seq
 
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
+
+  // The publication queue relies on the cluster powers arriving in cluster order
+  a_powers_in_cluster_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    power_hit |-> {result_tag.word[1:0], result_tag.store} == powers_seen);
 
   a_requests_per_run :
   assert property (@(posedge clk) disable iff (!rst_n) die_done |-> requests == REQUESTS_PER_RUN);

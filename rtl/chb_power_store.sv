@@ -29,7 +29,6 @@ module chb_power_store
   input logic           b_write_i,
   input logic     [4:0] write_word_i,
   input logic           power_write_i,
-  input logic     [2:0] power_cluster_i,
 
   input logic       a_fetch_i,
   input logic [4:0] a_word_i,
@@ -38,8 +37,7 @@ module chb_power_store
   input logic       act_fetch_i,
   input logic [4:0] act_core_i,
 
-  input logic       log_v_write_i,
-  input logic [2:0] log_v_cluster_i,
+  input logic log_v_write_i,
 
   output chb_lns_t                                   a_operand_o,
   output chb_lns_t                                   b_operand_o,
@@ -202,38 +200,42 @@ module chb_power_store
   // ==========================================================================
   // Cluster powers and voltage logs
   // ==========================================================================
-  // Both are read in parallel, so they stay in flops with one clock gate per entry. A voltage
-  // log is taken from operand B when the cluster power request is formed.
-  for (genvar c = 0; c < NCL; c++) begin : g_cluster
-    logic       power_clk;
-    logic       volt_clk;
-    chb_lns_t   power_entry;
-    magnitude_t volt_entry;
+  // Both are read in parallel, so they stay in flops. Each is a queue that takes the clusters in
+  // order, so after the eighth entry cluster c sits in entry c. A voltage log is taken from
+  // operand B when the cluster power request is formed.
+  logic                 power_clk;
+  logic                 volt_clk;
+  chb_lns_t   [NCL-1:0] power_queue;
+  magnitude_t [NCL-1:0] volt_queue;
 
-    chb_clock_gate u_gate_power (
-      .clk      (clk),
-      .en_i     ((power_write_i && power_cluster_i == 3'(c)) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (power_clk)
-    );
+  chb_clock_gate u_gate_power (
+    .clk      (clk),
+    .en_i     (power_write_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (power_clk)
+  );
 
-    chb_clock_gate u_gate_volt (
-      .clk      (clk),
-      .en_i     ((log_v_write_i && log_v_cluster_i == 3'(c)) || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (volt_clk)
-    );
+  chb_clock_gate u_gate_volt (
+    .clk      (clk),
+    .en_i     (log_v_write_i || !rst_n),
+    .test_en_i(1'b0),
+    .clk_o    (volt_clk)
+  );
 
-    always_ff @(posedge power_clk) begin
-      power_entry <= result_i;
-    end
+  always_ff @(posedge power_clk) begin
+    power_queue <= {result_i, power_queue[NCL-1:1]};
+  end
 
-    always_ff @(posedge volt_clk) begin
-      volt_entry <= '{zero: b_operand_o.zero, log_mag: b_operand_o.log_mag};
-    end
+  always_ff @(posedge volt_clk) begin
+    volt_queue <= {
+      magnitude_t'{zero: b_operand_o.zero, log_mag: b_operand_o.log_mag}, volt_queue[NCL-1:1]
+    };
+  end
 
-    assign power_o[c] = power_entry;
-    assign log_v_o[c] = positive(volt_entry);
+  assign power_o = power_queue;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_volt
+    assign log_v_o[c] = positive(volt_queue[c]);
   end
 
   // ==========================================================================

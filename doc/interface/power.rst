@@ -465,7 +465,7 @@ after their last read.
 The 7-bit tag of a request names the destination of its result. Bit 6 marks a result for
 publication, bit 5 selects store B over store A and bits 4:0 give the word. A result with bit 6 set
 and word 24 + j is the cluster power of cluster ``2j + s`` (s the store bit), which is written both
-to the store and to that cluster's publication entry. A result with bit 6 set and word 0 is the die
+to the store and to the publication queue. A result with bit 6 set and word 0 is the die
 power and is not written to a store.
 
 A request that is presented in cycle P is fetched in cycle P - 2 and formed in cycle P - 1. In the
@@ -536,8 +536,8 @@ Publication
 
 A run completes in the cycle after its die power result arrives. ``status_o.finish_cycle`` takes
 the epoch cycle in which that result arrived and holds it until the next run completes. The cluster
-powers wait for publication in eight entries of flops, and the die power waits in the result
-register. No later result reaches that register before the publication, because the next run
+powers wait for publication in a queue of eight entries of flops, which they enter in cluster
+order, and the die power waits in the result register. No later result reaches that register before the publication, because the next run
 presents its first request in cycle 14 of the epoch after the boundary that publishes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
@@ -549,10 +549,11 @@ hold for the whole epoch that follows. The limit stage therefore reads one consi
 powers while the next run works in the register files. The top level checks this rule with the
 assertion ``a_powers_change_at_boundary``.
 
-The rail voltage logs are not held for publication. ``cluster_log_v_o[c]`` takes ``L_V[c]`` from
-operand B when the request of ``P_c`` is formed, so it holds the previous run up to cycle 216 + c
-of the run epoch and the new run from cycle 217 + c. The limit controller reads the voltage logs
-in cycles 5 to 12, so it sees the run whose powers it uses.
+The rail voltage logs are not held for publication. ``cluster_log_v_o`` is a queue of eight entries
+that takes ``L_V[c]`` from operand B when the request of ``P_c`` is formed, in cluster order, so
+it holds the previous run up to cycle 216 of the run epoch and the new run from cycle 224, and
+between the two its entries shift. The limit controller reads the voltage logs in cycles 5 to 12,
+so it sees the run whose powers it uses.
 
 Overrun
 ~~~~~~~

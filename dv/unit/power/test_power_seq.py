@@ -21,9 +21,10 @@ EPOCH           = 320
 LNS_LATENCY_MAX = 8
 FINISH          = DIE_REQUEST + LNS_LATENCY_MAX
 
-# Cluster c's voltage log holds the previous run through cycle VOLT_OLD_LAST + c of a run epoch
-# and the new one from the next cycle, as the cluster power request takes it
-VOLT_OLD_LAST = SPEC_CYCLES["P"][0] - 1
+# Epoch cycles of a run epoch through which the voltage logs still hold the previous run, and
+# from which they hold the new one. The queue shifts in between.
+VOLT_OLD_LAST  = SPEC_CYCLES["P"][0] - 1
+VOLT_NEW_FIRST = SPEC_CYCLES["P"][-1]
 
 SEED_RANDOM_RUNS = 0x5EED_0701
 SEED_OVERRUN     = 0x5EED_0702
@@ -497,8 +498,8 @@ async def test_every_lns_latency(dut):
 
 @cocotb.test()
 async def test_results_hold_between_boundaries(dut):
-    """Cluster and die powers change only on a boundary edge, and the voltage log of a cluster
-    only when its cluster power request is formed."""
+    """Cluster and die powers change only on a boundary edge, and the voltage logs only while the
+    cluster power requests are formed."""
     rng = random.Random(SEED_RANDOM_RUNS + 1)
     bench = PowerBench(dut, rng)
     for epoch in range(3):
@@ -517,10 +518,10 @@ async def test_results_hold_between_boundaries(dut):
     for offset, outputs in snapshots:
         assert outputs["cluster"] == first["cluster"], f"cluster power changed in cycle {offset}"
         assert outputs["die"] == first["die"], f"die power changed in cycle {offset}"
-        for c in range(CLUSTERS):
-            want = old if offset <= VOLT_OLD_LAST + c else new
-            assert outputs["log_v"][c] == want["log_v"][c], \
-                f"voltage log of cluster {c} in cycle {offset}"
+        if offset <= VOLT_OLD_LAST:
+            assert outputs["log_v"] == old["log_v"], f"voltage log changed in cycle {offset}"
+        if offset >= VOLT_NEW_FIRST:
+            assert outputs["log_v"] == new["log_v"], f"voltage log not final in cycle {offset}"
     assert old["log_v"] != new["log_v"]
 
 

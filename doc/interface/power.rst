@@ -8,10 +8,11 @@ rail voltage codes, the core voltage codes and the filtered temperatures, and it
 voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
 epoch cycles, in the cycles that the limit stage leaves free. Every value the run computes is
 written to one of two operand register files, one for operand A and one for operand B of the
-requests, and each request reads at most one word of each. The register files, the result register
-and the flops per cluster are held in ``chb_power_store``. The cluster and die powers are published
-at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the power
-model settings file of the register block.
+requests, and each request reads at most one word of each. The boundary samples, the log requests
+and the search for the highest core code are held in ``chb_power_conv``, and the register files, the
+result register and the flops per cluster in ``chb_power_store``. The cluster and die powers are
+published at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the
+power model settings file of the register block.
 
 Each core runs from its own linear regulator, which draws its output current from the cluster
 rail. The model therefore forms each core's term as a current, and the power taken from the

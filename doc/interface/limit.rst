@@ -511,10 +511,11 @@ completes in that cycle. ``status_o.finish_cycle`` takes the epoch cycle in whic
 antilog result arrived.
 
 The posting cycle follows from the item rule, the LNS latency L and the antilog latency A. The
-power stage presents its requests only in cycles in which no limit item is due, so item 75 is
-accepted in epoch cycle 166 whether the power stage runs or not. The last antilog request is then
-presented in cycle 167 + L, ``finish_cycle`` is 167 + L + A and ``target_valid_o`` is high in
-cycle 168 + L + A (174 and 175 with L = 5 and A = 2).
+power stage presents its requests in fixed epoch cycles from 14 to 193, as the power sequencer
+schedule lists them, and an item that is due in one of them waits. Item 75 is therefore accepted
+in epoch cycle 295 in an epoch with a power run, and in cycle 166 in an epoch without one. The
+last antilog request is then presented in cycle 296 + L, ``finish_cycle`` is 296 + L + A and
+``target_valid_o`` is high in cycle 297 + L + A (303 and 304 with L = 5 and A = 2).
 
 Averages
 ~~~~~~~~

@@ -6,7 +6,7 @@ power. It is the only client of the log converter, converts every activity sum a
 writes the log activities into a register file. At the boundary that starts a run it samples the
 rail voltage codes, the core voltage codes and the filtered temperatures, and it converts the
 voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
-epoch cycles, in the cycles that the limit stage leaves free. Every value the run computes is
+epoch cycles, ahead of the limit stage. Every value the run computes is
 written to one of two operand register files, one for operand A and one for operand B of the
 requests, and each request reads at most one word of each. The boundary samples, the log requests
 and the search for the highest core code are held in ``chb_power_conv``, and the register files, the
@@ -198,7 +198,7 @@ A run starts at a boundary when at least one activity sum has been received sinc
 previous run has completed. The boundary samples ``vcode_i``, ``core_vcode_i`` and
 ``temperature_i`` for every cluster and core, and the first LNS request is presented in epoch cycle
 14. The log activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store
-by cycle 7, long before the first core current is requested in cycle 108.
+by cycle 7, long before the first core current is requested in cycle 73.
 
 The log activity of core k is written to bits 15:0 of word k of the activity store when it returns
 from the converter. The sums must therefore arrive exactly once per core between two runs, as the
@@ -209,15 +209,19 @@ Operations
 ~~~~~~~~~~
 
 The run presents its requests in a fixed order, round by round. A round takes one cluster after the
-other and, within a cluster, the slots in the order listed. Each request is presented in the first
-cycle that is free for it. A cycle is free unless the limit stage presents an item in it in an
-epoch without a power run, which it does in cycles 2 to 13, 15, 16, 25 to 28, 36, 46 to 53, 63 to
-70, 75 to 82, 90 to 93, 103, 104, 115, 126, 137 to 144, 148 to 155 and 159 to 166. The first
-request of a round with a gap g is also presented at least g + 1 cycles after the last request of
-the previous round. The requests are placed around the limit items rather than ahead of them, because
-the powers of a run wait for the boundary in any case, while the end of the limit stage decides
-when the frequency targets move. The limit stage therefore
-never waits for the power stage, and both keep the cycles listed here.
+other and, within a cluster, the slots in the order listed. The first request is presented in
+cycle 14 and every later one in the cycle after the request before it, except that the first
+request of a round with a gap g is presented g + 1 cycles after the last request of the previous
+round. The power stage holds the high-priority port of the LNS arbiter, so a limit item that is due
+in a cycle with a power request waits for the next cycle without one. The limit stage presents
+items 1 to 12 in cycles 2 to 13, before the run, and its later items take the round gaps and the
+cycles after the die request.
+
+The requests go ahead of the limit items because the die result must arrive by cycle 200. The
+dependency gaps of the die tree leave 27 cycles at the end of the run in which the limit items
+proceed, so the limit stage still finishes well before the boundary. A placement that leaves some
+of the earlier cycles to the limit items gains at most five cycles at the end of the limit stage,
+and only with the die result in cycle 200 exactly.
 
 Every request has ``ext = 0``, ``a_ext = 0``, and ``coef = 0`` and ``shift = 0`` unless it is a
 SCALE. Operand B is the zero word for SCALE. A raw code placed in an operand is the word with zero
@@ -261,7 +265,7 @@ table.
      - ``LEAK_A``
      - ``u_c``
    * - Core
-     - 0
+     - 2
      - MUL
      - ``w_c``
      - ``u_c``
@@ -327,8 +331,8 @@ table.
      - ``e_1``
      - die power
 
-The cycle of every request follows from the order and the free cycles, and is listed in the
-following table. Each list is in the order of c, or of k for the core requests.
+The cycle of every request follows from the order and the gaps, and is listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -337,40 +341,38 @@ following table. Each list is in the order of c, or of k for the core requests.
    * - Result
      - Cycles
    * - ``t_c``
-     - 14, 17, 18, 19, 20, 21, 22, 23
+     - 14 + c
    * - ``w_c``
-     - 24, 33, 39, 44, 57, 62, 83, 88
+     - 22 + 5c
    * - ``f_k``
-     - 29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56, 58, 59, 60, 61, 71, 72, 73,
-       74, 84, 85, 86, 87, 89, 94, 95, 96
+     - 23 + 5c + i
    * - ``u_c``
-     - 97, 98, 99, 100, 101, 102, 105, 106
+     - 62 + c
    * - ``G_c``
-     - 107, 112, 118, 123, 129, 134, 147, 168
+     - 72 + 5c
    * - ``i_k``
-     - 108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128, 130, 131,
-       132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172
+     - 73 + 5c + i
    * - ``x_c``, ``y_c``
-     - 173 + 2c and 174 + 2c
+     - 112 + 2c and 113 + 2c
    * - ``h_c``
-     - 189 + c
+     - 128 + c
    * - ``z_c``
-     - 197 + c
+     - 136 + c
    * - ``I_c``
-     - 207 + c
+     - 146 + c
    * - ``P_c``
-     - 217 + c
+     - 156 + c
    * - ``d_j``
-     - 231 + j
+     - 170 + j
    * - ``e_j``
-     - 243 + j
+     - 182 + j
    * - Die power
-     - 254
+     - 193
 
 Every dependent request is presented at least 10 cycles after the request it depends on, and a
 result overwrites a store word only after the last request that reads the old value has been
 fetched. The list therefore holds for any LNS latency L from 1 to 8 cycles. The result of the
-last request arrives in cycle ``254 + L``. The schedule has no stall, because the high-priority
+last request arrives in cycle ``193 + L``. The schedule has no stall, because the high-priority
 arbiter port accepts every request, and an assertion checks that ``lns_req_ready_i`` is high
 whenever a request is presented.
 
@@ -386,11 +388,11 @@ are listed in the following table, as measured by
      - ``status_o.finish_cycle``
      - Before this schedule
    * - Power model (die result)
+     - 198
      - 259
-     - 179
    * - Limit controller (last antilog result)
+     - 303
      - 174
-     - 273
 
 Operand storage
 ~~~~~~~~~~~~~~~
@@ -474,7 +476,7 @@ fetch cycle the sequencer reads operand A from store A, operand B from store B, 
 activity store and a setting from the settings file, each at most once. In the next cycle the read
 data, the boundary samples and the settings in ``cfg_i`` form the request, which is registered on
 the edge that ends that cycle. The schedule counters therefore run one cycle ahead of the request
-they describe, and a request is fetched only when cycle P is free.
+they describe.
 
 A result that returns in cycle r is written on the edge that ends cycle r, and a fetch in cycle
 r + 1 reads it. A request whose operand returns in its fetch cycle, which can happen at L = 8 for a
@@ -485,10 +487,10 @@ which an older value of the same word is fetched, because each overwrite comes f
 presented after the last fetch of the old value.
 
 ``L_V[c]`` is written to word c of store B in cycles 5 to 15. The first request with a result for
-store B is ``f_1`` in cycle 30, so a rail log never meets an LNS result at the write port. The core
+store B is ``f_1`` in cycle 24, so a rail log never meets an LNS result at the write port. The core
 logs are written to the activity store in cycles 13 to 47 and the log activities in cycles 293 to
 319 and 0 to 7, so the two never meet at its write port either, and every read of the activity
-store falls between cycle 22 and cycle 194.
+store falls between cycle 20 and cycle 133.
 
 Words not written since reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -526,7 +528,7 @@ fetch cycle of the request that takes them. The reads of a run are listed in the
 The slot arrives in the cycle after the read, and its bits 16:0 are placed in the operand as the
 LNS word. Bits 22:17 are not used. ``set_read_o`` is low in every other cycle, and ``set_addr_o``
 has no meaning while it is low. The register block returns the slot active in the read cycle, and
-every read falls in cycles 27 to 104 of the run epoch, so a run uses the values of ``LOG_C`` and
+every read falls in cycles 21 to 67 of the run epoch, so a run uses the values of ``LOG_C`` and
 ``LEAK_A`` active in the epoch in which it runs. A commit of either setting on the boundary that
 ends epoch n therefore first applies to the run of epoch n + 1, which converts window n, and its
 first powers are published on the boundary that ends epoch n + 1. Unlike ``ACT_EXPONENT``, these
@@ -552,7 +554,7 @@ assertion ``a_powers_change_at_boundary``.
 
 The rail voltage logs are not held for publication. ``cluster_log_v_o`` is a queue of eight entries
 that takes ``L_V[c]`` from operand B when the request of ``P_c`` is formed, in cluster order, so
-it holds the previous run up to cycle 216 of the run epoch and the new run from cycle 224, and
+it holds the previous run up to cycle 155 of the run epoch and the new run from cycle 163, and
 between the two its entries shift. The limit controller reads the voltage logs in cycles 5 to 12,
 so it sees the run whose powers it uses.
 
@@ -710,7 +712,7 @@ every LNS latency, it covers the cases listed in the following table.
    * - Test
      - Case
    * - ``test_spec_cycle_table``
-     - The round order, gaps and free cycles give exactly the cycle table above
+     - The round order and gaps give exactly the cycle table above
    * - ``test_first_run_after_reset``
      - The first run after power-up, while no register file word has been written before, and a
        run on new data after a reset at the end of a run epoch

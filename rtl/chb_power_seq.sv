@@ -108,13 +108,6 @@ module chb_power_seq
     return {1'b0, store, word};
   endfunction
 
-  // Fetch cycles two cycles ahead of a limit item, as the limit stage presents them in an epoch
-  // without a power run. No power request is fetched in them, so the limit stage never waits.
-  function automatic logic limit_ahead(input logic [EPOCH_CYCLE_W-1:0] cycle);
-    return cycle inside {[0 : 11], 13, 14, [23 : 26], 34, [44 : 51], [61 : 68], [73 : 80],
-                         [88 : 91], 101, 102, 113, 124, [135 : 142], [146 : 153], [157 : 164]};
-  endfunction
-
   function automatic chb_lns_t raw_code(input logic [THERMAL_W-1:0] code);
     return '{zero: 1'b0, sign: 1'b0, log_mag: LNS_LOG_W'(code)};
   endfunction
@@ -219,9 +212,7 @@ module chb_power_seq
   round_e       round_next;
   logic   [3:0] gap_next;
 
-  assign fetch = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]}) && !limit_ahead(
-      epoch_cycle_i
-  );
+  assign fetch         = (gap == '0) && (round inside {[RND_SOURCE : RND_DIE3]});
 
   assign high_core_pop = fetch && (round == RND_DIVIDE);
 
@@ -237,7 +228,10 @@ module chb_power_seq
         slot_last  = 3'd4;
         round_next = RND_LEAK;
       end
-      RND_LEAK:   round_next = RND_CORE;
+      RND_LEAK: begin
+        round_next = RND_CORE;
+        gap_next   = 4'd2;
+      end
       RND_CORE: begin
         slot_last  = 3'd4;
         round_next = RND_PAIR;
@@ -702,17 +696,6 @@ module chb_power_seq
   // The schedule has no stall, so the high-priority port must take every request
   a_request_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
-
-  // Presentation cycles of the limit items, listed apart from the fetch decode
-  function automatic logic limit_item(input logic [EPOCH_CYCLE_W-1:0] cycle);
-    return cycle inside {[2 : 13], 15, 16, [25 : 28], 36, [46 : 53], [63 : 70], [75 : 82],
-                         [90 : 93], 103, 104, 115, 126, [137 : 144], [148 : 155], [159 : 166]};
-  endfunction
-
-  a_request_clear_of_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> !limit_item(
-      epoch_cycle_i
-  ));
 
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);

@@ -26,22 +26,15 @@ RAIL_REQUEST = 4
 CORE_REQUEST = 12
 TAG_VOLT     = 32
 
-# First cycle in which a request may be presented
+# Cycle of the first request of a run
 RUN_FIRST = 14
-
-# Cycles of the limit items in an epoch without a power run, which the power requests avoid
-LIMIT_ITEM_RANGES = [(2, 13), (15, 16), (25, 28), (36, 36), (46, 53), (63, 70), (75, 82),
-                     (90, 93), (103, 104), (115, 115), (126, 126), (137, 144), (148, 155),
-                     (159, 166)]
-LIMIT_ITEM_CYCLES = {cycle for first, last in LIMIT_ITEM_RANGES
-                     for cycle in range(first, last + 1)}
 
 # Rounds in order: name, gap in front, clusters, slots per cluster
 ROUNDS = [
     ("source", 0, 8, ["t"]),
     ("factor", 0, 8, ["w", "f0", "f1", "f2", "f3"]),
     ("leak", 0, 8, ["u"]),
-    ("core", 0, 8, ["G", "i0", "i1", "i2", "i3"]),
+    ("core", 2, 8, ["G", "i0", "i1", "i2", "i3"]),
     ("pair", 0, 8, ["x", "y"]),
     ("divide", 0, 8, ["h"]),
     ("quad", 0, 8, ["z"]),
@@ -54,23 +47,21 @@ ROUNDS = [
 
 # Request cycles as the specification lists them, for cross-checking the rule above
 SPEC_CYCLES = {
-    "t": [14, 17, 18, 19, 20, 21, 22, 23],
-    "w": [24, 33, 39, 44, 57, 62, 83, 88],
-    "f": [29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56, 58, 59, 60, 61, 71,
-          72, 73, 74, 84, 85, 86, 87, 89, 94, 95, 96],
-    "u": [97, 98, 99, 100, 101, 102, 105, 106],
-    "G": [107, 112, 118, 123, 129, 134, 147, 168],
-    "i": [108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128, 130,
-          131, 132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172],
-    "x": [173 + 2 * c for c in range(CLUSTERS)],
-    "y": [174 + 2 * c for c in range(CLUSTERS)],
-    "h": [189 + c for c in range(CLUSTERS)],
-    "z": [197 + c for c in range(CLUSTERS)],
-    "I": [207 + c for c in range(CLUSTERS)],
-    "P": [217 + c for c in range(CLUSTERS)],
-    "d": [231 + j for j in range(4)],
-    "e": [243 + j for j in range(2)],
-    "die": [254],
+    "t": [14 + c for c in range(CLUSTERS)],
+    "w": [22 + 5 * c for c in range(CLUSTERS)],
+    "f": [23 + 5 * c + i for c in range(CLUSTERS) for i in range(LANES)],
+    "u": [62 + c for c in range(CLUSTERS)],
+    "G": [72 + 5 * c for c in range(CLUSTERS)],
+    "i": [73 + 5 * c + i for c in range(CLUSTERS) for i in range(LANES)],
+    "x": [112 + 2 * c for c in range(CLUSTERS)],
+    "y": [113 + 2 * c for c in range(CLUSTERS)],
+    "h": [128 + c for c in range(CLUSTERS)],
+    "z": [136 + c for c in range(CLUSTERS)],
+    "I": [146 + c for c in range(CLUSTERS)],
+    "P": [156 + c for c in range(CLUSTERS)],
+    "d": [170 + j for j in range(4)],
+    "e": [182 + j for j in range(2)],
+    "die": [193],
 }
 DIE_REQUEST = SPEC_CYCLES["die"][0]
 REQUESTS = 151
@@ -81,16 +72,13 @@ def raw(code):
 
 
 def request_cycles():
-    """(cycle, slot name, index) of every request of a run, from the round order, the gaps and
-    the free cycles."""
+    """(cycle, slot name, index) of every request of a run, from the round order and the gaps."""
     cycles = []
     cycle = RUN_FIRST
     for _, gap, clusters, slots in ROUNDS:
         cycle += gap
         for index in range(clusters):
             for slot in slots:
-                while cycle in LIMIT_ITEM_CYCLES:
-                    cycle += 1
                 cycles.append((cycle, slot, index))
                 cycle += 1
     return cycles

@@ -13,9 +13,10 @@ from unit.power.lns_float import (LOG_MAX, LOG_REQ_FIELDS, OP_DIV, OP_MUL, OP_SC
                                   from_float, log_convert, pack, pack_array, signed, split,
                                   unpack, unpack_array, word)
 from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, LANES, REQUESTS,
-                                        SET_LEAK_A, SET_LOG_C, SET_SLOT_W, SPEC_CYCLES, SUM_FIRST,
-                                        TAG_VOLT, activity_requests, highest_core, model_run,
-                                        settings_reads, spec_cycles_match, volt_requests)
+                                        ROUNDS, RUN_FIRST, SET_LEAK_A, SET_LOG_C, SET_SLOT_W,
+                                        SPEC_CYCLES, SUM_FIRST, TAG_VOLT, activity_requests,
+                                        highest_core, model_run, settings_reads,
+                                        spec_cycles_match, volt_requests)
 
 EPOCH           = 320
 LNS_LATENCY_MAX = 8
@@ -716,12 +717,15 @@ def check_highest_core(bench, window):
 
 @cocotb.test()
 async def test_spec_cycle_table(dut):
-    """The round order, gaps and free cycles give the cycle table of the specification, and no
-    request falls in a limit item cycle."""
+    """The round order and gaps give the cycle table of the specification, with one request in
+    every cycle from the first to the die request outside the round gaps."""
     del dut
     assert spec_cycles_match()
     cycles = [cycle for kind in SPEC_CYCLES.values() for cycle in kind]
     assert len(cycles) == len(set(cycles)) == REQUESTS
+    gaps = sum(gap for _, gap, _, _ in ROUNDS)
+    assert min(cycles) == RUN_FIRST
+    assert max(cycles) - min(cycles) + 1 == REQUESTS + gaps
 
 
 @cocotb.test()

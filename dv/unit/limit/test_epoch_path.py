@@ -21,6 +21,9 @@ EPOCH = 320
 LNS_LATENCY_MAX = 8
 ALOG_LATENCY_MAX = 4
 
+# Epoch cycle by which the die result must arrive
+POWER_FINISH_TARGET = 200
+
 SEED_EPOCH_PATH = 0x5EED_0901
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
@@ -163,9 +166,11 @@ async def test_power_and_limit_on_real_arithmetic(dut):
     post = last_alog + 1
     assert target_valid == [epoch * EPOCH + post for epoch in range(2, epochs)]
 
-    # The power requests keep out of the limit items, so the limit stage runs as without them
+    # The limit items wait for the power requests, and both stages still meet their targets
     _, alone = item_cycles(lambda cycle: True, 0, lns_latency, alog_latency)
-    assert last_alog == alone
+    assert last_alog > alone
+    assert published[2]["finish"] <= POWER_FINISH_TARGET
+    assert last_alog < EPOCH - 1
     dut._log.info("finish cycles: power %d, limit %d (LNS latency %d, antilog latency %d)",
                   published[2]["finish"], last_alog, lns_latency, alog_latency)
 

@@ -852,7 +852,7 @@ async def test_overrun(dut):
         bench.inputs[epoch] = random_inputs(rng)
     # Item 20 returns in cycle 319 and counts, items 21 to 26 return after the boundary, and
     # item 27, presented in cycle 318, is still waiting at the boundary and is withdrawn
-    starve = set(range(EPOCH + 40, EPOCH + 311)) | {2 * EPOCH - 2, 2 * EPOCH - 1}
+    starve = set(range(EPOCH + 170, EPOCH + 311)) | {2 * EPOCH - 2, 2 * EPOCH - 1}
     bench.lns.ready = lambda cycle: cycle not in starve and bench.ready(cycle)
     await bench.reset()
     await bench.run(EPOCH)

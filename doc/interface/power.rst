@@ -291,7 +291,7 @@ table.
    * - Divide
      - 0
      - DIV
-     - ``G_c``
+     - ``G_c``, or the zero word when ``L_V'n_c`` is the zero word
      - ``L_V'n_c``
      - leakage current ``h_c``
    * - Quad
@@ -602,10 +602,15 @@ The reset values of the outputs and the run state are listed in the following ta
 Zero and saturation
 ~~~~~~~~~~~~~~~~~~~
 
-A zero activity sum gives a zero log activity and a zero core current. A zero ``V'_k`` (code and
-offset both 0) gives a zero core current, and a zero ``V'(m_c)`` makes the leakage current the
-largest word with the overflow flag, as a division by zero does. A zero ``LEAK_A`` gives zero
-leakage, and a zero ``V'_c`` gives a zero cluster power. Zero words pass through every operation as
+A zero activity sum gives a zero log activity and a zero core current. A zero ``V'(m_c)`` (every
+core of the cluster at code 0 with ``VOLT_OFFSET`` 0) gives a zero leakage current, a zero
+``V'_k`` a zero core current and a zero ``V'_c`` a zero cluster power, so unpowered cores and rails
+never saturate the model. A zero ``LEAK_A`` gives zero leakage.
+
+The leakage division takes the zero word as its dividend when its divisor ``L_V'n_c`` is the zero
+word. The choice is made from the zero flag of the core log when the request is formed, and the
+LNS unit returns the zero word with no flag for 0 / 0. Without it the division by zero would
+return the largest word with the overflow flag. Zero words pass through every other operation as
 the LNS unit defines, so an idle cluster with no leakage publishes a zero cluster power. Overflow
 and underflow are those of the LNS unit, and the sequencer does not act on the flags.
 
@@ -731,6 +736,9 @@ every LNS latency, it covers the cases listed in the following table.
      - Core and rail codes of 255 with ``VOLT_OFFSET`` 255, where the converted value is 510
    * - ``test_converter_latency_bounds``
      - The log converter answering after 1 and after 4 cycles, the bound the conversions rely on
+   * - ``test_unpowered_cluster``
+     - Every core of one cluster at code 0 with ``VOLT_OFFSET`` 0, where the leakage division
+       takes the zero word as its dividend and the cluster power is zero
    * - ``test_highest_code_per_cluster``
      - A different highest core code in every cluster, with core codes that change after the
        boundary sample

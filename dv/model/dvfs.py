@@ -4,16 +4,21 @@
 
 from dataclasses import dataclass
 
-NUM_CLUSTERS   = 8
-NUM_OP_POINTS  = 16
-BOOT_RATIO     = 16
-BOOT_VCODE     = 64
-IDLE_CYCLES    = 2
-UNCERTAIN_STEP = 255
-TICK_SHIFT     = 5
-TIMER_MAX      = (1 << 12) - 1
-VOLT           = "volt"
-FREQ           = "freq"
+NUM_CLUSTERS      = 8
+NUM_CORES         = 32
+CORES_PER_CLUSTER = NUM_CORES // NUM_CLUSTERS
+NUM_OP_POINTS     = 16
+BOOT_RATIO        = 16
+BOOT_VCODE        = 64
+BOOT_CORE_VCODE   = 64
+CODE_MAX          = 255
+IDLE_CYCLES       = 2
+UNCERTAIN_STEP    = 255
+TICK_SHIFT        = 5
+TIMER_MAX         = (1 << 12) - 1
+VOLT              = "volt"
+FREQ              = "freq"
+CORE              = "core"
 
 
 def dvfs_settings_from(regs, copy="active"):
@@ -32,12 +37,16 @@ def dvfs_settings_from(regs, copy="active"):
         "volt_timeout": get("DVFS_TIMEOUT", "VOLT"),
         "pll_timeout": get("DVFS_TIMEOUT", "PLL"),
         "drain_time": get("DVFS_DRAIN", "DRAIN_TIME"),
+        "core_timeout": get("DVFS_CORE", "CORE_TIMEOUT"),
+        "core_slew": get("DVFS_CORE", "CORE_SLEW"),
         "safe_ratio": get("DVFS_CAP_RATIO", "SAFE"),
         "hot_ratio": get("DVFS_CAP_RATIO", "HOT"),
         "ext_ratio": get("DVFS_CAP_RATIO", "EXT"),
         "manual_ratio": manual,
         "op_ratio": [get(f"OP_POINT{i}", "RATIO") for i in range(NUM_OP_POINTS)],
         "op_vcode": [get(f"OP_POINT{i}", "VCODE") for i in range(NUM_OP_POINTS)],
+        "core_trim": [get(f"CORE_TRIM{n // 8}", f"TRIM_{n % 8}") for n in range(NUM_CORES)],
+        "dropout": get("DVFS_DROPOUT", "DROPOUT"),
     }
 
 
@@ -47,6 +56,36 @@ def need(settings, ratio):
         if settings["op_ratio"][index] >= ratio:
             return settings["op_vcode"][index]
     return settings["op_vcode"][NUM_OP_POINTS - 1]
+
+
+def cores_of(cluster):
+    return range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1))
+
+
+def core_need(settings, ratio, core):
+    """need(ratio) + trim, unclamped."""
+    return need(settings, ratio) + settings["core_trim"][core]
+
+
+def core_target(settings, ratio, core):
+    return min(CODE_MAX, max(0, core_need(settings, ratio, core)))
+
+
+@dataclass
+class CoreState:
+    payload: int = BOOT_CORE_VCODE
+    old: int = BOOT_CORE_VCODE
+    req: int = 0
+    uncertain: bool = False
+    cause: bool = False
+
+    @property
+    def low(self):
+        return min(self.old, self.payload)
+
+    @property
+    def high(self):
+        return max(self.old, self.payload)
 
 
 @dataclass
@@ -67,6 +106,20 @@ class ClusterState:
     freq_ratio: int = BOOT_RATIO
     drain: str = None
     clear_pending: bool = False
+    cores: list = None
+
+    def __post_init__(self):
+        if self.cores is None:
+            self.cores = [CoreState() for _ in range(CORES_PER_CLUSTER)]
+
+    @property
+    def core_step(self):
+        return any(core.req for core in self.cores)
+
+    @property
+    def busy(self):
+        """A request or a drain wait is pending, as DVFS_STATE.BUSY shows it."""
+        return bool(self.volt_req or self.freq_req or self.core_step or self.drain is not None)
 
 
 class DvfsModel:
@@ -105,7 +158,9 @@ class DvfsModel:
         return min(target, settings["op_ratio"][NUM_OP_POINTS - 1])
 
     def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
-             fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False):
+             fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False,
+             core_done=0):
+        """`core_done` holds the synchronized core dones, bit n for core n."""
         self.commit_pending = commit_pending
         self.tick = (time // NUM_CLUSTERS) % (1 << TICK_SHIFT) == 0
         self.timeout_pulse = 0
@@ -115,8 +170,9 @@ class DvfsModel:
                 self.clusters[cluster].clear_pending = True
         if time >= IDLE_CYCLES:
             cluster = time % NUM_CLUSTERS
+            dones = core_done >> (CORES_PER_CLUSTER * cluster) & ((1 << CORES_PER_CLUSTER) - 1)
             self._visit(time, cluster, settings, volt_done >> cluster & 1, freq_lock >> cluster & 1,
-                        critical[cluster], hot[cluster], ext_active)
+                        dones, critical[cluster], hot[cluster], ext_active)
         if target_valid:
             for cluster in range(NUM_CLUSTERS):
                 self.clusters[cluster].source = target_ratio[cluster]
@@ -124,7 +180,8 @@ class DvfsModel:
     # ========================================================================
     # One visit
     # ========================================================================
-    def _visit(self, time, cluster, settings, volt_ack, freq_ack, critical, hot, ext_active):
+    def _visit(self, time, cluster, settings, volt_ack, freq_ack, core_acks, critical, hot,
+               ext_active):
         state = self.clusters[cluster]
 
         # A clear undone by an event of the same visit leaves the flag high over the edge, so it
@@ -133,6 +190,8 @@ class DvfsModel:
         if state.clear_pending:
             state.fault = False
             state.stuck = False
+            for core in state.cores:
+                core.cause = False
             state.clear_pending = False
         target = self.effective_target(settings, cluster, critical, hot, ext_active)
 
@@ -140,42 +199,55 @@ class DvfsModel:
             self._wait_request(time, cluster, state, settings, VOLT, volt_ack)
         elif state.freq_req:
             self._wait_request(time, cluster, state, settings, FREQ, freq_ack)
+        elif state.core_step:
+            self._wait_cores(time, cluster, state, settings, core_acks)
         elif state.drain is not None:
-            ack = volt_ack if state.drain == VOLT else freq_ack
+            ack = {VOLT: volt_ack, FREQ: freq_ack, CORE: core_acks}[state.drain]
             if not ack:
                 rail = state.drain
                 state.drain = None
                 if state.retry:
-                    if self._retry_holds(settings, state, rail):
+                    if self._retry_holds(settings, cluster, state, rail):
                         self._raise(time, cluster, state, rail, retry=True)
                     else:
                         state.retry = False
                         state.holding = False
                 else:
-                    self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
+                    self._ready(time, cluster, state, settings, target, volt_ack, freq_ack,
+                                core_acks)
             elif self._expired(state, settings["drain_time"]):
+                self._set_cause(state, core_acks if state.drain == CORE else 0)
                 state.fault = True
                 state.stuck = True
                 state.retry = False
                 state.holding = False
                 state.drain = None
         else:
-            self._ready(time, cluster, state, settings, target, volt_ack, freq_ack)
+            self._ready(time, cluster, state, settings, target, volt_ack, freq_ack, core_acks)
 
         if state.fault and not fault_before:
             self.fault_rise = 1
             self.faults.append((time, cluster))
 
-    def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack):
-        # A stuck cluster lowers its PLL past a regulator done stuck high
+    def rail_target(self, settings, cluster, ratio):
+        """Core targets c_n and the rail target V of the cluster at ratio X."""
+        state = self.clusters[cluster]
+        needed = need(settings, ratio)
+        targets = [core_target(settings, ratio, core) for core in cores_of(cluster)]
+        top = max(max(target, core.high) for target, core in zip(targets, state.cores))
+        return targets, min(CODE_MAX, max(needed, top + settings["dropout"]))
+
+    def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack, core_acks):
+        # A stuck cluster lowers its PLL past a regulator or core done stuck high
         lower_past_done = state.stuck and not freq_ack and target < state.ratio
         if volt_ack and not lower_past_done:
-            state.drain = VOLT
-            state.elapsed = 0
+            self._start_drain(state, VOLT)
+            return
+        if core_acks and not lower_past_done:
+            self._start_drain(state, CORE)
             return
         if freq_ack:
-            state.drain = FREQ
-            state.elapsed = 0
+            self._start_drain(state, FREQ)
             return
 
         # A follower leaves the choice of a new request to the ports
@@ -183,22 +255,52 @@ class DvfsModel:
             self.ready_visit[cluster] = time
             return
 
-        needed = need(settings, target if state.fault else max(state.ratio, target))
-        if not state.fault and state.vlow < needed:
-            state.volt_target = needed
-            state.volt_slew = settings["volt_slew"]
-            self._raise(time, cluster, state, VOLT)
-        elif target < state.ratio or (target > state.ratio and needed <= state.vlow
-                                      and not self.commit_pending):
+        ratio = target if state.fault else max(state.ratio, target)
+        targets, rail = self.rail_target(settings, cluster, ratio)
+        payloads = {}
+        for index, (core_code, core) in enumerate(zip(targets, state.cores)):
+            if core.uncertain:
+                payloads[index] = max(core_code, core.high)
+            elif core.payload != core_code:
+                payloads[index] = core_code
+        step_fits = all(code <= state.vlow - settings["dropout"] for code in payloads.values())
+        raise_fits = all(core_need(settings, target, core) <= state.cores[index].low
+                         for index, core in enumerate(cores_of(cluster)))
+
+        if not state.fault and state.vlow < rail:
+            self._volt_request(time, cluster, state, settings, rail)
+        elif not state.fault and not self.commit_pending and payloads and step_fits:
+            for index, code in payloads.items():
+                core = state.cores[index]
+                core.old = core.low
+                core.payload = code
+                core.req = 1
+            state.elapsed = 0
+            state.holding = True
+            self.requests.append((time, cluster, CORE, tuple(sorted(payloads.items())), False))
+        elif target < state.ratio or (target > state.ratio and need(settings, target) <= state.vlow
+                                      and raise_fits and not self.commit_pending):
             state.freq_ratio = target
             self._raise(time, cluster, state, FREQ)
             state.holding = target > state.ratio
-        elif (not state.fault and target == state.ratio
-              and (state.vlow > needed or state.uncertain) and not self.commit_pending):
-            state.volt_target = needed
-            state.volt_slew = settings["volt_slew"]
-            self._raise(time, cluster, state, VOLT)
+        elif (not state.fault and target == state.ratio and not payloads
+              and (state.vlow > rail or state.uncertain) and not self.commit_pending):
+            self._volt_request(time, cluster, state, settings, rail)
             state.holding = True
+
+    def _volt_request(self, time, cluster, state, settings, code):
+        state.volt_target = code
+        state.volt_slew = settings["volt_slew"]
+        self._raise(time, cluster, state, VOLT)
+
+    def _start_drain(self, state, rail):
+        state.drain = rail
+        state.elapsed = 0
+
+    @staticmethod
+    def _set_cause(state, bits):
+        for index, core in enumerate(state.cores):
+            core.cause = bool(bits >> index & 1)
 
     def adopt(self, time, cluster, rail, payload):
         """Take a request seen on the ports as raised by the ready visit at `time`.
@@ -206,6 +308,8 @@ class DvfsModel:
         Returns False when the cluster was not ready at that visit, or when no
         target could give the request: a voltage request of a faulted cluster,
         or one for the code the rail already holds, or a ratio already applied.
+        Core steps are not adopted, so a follower is only good for runs in
+        which the core targets never move.
         """
         state = self.clusters[cluster]
         if self.ready_visit[cluster] != time:
@@ -228,21 +332,38 @@ class DvfsModel:
         if rail == VOLT:
             state.volt_req = 1
             payload = (state.volt_target, state.volt_slew)
-        else:
+        elif rail == FREQ:
             state.freq_req = 1
             payload = (state.freq_ratio,)
+        else:
+            payload = []
+            for index, core in enumerate(state.cores):
+                if core.uncertain:
+                    core.req = 1
+                    payload.append((index, core.payload))
+            payload = tuple(payload)
         state.elapsed = 0
         self.requests.append((time, cluster, rail, payload, retry))
 
-    def _retry_holds(self, settings, state, rail):
+    def _retry_holds(self, settings, cluster, state, rail):
         if rail == VOLT:
             return not state.fault and state.volt_target >= need(settings, state.ratio)
-        return state.freq_ratio < state.ratio or need(settings, state.freq_ratio) <= state.vlow
+        if rail == CORE:
+            return True
+        if state.freq_ratio < state.ratio:
+            return True
+        return (need(settings, state.freq_ratio) <= state.vlow
+                and all(core_need(settings, state.freq_ratio, core) <= state.cores[index].low
+                        for index, core in enumerate(cores_of(cluster))))
 
     def _bound(self, settings, state, rail):
         if rail == VOLT:
             step = UNCERTAIN_STEP if state.uncertain else abs(state.volt_target - state.vlow)
             return settings["volt_timeout"] + (step << state.volt_slew)
+        if rail == CORE:
+            # G is taken over the cores whose requests are still high as the visit reads them
+            step = max(abs(core.payload - core.old) for core in state.cores if core.req)
+            return settings["core_timeout"] + (step << settings["core_slew"])
         return settings["pll_timeout"]
 
     def _expired(self, state, bound):
@@ -265,8 +386,7 @@ class DvfsModel:
                 state.freq_req = 0
             state.retry = False
             state.holding = False
-            state.drain = rail
-            state.elapsed = 0
+            self._start_drain(state, rail)
         elif self._expired(state, self._bound(settings, state, rail)):
             if rail == VOLT:
                 state.vlow = min(state.vlow, state.volt_target)
@@ -275,16 +395,38 @@ class DvfsModel:
             else:
                 state.ratio = max(state.ratio, state.freq_ratio)
                 state.freq_req = 0
-            self.timeout_pulse = 1
-            self.timeouts.append((time, cluster, rail))
-            if state.retry:
-                state.retry = False
-                state.fault = True
-                state.holding = False
-            else:
-                state.retry = True
-            state.drain = rail
-            state.elapsed = 0
+            self._set_cause(state, 0)
+            self._timed_out(time, cluster, state, rail)
+
+    def _wait_cores(self, time, cluster, state, settings, acks):
+        bound = self._bound(settings, state, CORE)
+        for index, core in enumerate(state.cores):
+            if core.req and acks >> index & 1:
+                core.req = 0
+                core.old = core.payload
+                core.uncertain = False
+        if not state.core_step:
+            state.retry = False
+            state.holding = False
+            self._start_drain(state, CORE)
+        elif self._expired(state, bound):
+            for core in state.cores:
+                core.cause = bool(core.req)
+                if core.req:
+                    core.req = 0
+                    core.uncertain = True
+            self._timed_out(time, cluster, state, CORE)
+
+    def _timed_out(self, time, cluster, state, rail):
+        self.timeout_pulse = 1
+        self.timeouts.append((time, cluster, rail))
+        if state.retry:
+            state.retry = False
+            state.fault = True
+            state.holding = False
+        else:
+            state.retry = True
+        self._start_drain(state, rail)
 
     # ========================================================================
     # Port views
@@ -300,6 +442,30 @@ class DvfsModel:
             freq_ratio |= state.freq_ratio << (8 * cluster)
         return volt_req, volt_target, volt_slew, freq_req, freq_ratio
 
+    def core_ports(self):
+        """core_vreq and core_vtarget."""
+        req = target = 0
+        for number, core in enumerate(self.all_cores()):
+            req |= core.req << number
+            target |= core.payload << (8 * number)
+        return req, target
+
+    def all_cores(self):
+        return [core for state in self.clusters for core in state.cores]
+
+    def core_status(self):
+        """Core status words, as DVFS_CORE_REQ, _UNCERTAIN, _VCODEn and _CAUSE read them."""
+        cores = self.all_cores()
+        words = {
+            "DVFS_CORE_REQ": sum(core.req << n for n, core in enumerate(cores)),
+            "DVFS_CORE_UNCERTAIN": sum(int(core.uncertain) << n for n, core in enumerate(cores)),
+            "DVFS_CORE_CAUSE": sum(int(core.cause) << n for n, core in enumerate(cores)),
+        }
+        for cluster, state in enumerate(self.clusters):
+            words[f"DVFS_CORE_VCODE{cluster}"] = sum(core.low << (8 * index)
+                                                     for index, core in enumerate(state.cores))
+        return words
+
     def stuck(self):
         return [int(state.stuck) for state in self.clusters]
 
@@ -307,7 +473,7 @@ class DvfsModel:
         return int(any(state.fault for state in self.clusters))
 
     def commit_hold(self):
-        """A lower or a frequency raise is in flight (L), so a pending table commit waits."""
+        """A lower, a frequency raise or a core step is in flight (L), so a table commit waits."""
         return any(state.holding for state in self.clusters)
 
 
@@ -331,6 +497,12 @@ class OrderingChecker:
         self.checked = 0
 
     def reset(self):
+        self.core_low = [BOOT_CORE_VCODE] * NUM_CORES
+        self.core_high = [BOOT_CORE_VCODE] * NUM_CORES
+        self.core_open = [None] * NUM_CORES
+        self.core_hold = [False] * NUM_CLUSTERS
+        self.core_req = 0
+        self.core_prev = 0
         self.vlow = [BOOT_VCODE] * NUM_CLUSTERS
         self.rhigh = [BOOT_RATIO] * NUM_CLUSTERS
         self.volt_open = [None] * NUM_CLUSTERS
@@ -348,8 +520,13 @@ class OrderingChecker:
         table_now = table_now or settings
         for cluster in range(NUM_CLUSTERS):
             bit = 1 << cluster
+            cores = list(cores_of(cluster))
+            core_bits = self.core_req >> cores[0] & ((1 << CORES_PER_CLUSTER) - 1)
             if volt_req & bit and freq_req & bit:
                 self.errors.append(f"cycle {cycle}: cluster {cluster} has both requests high")
+            if core_bits and (volt_req | freq_req) & bit:
+                self.errors.append(f"cycle {cycle}: cluster {cluster} has a core request high with "
+                                   f"a rail or PLL request")
             if volt_req & bit and not self.volt_prev & bit:
                 code = (volt_target >> (8 * cluster)) & 0xFF
                 self.checked += 1
@@ -358,6 +535,11 @@ class OrderingChecker:
                     self.errors.append(
                         f"cycle {cycle}: cluster {cluster} voltage request {code} below "
                         f"{required} needed by ratio {self.rhigh[cluster]}")
+                floor = max(self.core_high[core] for core in cores) + settings["dropout"]
+                if code < min(CODE_MAX, floor):
+                    self.errors.append(
+                        f"cycle {cycle}: cluster {cluster} voltage request {code} below the highest "
+                        f"core code plus the dropout, {floor}")
                 self.volt_open[cluster] = [code, False]
                 lower = code < self.vlow[cluster] or code == self.lower_code[cluster]
                 self.lower_code[cluster] = code if lower else None
@@ -376,6 +558,13 @@ class OrderingChecker:
                     self.errors.append(
                         f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
                         f"{required}, rail may be at {self.vlow[cluster]}")
+                if ratio > self.rhigh[cluster]:
+                    for core in cores:
+                        core_required = required + settings["core_trim"][core]
+                        if core_required > self.core_low[core]:
+                            self.errors.append(
+                                f"cycle {cycle}: core {core} needs {core_required} for frequency "
+                                f"raise {ratio}, it may be at {self.core_low[core]}")
                 self.freq_open[cluster] = [ratio, False]
                 raised = ratio > self.rhigh[cluster] or ratio == self.raise_ratio[cluster]
                 self.raise_ratio[cluster] = ratio if raised else None
@@ -406,10 +595,50 @@ class OrderingChecker:
         self.volt_prev = volt_req
         self.freq_prev = freq_req
 
+    def cores(self, cycle, settings, core_req, core_target, core_done, table_now=None):
+        """Core requests of one cycle, checked before `cycle` of the same cycle."""
+        table_now = table_now or settings
+        for core in range(NUM_CORES):
+            bit = 1 << core
+            cluster = core // CORES_PER_CLUSTER
+            code = core_target >> (8 * core) & 0xFF
+            if core_req & bit and not self.core_prev & bit:
+                self.checked += 1
+                low = core_need(settings, self.rhigh[cluster], core)
+                high = self.vlow[cluster] - settings["dropout"]
+                if not low <= code <= high:
+                    self.errors.append(
+                        f"cycle {cycle}: core {core} request to {code} outside {low} to {high}")
+                self.core_open[core] = [code, False]
+                self.core_low[core] = min(self.core_low[core], code)
+                self.core_high[core] = max(self.core_high[core], code)
+                self.core_hold[cluster] = True
+            if core_req & bit:
+                low = core_need(table_now, self.rhigh[cluster], core)
+                high = self.vlow[cluster] - table_now["dropout"]
+                if not low <= code <= high:
+                    self.errors.append(
+                        f"cycle {cycle}: core {core} step to {code} in flight outside {low} to "
+                        f"{high} in the active table bank")
+                if core_done & bit and self.core_open[core]:
+                    self.core_open[core][1] = True
+            if self.core_prev & bit and not core_req & bit and self.core_open[core]:
+                code, done = self.core_open[core]
+                if done:
+                    self.core_low[core] = self.core_high[core] = code
+                self.core_open[core] = None
+        for cluster in range(NUM_CLUSTERS):
+            mask = ((1 << CORES_PER_CLUSTER) - 1) << (CORES_PER_CLUSTER * cluster)
+            if not core_req & mask and all(self.core_low[core] == self.core_high[core]
+                                           for core in cores_of(cluster)):
+                self.core_hold[cluster] = False
+        self.core_prev = self.core_req = core_req
+
     def lower_in_flight(self):
         """A lower or its retry is outstanding on some rail, as the ports show it."""
         return any(code is not None for code in self.lower_code)
 
     def hold_in_flight(self):
         """A lower or a frequency raise, or the retry of one, is outstanding as the ports show it."""
-        return self.lower_in_flight() or any(ratio is not None for ratio in self.raise_ratio)
+        return (self.lower_in_flight() or any(ratio is not None for ratio in self.raise_ratio)
+                or any(self.core_hold))

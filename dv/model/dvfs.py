@@ -133,6 +133,7 @@ class DvfsModel:
 
     def __init__(self):
         self.follow = False
+        self.core_done = 0
         self.reset()
 
     def reset(self):
@@ -159,8 +160,10 @@ class DvfsModel:
 
     def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
              fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False,
-             core_done=0):
-        """`core_done` holds the synchronized core dones, bit n for core n."""
+             core_done=None):
+        """`core_done` holds the synchronized core dones, bit n for core n, by default the
+        `core_done` attribute, which a scoreboard that knows nothing of cores leaves to its owner."""
+        core_done = self.core_done if core_done is None else core_done
         self.commit_pending = commit_pending
         self.tick = (time // NUM_CLUSTERS) % (1 << TICK_SHIFT) == 0
         self.timeout_pulse = 0

@@ -13,6 +13,10 @@ NUM_CORES         = 32
 NUM_CLUSTERS      = 8
 CORES_PER_CLUSTER = 4
 NUM_EVENTS        = 8
+NUM_OP_POINTS     = 16
+BOOT_RATIO        = 16
+BOOT_VCODE        = 64
+BOOT_CORE_VCODE   = 64
 EPOCH_SECONDS     = 1.0e-6
 RATIO_HZ          = 100.0e6
 INC_MAX           = 7
@@ -58,12 +62,35 @@ class PlantConfig:
     cycles_per_code: int       = 4
     lock_cycles: int           = 40
 
+    # Core regulators: dropout below the cluster rail in codes, and the
+    # cycles for which a table bank that asks for less stays acceptable
+    # after a commit that raises a need
+    core_dropout: int          = 0
+    bank_grace_cycles: int     = 1280
+
 
 @dataclass
 class ClusterState:
     ratio: int = 16
     vcode: int = 64
     temperature_c: float = 45.0
+
+
+@dataclass
+class Ramp:
+    """Linear move of a regulator output from `start` at cycle `begin` to `end` at cycle `finish`."""
+    start: float
+    end: float
+    begin: int = 0
+    finish: int = 0
+
+    def at(self, cycle):
+        if cycle >= self.finish or self.finish <= self.begin:
+            return float(self.end)
+        if cycle <= self.begin:
+            return float(self.start)
+        share = (cycle - self.begin) / (self.finish - self.begin)
+        return self.start + (self.end - self.start) * share
 
 
 class Plant:
@@ -78,6 +105,96 @@ class Plant:
                          for _ in range(NUM_CLUSTERS)]
         self.activity = np.zeros(NUM_CORES)
         self.freeze_thermal = False
+        self.reset_supplies()
+
+    # ========================================================================
+    # Regulators and PLLs
+    # ========================================================================
+    def reset_supplies(self, cycle=0):
+        """Every rail, core rail and PLL at the boot point, as the platform holds them in reset."""
+        self.rails = [Ramp(BOOT_VCODE, BOOT_VCODE) for _ in range(NUM_CLUSTERS)]
+        self.core_rails = [Ramp(BOOT_CORE_VCODE, BOOT_CORE_VCODE) for _ in range(NUM_CORES)]
+        self.pll_ratio = [BOOT_RATIO] * NUM_CLUSTERS
+        self.pll_high = [BOOT_RATIO] * NUM_CLUSTERS
+        self.banks = []
+        self.supply_checks = 0
+
+    def move_rail(self, cluster, cycle, target, cycles):
+        start = self.rails[cluster].at(cycle)
+        self.rails[cluster] = Ramp(start, target, cycle, cycle + cycles)
+
+    def move_core(self, core, cycle, target, cycles):
+        start = self.core_rails[core].at(cycle)
+        self.core_rails[core] = Ramp(start, target, cycle, cycle + cycles)
+
+    def pll_request(self, cluster, ratio):
+        """The PLL may run anywhere between its old and new ratio until it locks."""
+        self.pll_high[cluster] = max(self.pll_high[cluster], ratio)
+
+    def pll_locked(self, cluster, ratio):
+        self.pll_ratio[cluster] = self.pll_high[cluster] = ratio
+
+    def rail_code(self, cluster, cycle):
+        return self.rails[cluster].at(cycle)
+
+    def core_code(self, core, cycle):
+        """A linear regulator cannot rise above its input less the dropout."""
+        rail = self.rail_code(core // CORES_PER_CLUSTER, cycle)
+        return min(self.core_rails[core].at(cycle), rail - self.config.core_dropout)
+
+    # ========================================================================
+    # Supply check
+    # ========================================================================
+    def set_bank(self, cycle, bank):
+        """Table bank (op_ratio, op_vcode, core_trim) active from `cycle`.
+
+        The bank in force before stays acceptable for the grace time, because
+        the sequencer can raise a rail only after a commit has raised its need.
+        """
+        key = (tuple(bank["op_ratio"]), tuple(bank["op_vcode"]), tuple(bank["core_trim"]))
+        if self.banks and self.banks[-1][0] == key:
+            return
+        if self.banks:
+            previous = self.banks[-1]
+            self.banks[-1] = (previous[0], previous[1], cycle + self.config.bank_grace_cycles)
+        self.banks.append((key, {}, None))
+
+    @staticmethod
+    def _need(key, cache, ratio):
+        if ratio not in cache:
+            op_ratio, op_vcode, _ = key
+            cache[ratio] = next((op_vcode[index] for index in range(NUM_OP_POINTS - 1)
+                                 if op_ratio[index] >= ratio), op_vcode[NUM_OP_POINTS - 1])
+        return cache[ratio]
+
+    def check_supplies(self, cycle):
+        """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
+        asked for more than its rail less the dropout allows."""
+        self.banks = [bank for bank in self.banks if bank[2] is None or bank[2] >= cycle]
+        if not self.banks:
+            return []
+        self.supply_checks += 1
+        found = []
+        for cluster in range(NUM_CLUSTERS):
+            ratio = self.pll_high[cluster]
+            rail = self.rail_code(cluster, cycle)
+            needs = [(self._need(key, cache, ratio), key[2]) for key, cache, _ in self.banks]
+            rail_need = min(code for code, _ in needs)
+            if rail < rail_need:
+                found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "
+                             f"ratio {ratio}")
+            for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
+                wanted = self.core_rails[core].at(cycle)
+                ceiling = rail - self.config.core_dropout
+                if wanted > ceiling:
+                    found.append(f"core {core} regulating to {wanted:.1f}, above its rail "
+                                 f"{rail:.1f} less the dropout {self.config.core_dropout}")
+                actual = min(wanted, ceiling)
+                required = min(code + trims[core] for code, trims in needs)
+                if actual < required:
+                    found.append(f"core {core} at {actual:.1f} below {required}, the need plus "
+                                 f"trim of ratio {ratio}")
+        return found
 
     # ========================================================================
     # Supplies

@@ -7,13 +7,15 @@ from cocotb.triggers import RisingEdge, Timer
 import pyuvm
 from pyuvm import uvm_env, uvm_test
 
+from model.dvfs import dvfs_settings_from
+from model.plant import Plant
 from model.regs import RegisterMap
 
 from .agents import CoreAgent, SensorAgent
 from .apb import ApbAgent
 from .clocking import EPOCH_CYCLES, ClockReset
-from .monitors import PortMonitor
-from .responders import PllResponder, RegulatorResponder
+from .monitors import PortMonitor, Scoreboard
+from .responders import CoreRegulatorResponder, PllResponder, RegulatorResponder
 from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
 from .telemetry import TelemetryScoreboard
 
@@ -21,6 +23,87 @@ DEFAULT_WATCHDOG_CYCLES = 200_000
 IRQ_WORDS = ("IRQ_ENABLE", "DVFS_TIMEOUT_COUNT", "POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT")
 
 
+# ============================================================================
+# Core rails
+# ============================================================================
+class CoreDvfsScoreboard(DvfsScoreboard):
+    """DVFS scoreboard with the core rails.
+
+    The core dones are handed to the model before each step, and the core
+    requests and payloads are compared with the model and checked for
+    ordering before the cluster ports.
+    """
+
+    def _check(self, cycle):
+        tb = self.tb
+        if self.enabled and not tb.clock.in_reset:
+            self._check_cores(cycle)
+        super()._check(cycle)
+
+    def _check_cores(self, cycle):
+        tb = self.tb
+        model = self.model
+        core_req = int(tb.dut.core_vreq.value)
+        core_target = int(tb.dut.core_vtarget.value)
+        settings = self._settings()
+        previous = self.previous_settings or settings
+        self.ordering.cores(cycle, previous, core_req, core_target, tb.core_regulators.ack_word(),
+                            table_now=settings)
+        expected = model.core_ports()
+        if self.compare_model and (core_req, core_target) != expected:
+            if len(self.errors) < 40:
+                self.errors.append(
+                    f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): core_vreq "
+                    f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
+                    f"{expected[1]:064x}")
+        model.core_done = tb.core_regulators.synced_word()
+
+    def status_snapshot(self):
+        words = super().status_snapshot()
+        model = self.model
+        busy = sum(int(state.busy) << cluster for cluster, state in enumerate(model.clusters))
+        words["DVFS_STATE"] = (words["DVFS_STATE"] & ~0xFF) | busy
+        words.update(model.core_status())
+        return words
+
+
+class SupplyChecker(Scoreboard):
+    """Runs the supply check of the plant in every cycle out of reset.
+
+    The plant takes the active table bank at every commit. Its own dropout
+    is set by the test, at or below the smallest DVFS_DROPOUT it programs.
+    """
+
+    def attach(self, tb):
+        self.tb = tb
+        self.plant = tb.plant
+        self.in_reset = True
+        tb.clock.checkers.append(self._check)
+
+    def _check(self, cycle):
+        tb = self.tb
+        if tb.clock.in_reset:
+            if not self.in_reset:
+                self.plant.reset_supplies(cycle)
+            self.in_reset = True
+            return
+        if self.in_reset:
+            self.in_reset = False
+            self.plant.reset_supplies(cycle)
+        self.plant.set_bank(cycle, tb.dvfs._settings())
+        self.compared += 1
+        if not self.enabled:
+            return
+        for line in self.plant.check_supplies(cycle):
+            if len(self.errors) < 40:
+                self.errors.append(f"cycle {cycle}: {line}")
+            else:
+                break
+
+
+# ============================================================================
+# Environment
+# ============================================================================
 class ChbEnv(uvm_env):
     def build_phase(self):
         self.clock = ClockReset("clock", self)
@@ -28,17 +111,23 @@ class ChbEnv(uvm_env):
         self.cores = CoreAgent("cores", self)
         self.sensors = SensorAgent("sensors", self)
         self.regulators = RegulatorResponder("regulators", self)
+        self.core_regulators = CoreRegulatorResponder("core_regulators", self)
         self.plls = PllResponder("plls", self)
         self.ports = PortMonitor("ports", self)
         self.fast_path = FastPathScoreboard("fast_path", self)
         self.release = ReleaseChecker("release", self)
-        self.dvfs = DvfsScoreboard("dvfs", self)
+        self.dvfs = CoreDvfsScoreboard("dvfs", self)
+        self.supply = SupplyChecker("supply", self)
         self.telemetry = TelemetryScoreboard("telemetry", self)
         self.irq = IrqScoreboard("irq", self)
+        self.plant = Plant()
 
     def connect_phase(self):
-        for agent in (self.apb, self.ports, self.regulators, self.plls, self.cores, self.sensors):
+        for agent in (self.apb, self.ports, self.regulators, self.core_regulators, self.plls,
+                      self.cores, self.sensors):
             agent.connect(self.clock)
+        for responder in (self.regulators, self.core_regulators, self.plls):
+            responder.plant = self.plant
 
 
 class Tb:
@@ -52,7 +141,9 @@ class Tb:
         self.cores = env.cores
         self.sensors = env.sensors
         self.regulators = env.regulators
+        self.core_regulators = env.core_regulators
         self.plls = env.plls
+        self.plant = env.plant
         self.ports = env.ports
         self.regs = RegisterMap()
         self.epoch_callbacks = []
@@ -63,6 +154,8 @@ class Tb:
         self.telemetry = env.telemetry
         self.irq = env.irq
         self.dvfs.attach(self, self.fast_path)
+        self.supply = env.supply
+        self.supply.attach(self)
         self.fast_path.attach(self)
         self.release.attach(self)
         self.telemetry.attach(self)
@@ -98,6 +191,7 @@ class Tb:
         self.dut.pprot.value = 0
         self.dut.freq_lock.value = 0
         self.dut.volt_done.value = 0
+        self.dut.core_vdone.value = 0
         self.clock.start()
         self.apb.start()
         self.clock.set_watchdog(watchdog)
@@ -107,6 +201,7 @@ class Tb:
         """Pulse rst_n. Returns the first cycle out of reset."""
         self.apb.abort()
         self.regulators.on_reset()
+        self.core_regulators.on_reset()
         self.plls.on_reset()
         self.regs.reset()
         return await self.clock.reset(cycles)
@@ -121,6 +216,7 @@ class Tb:
             self.apb.abort()
         self.clock.assert_reset()
         self.regulators.on_reset()
+        self.core_regulators.on_reset()
         self.plls.on_reset()
         self.regs.reset()
 
@@ -245,8 +341,8 @@ class ChbTest(uvm_test):
             await self.body(self.tb)
 
             # Scoreboards the test did not check itself
-            for board in (self.tb.fast_path, self.tb.release, self.tb.dvfs, self.tb.telemetry,
-                          self.tb.irq):
+            for board in (self.tb.fast_path, self.tb.release, self.tb.dvfs, self.tb.supply,
+                          self.tb.telemetry, self.tb.irq):
                 board.final_check()
         finally:
             self.drop_objection()

@@ -9,8 +9,10 @@ from cocotb.triggers import Timer
 from pyuvm import uvm_component
 
 NUM_CLUSTERS    = 8
+NUM_CORES       = 32
 BOOT_RATIO      = 16
 BOOT_VCODE      = 64
+BOOT_CORE_VCODE = 64
 CLOCK_PERIOD_PS = 3126
 
 # Responder behaviours
@@ -20,6 +22,7 @@ NEVER       = "never"        # never answers
 DOUBLE      = "double"       # answers, then raises the acknowledge again unasked
 STUCK       = "stuck"        # acknowledge never falls
 AFTER_RESET = "after_reset"  # an answer started before a reset arrives after it
+MISS_FIRST  = "miss_first"   # ignores the next request, then answers as normal
 
 
 @dataclass
@@ -35,33 +38,38 @@ class Handshake:
 
 
 class FourPhaseResponder(uvm_component):
-    """One responder per cluster on a request/acknowledge pair.
+    """One responder per channel (cluster or core) on a request/acknowledge pair.
 
     A responder accepts a request on its rising edge, answers after a delay
     whether or not the request is still high (so a timed-out request can be
     answered late), then lowers the acknowledge once the request is low.
+    The `cluster` of a Handshake is the channel, a core number for cores.
     """
 
     REQ = None
     ACK = None
+    CHANNELS = NUM_CLUSTERS
 
     def build_phase(self):
         self.dut = cocotb.top
-        self.mode = [NORMAL] * NUM_CLUSTERS
-        self.delay = [6] * NUM_CLUSTERS
-        self.late_delay = [400] * NUM_CLUSTERS
-        self.fall_delay = [2] * NUM_CLUSTERS
+        channels = self.CHANNELS
+        self.mode = [NORMAL] * channels
+        self.delay = [6] * channels
+        self.late_delay = [400] * channels
+        self.fall_delay = [2] * channels
         self.double_gap = 6
         self.double_length = 4
         self.log = []
-        self.active = [None] * NUM_CLUSTERS
-        self.raised = [None] * NUM_CLUSTERS
-        self.countdown = [0] * NUM_CLUSTERS
-        self.phase = ["idle"] * NUM_CLUSTERS
-        self.ack = [0] * NUM_CLUSTERS
+        self.active = [None] * channels
+        self.raised = [None] * channels
+        self.countdown = [0] * channels
+        self.phase = ["idle"] * channels
+        self.ack = [0] * channels
         self.req_prev = 0
         self.phase_rng = None
         self.captured = 0
+        self.history = [0, 0]
+        self.plant = None
         self._driven = None
 
     def connect(self, clock):
@@ -90,6 +98,16 @@ class FourPhaseResponder(uvm_component):
         """Acknowledge pins as the synchronizers capture them at the end of this cycle."""
         return self.captured
 
+    def synced_word(self):
+        """Acknowledges as the logic behind the synchronizers sees them in this cycle."""
+        return self.history[0]
+
+    def moved(self, cycle, channel, payload, cycles):
+        """The output starts towards `payload`, to arrive in `cycles`."""
+
+    def requested(self, cycle, channel, payload):
+        """A request rose, answered or not."""
+
     def handshakes(self, cluster=None):
         return [h for h in self.log if cluster is None or h.cluster == cluster]
 
@@ -101,7 +119,7 @@ class FourPhaseResponder(uvm_component):
         rising = req & ~self.req_prev
         falling = self.req_prev & ~req
         self.req_prev = req
-        for cluster in range(NUM_CLUSTERS):
+        for cluster in range(self.CHANNELS):
             bit = 1 << cluster
             if rising & bit:
                 self._on_request(cycle, cluster)
@@ -120,8 +138,11 @@ class FourPhaseResponder(uvm_component):
             shake.extra["overlapped"] = self.phase[cluster]
             return
         self.active[cluster] = shake
+        self.requested(cycle, cluster, payload)
         mode = self.mode[cluster]
-        if mode == NEVER:
+        if mode == MISS_FIRST:
+            self.mode[cluster] = NORMAL
+        if mode in (NEVER, MISS_FIRST):
             self.phase[cluster] = "ignored"
             return
         self.phase[cluster] = "busy"
@@ -129,6 +150,7 @@ class FourPhaseResponder(uvm_component):
             self.countdown[cluster] = self.late_delay[cluster]
         else:
             self.countdown[cluster] = self.answer_delay(cluster, payload)
+        self.moved(cycle, cluster, payload, self.countdown[cluster])
 
     def _step(self, cycle, cluster, req):
         phase = self.phase[cluster]
@@ -185,7 +207,7 @@ class FourPhaseResponder(uvm_component):
 
     def on_reset(self):
         """A reset drops every request. Answers in flight finish by mode."""
-        for cluster in range(NUM_CLUSTERS):
+        for cluster in range(self.CHANNELS):
             if self.phase[cluster] == "busy" and self.mode[cluster] != AFTER_RESET:
                 self.phase[cluster] = "idle"
                 self.ack[cluster] = 0
@@ -193,8 +215,9 @@ class FourPhaseResponder(uvm_component):
                 self.phase[cluster] = "idle"
 
     def _drive(self, cycle):
+        self.history = [self.history[1], self.captured]
         word = 0
-        for cluster in range(NUM_CLUSTERS):
+        for cluster in range(self.CHANNELS):
             word |= self.ack[cluster] << cluster
         if self._driven is not None and self._driven != self.captured:
             self.captured = self._driven
@@ -243,6 +266,42 @@ class RegulatorResponder(FourPhaseResponder):
     def completed(self, cluster, payload):
         self.vcode[cluster] = payload[0]
 
+    def moved(self, cycle, cluster, payload, cycles):
+        if self.plant is not None:
+            self.plant.move_rail(cluster, cycle, payload[0], cycles)
+
+
+class CoreRegulatorResponder(FourPhaseResponder):
+    """Core regulators, one per core, fed from the cluster rail.
+
+    `delay` is the settling time of each core and `step_cycles` the cycles
+    added per code of the step. A core that does not answer (never, or the
+    first attempt of miss-first) leaves its output where it was.
+    """
+
+    REQ = "core_vreq"
+    ACK = "core_vdone"
+    CHANNELS = NUM_CORES
+
+    def build_phase(self):
+        super().build_phase()
+        self.vcode = [BOOT_CORE_VCODE] * NUM_CORES
+        self.delay = [4] * NUM_CORES
+        self.step_cycles = 1
+
+    def read_payload(self, core):
+        return ((int(self.dut.core_vtarget.value) >> (8 * core)) & 0xFF,)
+
+    def answer_delay(self, core, payload):
+        return self.delay[core] + abs(payload[0] - self.vcode[core]) * self.step_cycles
+
+    def completed(self, core, payload):
+        self.vcode[core] = payload[0]
+
+    def moved(self, cycle, core, payload, cycles):
+        if self.plant is not None:
+            self.plant.move_core(core, cycle, payload[0], cycles)
+
 
 class PllResponder(FourPhaseResponder):
     """Cluster PLLs. Lock follows a fixed delay."""
@@ -259,3 +318,9 @@ class PllResponder(FourPhaseResponder):
 
     def completed(self, cluster, payload):
         self.ratio[cluster] = payload[0]
+        if self.plant is not None:
+            self.plant.pll_locked(cluster, payload[0])
+
+    def requested(self, cycle, cluster, payload):
+        if self.plant is not None:
+            self.plant.pll_request(cluster, payload[0])

@@ -8,7 +8,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 NUM_CLUSTERS   = 8
+NUM_CORES      = 32
+CORES          = NUM_CORES // NUM_CLUSTERS
+CORE_MASK      = (1 << CORES) - 1
 NUM_OP_POINTS  = 16
+CODE_MAX       = 255
 EPOCH_CYCLES   = 320
 VISIT_CYCLES   = 8
 TICK_SHIFT     = 5
@@ -17,6 +21,7 @@ TIMER_MAX      = (1 << 12) - 1
 FIRST_VISIT    = 2
 BOOT_RATIO     = 16
 BOOT_VCODE     = 64
+BOOT_CORE      = 64
 UNCERTAIN_STEP = 255
 FULL_STROBE    = 0xF
 
@@ -24,20 +29,33 @@ CTRL_ADDRESS     = 0x004
 COMMIT_BITS      = 0x3
 TIMEOUT_ADDRESS  = 0x504
 DRAIN_ADDRESS    = 0x508
+CORE_ADDRESS     = 0x518
 OP_POINT_ADDRESS = 0x540
+TRIM_ADDRESS     = 0x580
+DROPOUT_ADDRESS  = 0x590
 RESET_TIMEOUT    = 1024
 RESET_OP_POINT   = (255, BOOT_VCODE)
-RESET_TABLE      = (RESET_OP_POINT,) * NUM_OP_POINTS
-RESET_TIMEOUTS   = (RESET_TIMEOUT, RESET_TIMEOUT, RESET_TIMEOUT)
+RESET_TRIMS      = (0,) * NUM_CORES
+RESET_TABLE      = (RESET_OP_POINT,) * NUM_OP_POINTS + (RESET_TRIMS, 0)
+RESET_TIMEOUTS   = (RESET_TIMEOUT, RESET_TIMEOUT, RESET_TIMEOUT, RESET_TIMEOUT, 0)
+
+# The table bank is the 16 operating points followed by the trims and the dropout
+TRIMS   = NUM_OP_POINTS
+DROPOUT = NUM_OP_POINTS + 1
 
 VOLT  = "volt"
 FREQ  = "freq"
+CORE  = "core"
 RAILS = (VOLT, FREQ)
 
 # Rules
 FREQ_NEED     = "freq-need"
 VOLT_NEED     = "volt-need"
 ONE_REQUEST   = "one-request"
+CORE_NEED     = "core-need"
+RAIL_DROPOUT  = "rail-dropout"
+CORE_RAISE    = "core-raise"
+HANDSHAKE     = "handshake"
 PENDING_START = "pending-start"
 COMMIT_HOLD   = "commit-hold"
 COMMIT_MISSED = "commit-missed"
@@ -57,6 +75,10 @@ def need(table, ratio):
     return table[NUM_OP_POINTS - 1][1]
 
 
+def core_need(table, ratio, core):
+    return need(table, ratio) + table[TRIMS][core]
+
+
 def bound_ticks(visits):
     return min((visits + (1 << TICK_SHIFT) - 1) >> TICK_SHIFT, TIMER_MAX)
 
@@ -72,6 +94,9 @@ class PortSample:
     volt_target: int = 0
     volt_slew: int   = 0
     volt_done: int   = 0
+    core_vreq: int    = 0
+    core_vtarget: int = 0
+    core_vdone: int   = 0
     psel: int        = 0
     penable: int     = 0
     pwrite: int      = 0
@@ -107,17 +132,34 @@ class Request:
     low: int      = None
     high: int     = None
     overdue: bool = False
+    cores: dict   = None
+    old: dict     = None
+    done: set     = None
+    missed: set   = None
 
     @property
     def kind(self):
+        if self.rail == CORE:
+            return "core step"
         if self.rail == VOLT:
             return "voltage lower" if self.guarded else "voltage raise"
         return "frequency raise" if self.guarded else "frequency lower"
 
+    def core_step(self, cores=None):
+        """Largest code step of the cores of a core step (all of them by default)."""
+        cores = self.cores if cores is None else cores
+        return max((abs(self.cores[core] - self.old[core]) for core in cores), default=0)
+
     def widen(self, timeouts):
-        for volt_timeout, pll_timeout, _ in timeouts:
+        for volt_timeout, pll_timeout, _, core_timeout, core_slew in timeouts:
             if self.rail == VOLT:
                 ticks = bound_ticks(volt_timeout + (self.step << self.slew))
+            elif self.rail == CORE:
+                ticks = bound_ticks(core_timeout + (self.core_step() << core_slew))
+                low = bound_ticks(core_timeout + (self.step << core_slew))
+                self.low = low if self.low is None else min(self.low, low)
+                self.high = ticks if self.high is None else max(self.high, ticks)
+                continue
             else:
                 ticks = bound_ticks(pll_timeout)
             self.low = ticks if self.low is None else min(self.low, ticks)
@@ -132,7 +174,7 @@ class Drain:
     low: int         = None
 
     def widen(self, timeouts):
-        for _, _, drain_time in timeouts:
+        for _, _, drain_time, _, _ in timeouts:
             ticks = bound_ticks(drain_time)
             self.low = ticks if self.low is None else min(self.low, ticks)
 
@@ -144,6 +186,12 @@ class Cluster:
     uncertain: bool  = False
     request: Request = None
     drain: Drain     = None
+    core_low: list   = None
+    core_high: list  = None
+
+    def __post_init__(self):
+        self.core_low = [BOOT_CORE] * CORES
+        self.core_high = [BOOT_CORE] * CORES
 
     def hold(self, cycle):
         if self.request is not None:
@@ -195,7 +243,7 @@ class OrderingMonitor:
         self.in_reset = True
         self.release = None
         self.previous = PortSample()
-        self.acks_seen = (0, 0)
+        self.acks_seen = (0, 0, 0)
         self.pending_write = None
         self.last_boundary = None
         self._reset_state()
@@ -221,13 +269,14 @@ class OrderingMonitor:
             self.in_reset = True
             self.release = None
             self.previous = port
-            self.acks_seen = (0, 0)
+            self.acks_seen = (0, 0, 0)
             return
         if self.in_reset:
             self.in_reset = False
             self.release = cycle + 1
         if cycle <= self.release:
-            self.acks_seen = (self.previous.volt_done, self.previous.freq_lock)
+            self.acks_seen = (self.previous.volt_done, self.previous.freq_lock,
+                              self.previous.core_vdone)
             self.previous = port
             return
 
@@ -236,7 +285,8 @@ class OrderingMonitor:
         self.pending_write = None
         self._apb_access(cycle, port)
         hold = self._hold(edge)
-        changed = (port.freq_req != self.previous.freq_req or port.volt_req != self.previous.volt_req)
+        changed = (port.freq_req != self.previous.freq_req or port.volt_req != self.previous.volt_req
+                   or port.core_vreq != self.previous.core_vreq)
         local = edge - self.release
         visited = local % VISIT_CYCLES if local >= FIRST_VISIT else None
         for cluster, state in enumerate(self.clusters):
@@ -247,14 +297,36 @@ class OrderingMonitor:
             for cluster in range(NUM_CLUSTERS):
                 if both >> cluster & 1:
                     self.fail(cycle, cluster, ONE_REQUEST, "voltage and frequency requests both high")
+        self._core_pins(cycle, port)
         if local % EPOCH_CYCLES == EPOCH_CYCLES - 1:
             self._boundary(edge, hold)
         if write is not None:
             self._apply_write(*write)
         self._overdue(cycle)
 
-        self.acks_seen = (self.previous.volt_done, self.previous.freq_lock)
+        self.acks_seen = (self.previous.volt_done, self.previous.freq_lock, self.previous.core_vdone)
         self.previous = port
+
+    def _core_pins(self, cycle, port):
+        """Core handshake rules that need no decision of the sequencer."""
+        previous = self.previous
+        for cluster in range(NUM_CLUSTERS):
+            shift = CORES * cluster
+            cores = port.core_vreq >> shift & CORE_MASK
+            if cores and (port.volt_req | port.freq_req) >> cluster & 1:
+                if not (previous.core_vreq >> shift & CORE_MASK
+                        and (previous.volt_req | previous.freq_req) >> cluster & 1):
+                    self.fail(cycle, cluster, ONE_REQUEST,
+                              "a core request is high with the cluster rail or PLL request")
+        held = port.core_vreq & previous.core_vreq
+        for core in range(NUM_CORES):
+            if held >> core & 1:
+                before = previous.core_vtarget >> (8 * core) & 0xFF
+                after = port.core_vtarget >> (8 * core) & 0xFF
+                if before != after:
+                    self.fail(cycle, core // CORES, HANDSHAKE,
+                              f"core {core} payload changed from {before} to {after} while its "
+                              f"request was high")
 
     # ========================================================================
     # Requests and acknowledges
@@ -262,9 +334,17 @@ class OrderingMonitor:
     def _edge(self, cluster, state, edge, port, visit):
         """Changes made by the visit in cycle `edge`, which saw the acknowledges `acks_seen`."""
         bit = 1 << cluster
+        shift = CORES * cluster
         before = {VOLT: self.previous.volt_req & bit, FREQ: self.previous.freq_req & bit}
         after = {VOLT: port.volt_req & bit, FREQ: port.freq_req & bit}
-        seen = {VOLT: self.acks_seen[0] & bit, FREQ: self.acks_seen[1] & bit}
+        seen = {VOLT: self.acks_seen[0] & bit, FREQ: self.acks_seen[1] & bit,
+                CORE: self.acks_seen[2] >> shift & CORE_MASK}
+        cores_before = self.previous.core_vreq >> shift & CORE_MASK
+        cores_after = port.core_vreq >> shift & CORE_MASK
+        if cores_before & ~cores_after:
+            if not visit:
+                self.fail(edge + 1, cluster, VISIT, "core request fell outside a visit")
+            self._core_fall(cluster, state, edge, cores_before & ~cores_after, seen[CORE])
 
         for rail in RAILS:
             if before[rail] and not after[rail]:
@@ -284,6 +364,12 @@ class OrderingMonitor:
                     self.fail(edge + 1, cluster, VISIT, f"{rail} request rose outside a visit")
                 retry = drain.request if rail == retry_rail else None
                 self._rise(cluster, state, edge, port, rail, retry)
+        rising = cores_after & ~cores_before
+        if rising:
+            if not visit:
+                self.fail(edge + 1, cluster, VISIT, "core request rose outside a visit")
+            retry = drain.request if retry_rail == CORE else None
+            self._core_rise(cluster, state, edge, port, rising, seen[CORE], retry)
 
     def _fall(self, cluster, state, edge, rail, acknowledged):
         request = state.request
@@ -344,15 +430,121 @@ class OrderingMonitor:
                 self.fail(cycle, cluster, FREQ_NEED,
                           f"frequency raise to ratio {payload} needs code {needs[0]} in the "
                           f"active table, the completed code is {state.vcode}")
+            short = [self._raise_short(table, cluster, state, payload) for table in tables]
+            if guarded and all(short):
+                self.fail(cycle, cluster, CORE_RAISE,
+                          f"frequency raise to ratio {payload} with {short[0]}")
         else:
             needs = sorted({need(table, state.ratio) for table in tables})
             if payload < needs[0]:
                 self.fail(cycle, cluster, VOLT_NEED,
                           f"voltage request to code {payload} is below {needs[0]}, the need of "
                           f"applied ratio {state.ratio} in the active table")
+            floors = sorted(min(CODE_MAX, max(state.core_high) + table[DROPOUT]) for table in tables)
+            if payload < floors[0]:
+                self.fail(cycle, cluster, RAIL_DROPOUT,
+                          f"voltage request to code {payload} is below {floors[0]}, the highest "
+                          f"core code {max(state.core_high)} plus the dropout")
         if guarded and retry is None and all(bank.table_pending for bank in self.banks):
             self.fail(cycle, cluster, PENDING_START,
                       f"{request.kind} to {payload} started while a table commit was pending")
+
+    @staticmethod
+    def _raise_short(table, cluster, state, ratio):
+        for index in range(CORES):
+            core = CORES * cluster + index
+            required = core_need(table, ratio, core)
+            if required > state.core_low[index]:
+                return f"core {core} needing {required}, it may be at {state.core_low[index]}"
+        return None
+
+    # ========================================================================
+    # Core steps
+    # ========================================================================
+    def _core_rise(self, cluster, state, edge, port, rising, dones, retry):
+        cycle = edge + 1
+        if rising & dones:
+            self.fail(cycle, cluster, HANDSHAKE,
+                      f"core request rose while the synchronized done of cores "
+                      f"{self._names(cluster, rising & dones)} was high")
+        request = state.request
+        if request is not None:
+            self.fail(cycle, cluster, ONE_REQUEST,
+                      f"core request rose while the {request.kind} raised in cycle "
+                      f"{request.edge + 1} was in flight")
+            if request.rail == CORE:
+                for index in self._indices(rising):
+                    request.cores[index] = port.core_vtarget >> (8 * (CORES * cluster + index)) & 0xFF
+                    request.old[index] = state.core_low[index]
+                return
+        payloads = {index: port.core_vtarget >> (8 * (CORES * cluster + index)) & 0xFF
+                    for index in self._indices(rising)}
+        if retry is not None:
+            old = {index: retry.old[index] for index in payloads}
+        else:
+            old = {index: state.core_low[index] for index in payloads}
+        request = Request(CORE, payloads, edge, True, attempt=1 if retry is None else 2,
+                          cores=payloads, old=old, done=set(), missed=set())
+        request.step = request.core_step()
+        request.widen(self.timeouts_in_force)
+        state.request = request
+        self.requests += 1
+
+        tables = {bank.table for bank in self.banks}
+        for index, code in payloads.items():
+            core = CORES * cluster + index
+            ranges = [(core_need(table, state.ratio, core), state.vcode - table[DROPOUT])
+                      for table in tables]
+            if not any(low <= code <= high for low, high in ranges):
+                low, high = ranges[0]
+                self.fail(cycle, cluster, CORE_NEED,
+                          f"core {core} request to {code} outside {low} (need of ratio "
+                          f"{state.ratio} plus trim) to {high} (completed rail code less the "
+                          f"dropout)")
+            state.core_low[index] = min(state.core_low[index], code)
+            state.core_high[index] = max(state.core_high[index], code)
+        if retry is None and all(bank.table_pending for bank in self.banks):
+            self.fail(cycle, cluster, PENDING_START, "core step started while a table commit was pending")
+
+    def _core_fall(self, cluster, state, edge, falling, dones):
+        request = state.request
+        if request is None or request.rail != CORE:
+            return
+        for index in self._indices(falling):
+            if index not in request.cores:
+                continue
+            if dones >> index & 1:
+                request.done.add(index)
+                state.core_low[index] = state.core_high[index] = request.cores[index]
+            else:
+                request.missed.add(index)
+        if len(request.done) + len(request.missed) < len(request.cores):
+            return
+        state.request = None
+        if not request.missed:
+            return
+
+        self.timeouts += 1
+        local = edge - self.release
+        if (local // VISIT_CYCLES) % (1 << TICK_SHIFT):
+            self.fail(edge + 1, cluster, LIFETIME,
+                      "core step timed out at a visit that is not a tick visit")
+        shortest = min(bound_ticks(timeouts[3] + (request.core_step(request.missed) << timeouts[4]))
+                       for timeouts in self.timeouts_in_force)
+        if edge - request.edge <= TICK_CYCLES * min(shortest, request.low):
+            self.fail(edge + 1, cluster, LIFETIME,
+                      f"core step raised in cycle {request.edge + 1} timed out after "
+                      f"{edge - request.edge} cycles")
+        if request.attempt == 1:
+            state.drain = Drain(request, edge)
+            state.drain.widen(self.timeouts_in_force)
+
+    @staticmethod
+    def _indices(bits):
+        return [index for index in range(CORES) if bits >> index & 1]
+
+    def _names(self, cluster, bits):
+        return ", ".join(str(CORES * cluster + index) for index in self._indices(bits))
 
     def _overdue(self, cycle):
         for cluster, state in enumerate(self.clusters):
@@ -396,10 +588,25 @@ class OrderingMonitor:
         elif OP_POINT_ADDRESS <= address < OP_POINT_ADDRESS + 4 * NUM_OP_POINTS:
             self.program_table[(address - OP_POINT_ADDRESS) // 4] = (data & 0xFF, data >> 8 & 0xFF)
             self.banks = [replace(bank, table_written=True) for bank in self.banks]
+        elif TRIM_ADDRESS <= address < TRIM_ADDRESS + 4 * (NUM_CORES // 8):
+            base = (address - TRIM_ADDRESS) // 4 * 8
+            trims = list(self.program_table[TRIMS])
+            for index in range(8):
+                value = data >> (4 * index) & 0xF
+                trims[base + index] = value - 16 if value & 8 else value
+            self.program_table[TRIMS] = tuple(trims)
+            self.banks = [replace(bank, table_written=True) for bank in self.banks]
+        elif address == DROPOUT_ADDRESS:
+            self.program_table[DROPOUT] = data & 0x3F
+            self.banks = [replace(bank, table_written=True) for bank in self.banks]
         elif address == TIMEOUT_ADDRESS:
-            self.program_timeouts = (data & 0xFFFF, data >> 16 & 0xFFFF, self.program_timeouts[2])
+            timeouts = self.program_timeouts
+            self.program_timeouts = (data & 0xFFFF, data >> 16 & 0xFFFF) + timeouts[2:]
         elif address == DRAIN_ADDRESS:
-            self.program_timeouts = self.program_timeouts[:2] + (data & 0xFFFF,)
+            timeouts = self.program_timeouts
+            self.program_timeouts = timeouts[:2] + (data & 0xFFFF,) + timeouts[3:]
+        elif address == CORE_ADDRESS:
+            self.program_timeouts = self.program_timeouts[:3] + (data & 0xFFFF, data >> 16 & 0x7)
 
     def _boundary(self, edge, hold):
         """Boundary edge ending cycle `edge`, with the commit hold of that cycle."""
@@ -483,14 +690,14 @@ class OrderingProbe:
     """Samples the pins of the design once per cycle for a monitor."""
 
     PINS = ("rst_n", "freq_req", "freq_ratio", "freq_lock", "volt_req", "volt_target", "volt_slew",
-            "volt_done", "psel", "penable", "pwrite", "pready", "paddr", "pwdata", "pstrb", "prdata",
-            "pslverr")
+            "volt_done", "core_vreq", "core_vtarget", "core_vdone", "psel", "penable", "pwrite",
+            "pready", "paddr", "pwdata", "pstrb", "prdata", "pslverr")
 
     def __init__(self, dut, monitor=None):
         self.pins = {name: getattr(dut, name) for name in self.PINS}
         self.monitor = monitor or OrderingMonitor()
         self.port = PortSample()
-        self.captured = (0, 0)
+        self.captured = (0, 0, 0)
 
     def attach(self, clock):
         clock.samplers.append(self.sample)
@@ -502,7 +709,7 @@ class OrderingProbe:
         # the falling edge would then show the change one cycle early.
         while True:
             await RisingEdge(clk)
-            self.captured = (self.read("volt_done"), self.read("freq_lock"))
+            self.captured = (self.read("volt_done"), self.read("freq_lock"), self.read("core_vdone"))
 
     def read(self, name):
         return int(self.pins[name].value)
@@ -519,8 +726,14 @@ class OrderingProbe:
             volt_target=last.volt_target,
             volt_slew=last.volt_slew,
             volt_done=self.captured[0],
+            core_vreq=read("core_vreq"),
+            core_vdone=self.captured[2],
             psel=read("psel"),
         )
+        if port.core_vreq:
+            port.core_vtarget = read("core_vtarget")
+        else:
+            port.core_vtarget = last.core_vtarget
         if port.freq_req != last.freq_req:
             port.freq_ratio = read("freq_ratio")
         if port.volt_req != last.volt_req:

@@ -9,8 +9,8 @@ import cocotb
 from model.plant import Plant, PlantConfig
 from power_bench import PlantDriver, loop_settings, plant_settings, program
 from tb import LATE, NEVER, NORMAL, NUM_CLUSTERS, ChbTest, test
-from tb.ordering import (COMMIT_BITS, FREQ_NEED, NUM_OP_POINTS, PENDING_START, VOLT_NEED,
-                         OrderingProbe, replay)
+from tb.ordering import (COMMIT_BITS, FREQ_NEED, NUM_OP_POINTS, PENDING_START, RAIL_DROPOUT,
+                         VOLT_NEED, OrderingProbe, replay)
 
 SEED_COMMIT_MANUAL = 0x5EED_0505
 SEED_COMMIT_LIMIT  = 0x5EED_0506
@@ -389,5 +389,7 @@ async def monitor_reports_lower_below_need(dut):
     clean = replay(RESET_ROWS + lower_rows(64))
     assert clean.requests == 4 and not clean.violations, [str(item) for item in clean.violations]
     faulty = replay(RESET_ROWS + lower_rows(56))
-    assert found(faulty) == [(112, 2, VOLT_NEED)], [str(item) for item in faulty.violations]
+    # Code 56 is also below the boot core code plus the dropout of 0
+    assert found(faulty) == [(112, 2, VOLT_NEED), (112, 2, RAIL_DROPOUT)], [
+        str(item) for item in faulty.violations]
     assert not any(rule == FREQ_NEED for _, _, rule in found(faulty))

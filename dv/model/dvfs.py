@@ -311,8 +311,6 @@ class DvfsModel:
         Returns False when the cluster was not ready at that visit, or when no
         target could give the request: a voltage request of a faulted cluster,
         or one for the code the rail already holds, or a ratio already applied.
-        Core steps are not adopted, so a follower is only good for runs in
-        which the core targets never move.
         """
         state = self.clusters[cluster]
         if self.ready_visit[cluster] != time:
@@ -329,6 +327,22 @@ class DvfsModel:
             state.freq_ratio = payload[0]
             state.holding = state.freq_ratio > state.ratio
         self._raise(time, cluster, state, rail)
+        return True
+
+    def adopt_cores(self, time, cluster, payloads):
+        """Take a core step seen on the ports, `payloads` by core index in the cluster."""
+        state = self.clusters[cluster]
+        if self.ready_visit[cluster] != time or state.fault:
+            return False
+        self.ready_visit[cluster] = None
+        for index, code in payloads.items():
+            core = state.cores[index]
+            core.old = core.low
+            core.payload = code
+            core.req = 1
+        state.elapsed = 0
+        state.holding = True
+        self.requests.append((time, cluster, CORE, tuple(sorted(payloads.items())), False))
         return True
 
     def _raise(self, time, cluster, state, rail, retry=False):

@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge, Timer
 import pyuvm
 from pyuvm import uvm_env, uvm_test
 
-from model.dvfs import dvfs_settings_from
+from model.dvfs import CORES_PER_CLUSTER
 from model.plant import Plant
 from model.regs import RegisterMap
 
@@ -34,9 +34,13 @@ class CoreDvfsScoreboard(DvfsScoreboard):
     ordering before the cluster ports.
     """
 
+    core_req_prev = 0
+
     def _check(self, cycle):
         tb = self.tb
-        if self.enabled and not tb.clock.in_reset:
+        if tb.clock.in_reset:
+            self.core_req_prev = 0
+        elif self.enabled:
             self._check_cores(cycle)
         super()._check(cycle)
 
@@ -57,6 +61,18 @@ class CoreDvfsScoreboard(DvfsScoreboard):
                     f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
                     f"{expected[1]:064x}")
         model.core_done = tb.core_regulators.synced_word()
+
+        # A follower takes new core steps from the ports, as it takes the other requests
+        rising = core_req & ~self.core_req_prev
+        self.core_req_prev = core_req
+        if model.follow and rising:
+            visit = cycle - tb.clock.release_cycle - 1
+            for cluster, state in enumerate(model.clusters):
+                bits = rising >> (CORES_PER_CLUSTER * cluster) & ((1 << CORES_PER_CLUSTER) - 1)
+                if bits and not state.core_step:
+                    payloads = {index: core_target >> (8 * (CORES_PER_CLUSTER * cluster + index)) & 0xFF
+                                for index in range(CORES_PER_CLUSTER) if bits >> index & 1}
+                    self.adopted += model.adopt_cores(visit, cluster, payloads)
 
     def status_snapshot(self):
         words = super().status_snapshot()

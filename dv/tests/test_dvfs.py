@@ -68,9 +68,10 @@ async def wait_quiet(tb, errors, limit=20000):
     quiet = 0
     for _ in range(limit // VISIT_CYCLES):
         model = tb.dvfs.model
-        busy = any(state.volt_req or state.freq_req or state.drain or state.retry
+        busy = any(state.busy or state.retry
                    for state in model.clusters)
-        busy = busy or int(tb.dut.volt_req.value) or int(tb.dut.freq_req.value)
+        dut = tb.dut
+        busy = busy or int(dut.volt_req.value) or int(dut.freq_req.value) or int(dut.core_vreq.value)
         quiet = 0 if busy else quiet + 1
         if quiet >= 4:
             return

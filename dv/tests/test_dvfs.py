@@ -83,6 +83,21 @@ async def wait_quiet(tb, errors, limit=20000):
                   f"{requests}")
 
 
+def core_steps(tb, cluster, since):
+    """(cycle, "core", code) of every core step of the cluster raised after cycle `since`.
+
+    The code is a tuple by core, None for a core that takes no part, unless
+    every core steps to one code.
+    """
+    groups = {}
+    for index in range(4):
+        for shake in tb.core_regulators.handshakes(4 * cluster + index):
+            if shake.req_cycle is not None and shake.req_cycle > since:
+                groups.setdefault(shake.req_cycle, [None] * 4)[index] = shake.payload[0]
+    return [(cycle, "core", payloads[0] if len(set(payloads)) == 1 else tuple(payloads))
+            for cycle, payloads in groups.items()]
+
+
 async def applied_ratios(tb):
     low = await tb.read("DVFS_RATIO_LO")
     high = await tb.read("DVFS_RATIO_HI")
@@ -722,10 +737,11 @@ class OpTableCommitDuringRaise(ChbTest):
                         if shake.req_cycle > commit_cycle]
                        + [(shake.req_cycle, "freq", shake.payload[0])
                           for shake in tb.plls.handshakes(RAISE_CLUSTER)
-                          if shake.req_cycle > commit_cycle])
-        if [(rail, value) for _, rail, value in after] != [("volt", 110), ("freq", 26)]:
-            errors.append(f"cluster 2 after the table commit: {after}, expected the rail to 110 "
-                          f"and then ratio 26")
+                          if shake.req_cycle > commit_cycle]
+                       + core_steps(tb, RAISE_CLUSTER, commit_cycle))
+        if [(rail, value) for _, rail, value in after] != [("volt", 110), ("core", 110), ("freq", 26)]:
+            errors.append(f"cluster 2 after the table commit: {after}, expected the rail to 110, "
+                          f"the cores to 110 and then ratio 26")
         final = await applied_ratios(tb)
         if final != ratios:
             errors.append(f"applied ratios {final}, manual targets {ratios}")
@@ -877,9 +893,11 @@ class HotCapCutsRaise(ChbTest):
         seen = sorted([(shake.req_cycle, "volt", shake.payload[0])
                        for shake in tb.regulators.handshakes(CAPPED_CLUSTER) if shake.req_cycle >= since]
                       + [(shake.req_cycle, "freq", shake.payload[0])
-                         for shake in tb.plls.handshakes(CAPPED_CLUSTER) if shake.req_cycle >= since])
-        steps = [(rail, value) for _, rail, value in seen]
-        expected = [("volt", need(settings, 40)), ("freq", 24), ("volt", need(settings, 24))]
+                         for shake in tb.plls.handshakes(CAPPED_CLUSTER) if shake.req_cycle >= since]
+                      + core_steps(tb, CAPPED_CLUSTER, since - 1))
+        steps = [(rail, value) for _, rail, value in sorted(seen)]
+        expected = [("volt", need(settings, 40)), ("core", need(settings, 24)), ("freq", 24),
+                    ("volt", need(settings, 24))]
         if steps != expected:
             errors.append(f"cluster 1 requests {steps}, expected {expected}")
         vcodes = await tb.read("DVFS_VCODE_LO")

@@ -129,10 +129,21 @@ async def read_bytes(tb, name):
 
 
 def rail_steps(tb, cluster, since):
-    """(rail, code or ratio) of every request of the cluster from cycle `since`, in order."""
+    """(rail, code or ratio) of every request of the cluster from cycle `since`, in order.
+
+    A core step is ("core", code) when its cores all step to one code, and
+    ("core", payloads) with None for a core that takes no part otherwise.
+    """
     steps = sorted([(h.req_cycle, "volt", h.payload[0]) for h in requests_since(tb.regulators, cluster, since)]
                    + [(h.req_cycle, "freq", h.payload[0]) for h in requests_since(tb.plls, cluster, since)])
-    return [(rail, value) for _, rail, value in steps]
+    groups = {}
+    for index in range(4):
+        for shake in requests_since(tb.core_regulators, 4 * cluster + index, since):
+            groups.setdefault(shake.req_cycle, [None] * 4)[index] = shake.payload[0]
+    for cycle, payloads in groups.items():
+        value = payloads[0] if len(set(payloads)) == 1 else tuple(payloads)
+        steps.append((cycle, "core", value))
+    return [(rail, value) for _, rail, value in sorted(steps)]
 
 
 def requests_since(responders, cluster, since):
@@ -509,7 +520,7 @@ class FaultDuringTableHold(ChbTest):
         await tb.write("DVFS_FAULT", 1 << HOLD_CLUSTER)
         await wait_quiet(tb, errors)
         steps = rail_steps(tb, HOLD_CLUSTER, since)
-        expected = [("volt", need(new, 30)), ("freq", 30)]
+        expected = [("volt", need(new, 30)), ("core", need(new, 30)), ("freq", 30)]
         if steps != expected:
             errors.append(f"after the clear: {steps}, expected {expected}")
         self.logger.info(f"lower from cycle {lower.req_cycle}, commit written in cycle {committed}, "
@@ -796,7 +807,7 @@ class TargetsAboveTableTop(ChbTest):
                           f"{need(settings, 65)}")
         for cluster in range(NUM_CLUSTERS):
             steps = rail_steps(tb, cluster, since)
-            if steps != [("volt", 130), ("freq", expected[cluster])]:
+            if steps != [("volt", 130), ("core", 130), ("freq", expected[cluster])]:
                 errors.append(f"cluster {cluster} requests {steps}")
 
         # Entry 15 lowered to 66
@@ -904,7 +915,7 @@ class TableHoldEndedByStuckDrain(ChbTest):
         await tb.write("DVFS_FAULT", 1 << STUCK_CLUSTER)
         await wait_quiet(tb, errors)
         steps = rail_steps(tb, STUCK_CLUSTER, since)
-        expected = [("volt", need(new, 24)), ("freq", 24)]
+        expected = [("volt", need(new, 24)), ("core", need(new, 24)), ("freq", 24)]
         if steps != expected:
             errors.append(f"after the clear: {steps}, expected {expected}")
         applied = (await read_bytes(tb, "DVFS_RATIO"))[STUCK_CLUSTER]

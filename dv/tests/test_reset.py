@@ -22,6 +22,9 @@ ENERGY_LO_ADDR  = 0xC00 + 8 * ENERGY_CLUSTER
 POP_ADDR        = 0xC40
 
 
+BOOT_CORE_TARGETS = sum(64 << (8 * core) for core in range(32))
+
+
 def watch_reset_outputs(tb, errors):
     """Check in every reset cycle that requests, throttle, stretch and pready are low."""
 
@@ -35,10 +38,15 @@ def watch_reset_outputs(tb, errors):
             "freq_req": int(dut.freq_req.value),
             "issue_throttle": int(dut.issue_throttle.value),
             "clock_stretch": int(dut.clock_stretch.value),
+            "core_vreq": int(dut.core_vreq.value),
         }
         for name, value in seen.items():
             if value and len(errors) < 40:
                 errors.append(f"cycle {cycle}: {name} = 0x{value:x} in reset")
+        targets = int(dut.core_vtarget.value)
+        if targets != BOOT_CORE_TARGETS and len(errors) < 40:
+            errors.append(f"cycle {cycle}: core_vtarget = 0x{targets:064x} in reset, every core "
+                          f"at the boot core code")
 
     tb.clock.listeners.append(listen)
 

@@ -255,9 +255,14 @@ class Platform:
         regulators.answer_delay = lambda cluster, payload: (
             4 + ((abs(payload[0] - regulators.vcode[cluster]) * rng.randrange(1, 5)) >> payload[1]))
         tb.plls.answer_delay = lambda cluster, payload: rng.randrange(2, 80)
+        core_regulators = tb.core_regulators
+        core_rng = seeded(profile, "core timing")
+        core_regulators.answer_delay = lambda core, payload: (
+            2 + abs(payload[0] - core_regulators.vcode[core]) * core_rng.randrange(1, 4))
         if profile.phase_jitter:
             regulators.phase_rng = seeded(profile, "regulator phase")
             tb.plls.phase_rng = seeded(profile, "pll phase")
+            core_regulators.phase_rng = seeded(profile, "core regulator phase")
 
     # ========================================================================
     # Margin codes
@@ -377,6 +382,11 @@ class Platform:
 # ============================================================================
 # Settings groups
 # ============================================================================
+# Highest table code, so that the largest trim and dropout stay within code 255
+DROPOUT_MAX = 16
+VCODE_MAX   = 255 - 7 - DROPOUT_MAX
+
+
 def random_table(rng, ratios, vcodes=(40, 160)):
     ratio_list = sorted(rng.randrange(ratios[0], ratios[1] + 1) for _ in range(NUM_OP_POINTS))
     vcode_list = sorted(rng.randrange(vcodes[0], vcodes[1] + 1) for _ in range(NUM_OP_POINTS))
@@ -385,6 +395,15 @@ def random_table(rng, ratios, vcodes=(40, 160)):
 
 def table_words(table):
     return {f"OP_POINT{index}": (vcode << 8) | ratio for index, (ratio, vcode) in enumerate(table)}
+
+
+def core_bank_words(rng):
+    """Random trims and a dropout that keep every need + trim + dropout at most 255."""
+    trims = [rng.randrange(-8, 8) for _ in range(32)]
+    words = {f"CORE_TRIM{word}": sum((trims[8 * word + index] & 0xF) << (4 * index) for index in range(8))
+             for word in range(4)}
+    words["DVFS_DROPOUT"] = rng.randrange(0, DROPOUT_MAX + 1)
+    return words
 
 
 def ratio_words(ratios):
@@ -415,6 +434,7 @@ class Firmware:
         self.manual = profile.manual
         self.ratios = (8, 72) if profile.manual else (8, 44)
         self.table = random_table(self.rng, self.ratios)
+        self.core_rng = seeded(profile, "core bank")
         self.boundary_commit = False
         self.commit_due = False
         self.stats = dict.fromkeys((
@@ -585,11 +605,13 @@ class Firmware:
             first = next((index for index, (ratio, _) in enumerate(self.table[:-1])
                           if ratio >= running), NUM_OP_POINTS - 1)
             step = rng.randrange(4, 30)
-            self.table = [(ratio, min(vcode + step, 255)) if index >= first else (ratio, vcode)
+            self.table = [(ratio, min(vcode + step, VCODE_MAX)) if index >= first else (ratio, vcode)
                           for index, (ratio, vcode) in enumerate(self.table)]
         else:
             self.table = random_table(rng, self.ratios)
         await self.write_group(table_words(self.table))
+        if self.core_rng.random() < 0.5:
+            await self.write_group(core_bank_words(self.core_rng))
         self.stats["table writes"] += 1
         await self.commit()
 

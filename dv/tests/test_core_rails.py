@@ -104,9 +104,11 @@ async def program(tb, errors, ratios, table=TABLE, trims=TRIMS, dropout=DROPOUT,
     tb.plant.config.core_dropout = dropout
 
 
-def start_checkers(tb):
+async def start_checkers(tb):
+    """Start the scoreboards, and the ordering monitor from a fresh reset so it sees the release."""
     probe = OrderingProbe(tb.dut)
     probe.attach(tb.clock)
+    await tb.reset()
     tb.fast_path.start()
     tb.release.start()
     tb.dvfs.start()
@@ -213,7 +215,7 @@ class CoreRaiseLowerExample(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         trims = list(TRIMS)
         trims[4:8] = [0, -4, 2, 0]
         settings = bank(trims=trims)
@@ -253,7 +255,7 @@ class CoreSweepWholeTable(ChbTest):
     async def body(self, tb):
         errors = []
         rng = random.Random(SEED_CORE_SWEEP)
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         for core in range(NUM_CORES):
             tb.core_regulators.delay[core] = rng.randrange(2, 40)
         for cluster in range(NUM_CLUSTERS):
@@ -291,7 +293,7 @@ class TrimCommitRaisesOneCore(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         ratios = [16] * NUM_CLUSTERS
         ratios[3] = 40
         await program(tb, errors, ratios)
@@ -387,7 +389,7 @@ class CommitHeldByCoreStepUp(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         await commit_during_step(self, tb, errors, raise_step=True)
         finish(self, tb, errors, monitor)
 
@@ -398,7 +400,7 @@ class CommitHeldByCoreStepDown(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         await commit_during_step(self, tb, errors, raise_step=False)
         finish(self, tb, errors, monitor)
 
@@ -409,7 +411,7 @@ class TrimCommitHeldByCoreStep(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         cluster = 6
         slow = CORES_PER_CLUSTER * cluster
         ratios = [16] * NUM_CLUSTERS
@@ -461,7 +463,7 @@ class CoreTimeoutRetrySucceeds(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         cluster = 1
         late = CORES_PER_CLUSTER * cluster + 1
         ratios = [16] * NUM_CLUSTERS
@@ -520,7 +522,7 @@ class CoreTimeoutTwiceFaults(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         cluster = 2
         dead = CORES_PER_CLUSTER * cluster + 3
         ratios = [16] * NUM_CLUSTERS
@@ -567,7 +569,7 @@ class CoreDoneStuckHigh(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         cluster = 4
         stuck = CORES_PER_CLUSTER * cluster + 2
         ratios = [16] * NUM_CLUSTERS
@@ -618,12 +620,12 @@ class EmergencyDuringCoreStep(ChbTest):
 
     async def body(self, tb):
         errors = []
+        monitor = await start_checkers(tb)
         for cluster in range(NUM_CLUSTERS):
             await tb.write(f"MARGIN_THRESHOLD{cluster}", (EMERG_CODE << 8) | 30)
         await tb.write("MARGIN_DEBOUNCE", 3)
         await tb.write("DROOP_LEVEL", (5 << 8) | (6 << 4) | 4)
         await tb.write("DROOP_TIMING", (1 << 16) | 1)
-        monitor = start_checkers(tb)
         ratios = [16] * NUM_CLUSTERS
         await program(tb, errors, ratios)
         for core in range(NUM_CORES):
@@ -661,7 +663,7 @@ class ResetInCoreStep(ChbTest):
 
     async def body(self, tb):
         errors = []
-        monitor = start_checkers(tb)
+        monitor = await start_checkers(tb)
         ratios = [16] * NUM_CLUSTERS
         await program(tb, errors, ratios)
         for core in range(NUM_CORES):

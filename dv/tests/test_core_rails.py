@@ -80,10 +80,11 @@ async def write_bank(tb, table=TABLE, trims=TRIMS, dropout=DROPOUT):
 
 
 async def set_manual_ratios(tb, ratios, commit=True):
+    """Write the manual ratios and, with `commit`, return once they are active."""
     await tb.write("MANUAL_RATIO_LO", sum(ratio << (8 * n) for n, ratio in enumerate(ratios[:4])))
     await tb.write("MANUAL_RATIO_HI", sum(ratio << (8 * n) for n, ratio in enumerate(ratios[4:])))
     if commit:
-        await tb.commit()
+        await tb.commit_and_wait()
 
 
 async def program(tb, errors, ratios, table=TABLE, trims=TRIMS, dropout=DROPOUT, core_timeout=1024,

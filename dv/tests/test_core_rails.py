@@ -149,6 +149,12 @@ async def wait_quiet(tb, errors, limit=40000):
     errors.append(f"DVFS did not settle within {limit} cycles")
 
 
+async def wait_commit(tb):
+    """Return in cycle 0 of the epoch after the pending commits have been made."""
+    while tb.regs.commit_pending:
+        await tb.clock.until_epoch_cycle(0)
+
+
 async def wait_for(tb, condition, what, limit=40000):
     for _ in range(limit):
         if condition():
@@ -430,6 +436,7 @@ class TrimCommitHeldByCoreStep(ChbTest):
         step = core_handshakes(tb, slow, since)[0]
         await wait_for(tb, lambda: step.req_fall_cycle is not None, f"end of the core {slow} request")
         tb.core_regulators.delay[slow] = 4
+        await wait_commit(tb)
         await wait_quiet(tb, errors)
         if step.req_fall_cycle is None:
             errors.append(f"core {slow} step never ended")

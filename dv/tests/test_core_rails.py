@@ -353,6 +353,11 @@ async def commit_during_step(test, tb, errors, raise_step):
     await set_manual_ratios(tb, ratios)
     await wait_for(tb, lambda: int(tb.dut.core_vreq.value) >> slow & 1, f"core {slow} request")
     step_start = tb.cycle
+
+    # Core status during the step, against the model and with the slow request showing
+    errors.extend(await tb.compare_status(CORE_STATUS))
+    if not await tb.read("DVFS_CORE_REQ") >> slow & 1:
+        errors.append(f"DVFS_CORE_REQ does not show the request of core {slow} in flight")
     await write_bank(tb, table=HIGHER_TABLE)
     await tb.commit()
     written = tb.apb.last.cycle

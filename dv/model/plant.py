@@ -63,10 +63,10 @@ class PlantConfig:
     lock_cycles: int           = 40
 
     # Core regulators: dropout below the cluster rail in codes, and the
-    # cycles for which a table bank that asks for less stays acceptable
-    # after a commit that raises a need
+    # cycles without a request or acknowledge after which a cluster has
+    # caught up with a table bank that raised its need
     core_dropout: int          = 0
-    bank_grace_cycles: int     = 1280
+    quiet_cycles: int          = 24
 
 
 @dataclass
@@ -117,6 +117,8 @@ class Plant:
         self.pll_ratio = [BOOT_RATIO] * NUM_CLUSTERS
         self.pll_high = [BOOT_RATIO] * NUM_CLUSTERS
         self.banks = []
+        self.excused = [None] * NUM_CLUSTERS
+        self.quiet = [0] * NUM_CLUSTERS
         self.supply_checks = 0
 
     def move_rail(self, cluster, cycle, target, cycles):
@@ -148,16 +150,26 @@ class Plant:
     def set_bank(self, cycle, bank):
         """Table bank (op_ratio, op_vcode, core_trim) active from `cycle`.
 
-        The bank in force before stays acceptable for the grace time, because
-        the sequencer can raise a rail only after a commit has raised its need.
+        The sequencer can raise a rail only after a commit has raised its
+        need, so every cluster may still run on the bank before until it has
+        been quiet for `quiet_cycles` on its ports after the change.
         """
         key = (tuple(bank["op_ratio"]), tuple(bank["op_vcode"]), tuple(bank["core_trim"]))
         if self.banks and self.banks[-1][0] == key:
             return
-        if self.banks:
-            previous = self.banks[-1]
-            self.banks[-1] = (previous[0], previous[1], cycle + self.config.bank_grace_cycles)
-        self.banks.append((key, {}, None))
+        self.banks.append((key, {}))
+        for cluster in range(NUM_CLUSTERS):
+            if len(self.banks) > 1 and self.excused[cluster] is None:
+                self.excused[cluster] = self.banks[-2][0]
+            self.quiet[cluster] = -self.config.quiet_cycles
+        kept = {key} | {old for old in self.excused if old is not None}
+        self.banks = [entry for entry in self.banks if entry[0] in kept]
+
+    def cluster_activity(self, cluster, busy):
+        """A request or acknowledge of the cluster is high on the ports in this cycle, or not."""
+        self.quiet[cluster] = 0 if busy else self.quiet[cluster] + 1
+        if self.quiet[cluster] >= self.config.quiet_cycles:
+            self.excused[cluster] = None
 
     @staticmethod
     def _need(key, cache, ratio):
@@ -170,7 +182,6 @@ class Plant:
     def check_supplies(self, cycle):
         """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
         asked for more than its rail less the dropout allows."""
-        self.banks = [bank for bank in self.banks if bank[2] is None or bank[2] >= cycle]
         if not self.banks:
             return []
         self.supply_checks += 1
@@ -178,7 +189,9 @@ class Plant:
         for cluster in range(NUM_CLUSTERS):
             ratio = self.pll_high[cluster]
             rail = self.rail_code(cluster, cycle)
-            needs = [(self._need(key, cache, ratio), key[2]) for key, cache, _ in self.banks]
+            allowed = (self.banks[-1][0], self.excused[cluster])
+            needs = [(self._need(key, cache, ratio), key[2]) for key, cache in self.banks
+                     if key in allowed]
             rail_need = min(code for code, _ in needs)
             if rail < rail_need:
                 found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "

@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge, Timer
 import pyuvm
 from pyuvm import uvm_env, uvm_test
 
-from model.dvfs import CORES_PER_CLUSTER
+from model.dvfs import CORES_PER_CLUSTER, NUM_CLUSTERS
 from model.plant import Plant
 from model.regs import RegisterMap
 
@@ -20,6 +20,7 @@ from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, Rele
 from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
+CORE_MASK               = (1 << CORES_PER_CLUSTER) - 1
 IRQ_WORDS = ("IRQ_ENABLE", "DVFS_TIMEOUT_COUNT", "POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT")
 
 
@@ -107,6 +108,13 @@ class SupplyChecker(Scoreboard):
             self.in_reset = False
             self.plant.reset_supplies(cycle)
         self.plant.set_bank(cycle, tb.dvfs._settings())
+        dut = tb.dut
+        busy = (int(dut.volt_req.value) | int(dut.freq_req.value) | tb.regulators.ack_word()
+                | tb.plls.ack_word())
+        cores = int(dut.core_vreq.value) | tb.core_regulators.ack_word()
+        for cluster in range(NUM_CLUSTERS):
+            active = busy >> cluster & 1 or cores >> (CORES_PER_CLUSTER * cluster) & CORE_MASK
+            self.plant.cluster_activity(cluster, bool(active))
         self.compared += 1
         if not self.enabled:
             return

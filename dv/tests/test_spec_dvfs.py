@@ -227,6 +227,7 @@ def acknowledge(responders, cluster, stuck=False):
         shake = responders.active[cluster]
         if shake is not None:
             shake.ack_cycle = cycle
+            responders.moved(cycle, cluster, shake.payload, 0)
             responders.completed(cluster, shake.payload)
 
     return action

@@ -7,7 +7,7 @@ import random
 import cocotb
 
 from model.dvfs import CORES_PER_CLUSTER, TICK_SHIFT, need
-from tb import (MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, test)
+from tb import DOUBLE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, test
 from tb.ordering import (CORE_NEED, CORE_RAISE, HANDSHAKE, ONE_REQUEST, RAIL_DROPOUT, OrderingProbe,
                          replay)
 
@@ -621,6 +621,131 @@ class CoreDoneStuckHigh(ChbTest):
         await tb.write("DVFS_FAULT", 1 << cluster)
         await wait_quiet(tb, errors)
         await check_settled(tb, errors, bank(), ratios)
+        finish(self, tb, errors, monitor)
+
+
+@test()
+class UncertainCoreStepsAboveFirst(ChbTest):
+    """A core left uncertain by a lower that faulted steps to its higher bound, then to its target."""
+
+    async def body(self, tb):
+        errors = []
+        monitor = await start_checkers(tb)
+        cluster = 3
+        dead = CORES_PER_CLUSTER * cluster + 1
+        ratios = [16] * NUM_CLUSTERS
+        ratios[cluster] = 40
+        await program(tb, errors, ratios, core_timeout=CORE_TIMEOUT)
+        high = core_codes(bank(), cluster, 40)
+
+        # Lower to 16 with one silent core: two timeouts, fault, safe ratio
+        tb.core_regulators.set_mode(dead, NEVER)
+        ratios[cluster] = 16
+        await set_manual_ratios(tb, ratios)
+        shakes = await wait_for_shakes(tb, dead, 0, 2)
+        await wait_for(tb, lambda: shakes[-1].req_fall_cycle is not None, "second timeout")
+        await wait_quiet(tb, errors)
+        errors.extend(await tb.compare_status(CORE_STATUS))
+
+        # Repaired and cleared: the uncertain core goes to its higher bound, then down
+        tb.core_regulators.set_mode(dead, NORMAL)
+        since = tb.cycle
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        await wait_quiet(tb, errors)
+        low = core_codes(bank(), cluster, 16)
+        index = dead - CORES_PER_CLUSTER * cluster
+        first = tuple(high[index] if core == dead else None for core in cores_of(cluster))
+        second = tuple(low[index] if core == dead else None for core in cores_of(cluster))
+        seen = steps(tb, cluster, since)
+        expected = [("core", first), ("core", second), ("freq", 16)]
+        if rail_code(bank(), cluster, 16) < rail_code(bank(), cluster, 40):
+            expected.append(("volt", rail_code(bank(), cluster, 16)))
+        if seen != expected:
+            errors.append(f"after the clear: {seen}, expected {expected}")
+        await check_settled(tb, errors, bank(), ratios)
+        errors.extend(await tb.compare_status(CORE_STATUS))
+        finish(self, tb, errors, monitor)
+
+
+@test()
+class SpuriousCoreDone(ChbTest):
+    """A core done that rises again unasked starts a drain wait, and no request rises until it falls."""
+
+    async def body(self, tb):
+        errors = []
+        monitor = await start_checkers(tb)
+        cluster = 7
+        echo = CORES_PER_CLUSTER * cluster + 3
+        ratios = [16] * NUM_CLUSTERS
+        await program(tb, errors, ratios)
+        tb.core_regulators.set_mode(echo, DOUBLE)
+        tb.core_regulators.double_length = 40
+        since = tb.cycle
+        ratios[cluster] = 36
+        await set_manual_ratios(tb, ratios)
+        await wait_quiet(tb, errors)
+
+        spurious = [shake for shake in tb.core_regulators.handshakes(echo) if shake.spurious]
+        if not spurious:
+            errors.append(f"core {echo} raised no spurious done")
+        else:
+            high = spurious[0].ack_cycle
+            low = spurious[0].ack_fall_cycle
+            rises = [("volt", shake.req_cycle) for shake in tb.regulators.handshakes(cluster)]
+            rises += [("freq", shake.req_cycle) for shake in tb.plls.handshakes(cluster)]
+            rises += [("core", shake.req_cycle) for core in cores_of(cluster)
+                      for shake in core_handshakes(tb, core, since)]
+            late = [(rail, cycle) for rail, cycle in rises
+                    if cycle is not None and high + 2 < cycle <= low + 2]
+            if late:
+                errors.append(f"requests {late} rose while the spurious done of core {echo} was high "
+                              f"from cycle {high} to {low}")
+        await check_settled(tb, errors, bank(), ratios)
+        errors.extend(await tb.compare_status(CORE_STATUS))
+        finish(self, tb, errors, monitor)
+
+
+@test()
+class CoreDoneHighOutOfReset(ChbTest):
+    """A core done high through reset is drained, and faults its cluster as stuck with its cause
+    bit when it stays high until the drain wait expires."""
+
+    async def body(self, tb):
+        errors = []
+        monitor = await start_checkers(tb)
+        cluster = 5
+        stuck = CORES_PER_CLUSTER * cluster + 2
+        await tb.write("DVFS_DRAIN", 20)
+        await tb.commit_and_wait()
+
+        # The done is raised by hand and held through a reset, which restores a drain of 1024
+        responders = tb.core_regulators
+        responders.mode[stuck] = STUCK
+        responders.phase[stuck] = "acked"
+        responders.ack[stuck] = 1
+        await tb.cycles(4)
+        release = await tb.reset()
+        await wait_for(tb, lambda: tb.dvfs.model.clusters[cluster].stuck, "stuck in the model",
+                       limit=60000)
+        await tb.cycles(4 * VISIT_CYCLES)
+        state_word = await tb.read("DVFS_STATE")
+        cause = await tb.read("DVFS_CORE_CAUSE")
+        if not state_word >> (16 + cluster) & 1 or cause != 1 << stuck:
+            errors.append(f"DVFS_STATE 0x{state_word:x}, cause 0x{cause:x}, expected cluster "
+                          f"{cluster} stuck by core {stuck}")
+        errors.extend(await tb.compare_status(CORE_STATUS))
+
+        responders.release_stuck(stuck)
+        await tb.cycles(20)
+        await tb.write("DVFS_FAULT", 1 << cluster)
+        await wait_quiet(tb, errors)
+        if any(core_handshakes(tb, core, release) for core in range(NUM_CORES)):
+            errors.append("core requests after reset with the reset bank")
+        ratios = [16] * NUM_CLUSTERS
+        ratios[cluster] = 28
+        await program(tb, errors, ratios)
+        await check_settled(tb, errors, bank(), ratios)
+        errors.extend(await tb.compare_status(CORE_STATUS))
         finish(self, tb, errors, monitor)
 
 

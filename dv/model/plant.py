@@ -120,6 +120,7 @@ class Plant:
         self.excused = [None] * NUM_CLUSTERS
         self.quiet = [0] * NUM_CLUSTERS
         self.supply_checks = 0
+        self.need_checks = 0
 
     def move_rail(self, cluster, cycle, target, cycles):
         start = self.rails[cluster].at(cycle)
@@ -179,12 +180,14 @@ class Plant:
                                  if op_ratio[index] >= ratio), op_vcode[NUM_OP_POINTS - 1])
         return cache[ratio]
 
-    def check_supplies(self, cycle):
+    def check_supplies(self, cycle, needs=True):
         """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
-        asked for more than its rail less the dropout allows."""
+        asked for more than its rail less the dropout allows. Without `needs` only the dropout
+        is checked."""
         if not self.banks:
             return []
         self.supply_checks += 1
+        self.need_checks += needs
         found = []
         for cluster in range(NUM_CLUSTERS):
             ratio = self.pll_high[cluster]
@@ -193,7 +196,7 @@ class Plant:
             needs = [(self._need(key, cache, ratio), key[2]) for key, cache in self.banks
                      if key in allowed]
             rail_need = min(code for code, _ in needs)
-            if rail < rail_need:
+            if needs and rail < rail_need:
                 found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "
                              f"ratio {ratio}")
             for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
@@ -204,7 +207,7 @@ class Plant:
                                  f"{rail:.1f} less the dropout {self.config.core_dropout}")
                 actual = min(wanted, ceiling)
                 required = min(code + trims[core] for code, trims in needs)
-                if actual < required:
+                if needs and actual < required:
                     found.append(f"core {core} at {actual:.1f} below {required}, the need plus "
                                  f"trim of ratio {ratio}")
         return found

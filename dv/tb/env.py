@@ -89,6 +89,7 @@ class SupplyChecker(Scoreboard):
 
     The plant takes the active table bank at every commit. Its own dropout
     is set by the test, at or below the smallest DVFS_DROPOUT it programs.
+    Cycles without the need check are counted and reported at the end.
     """
 
     def attach(self, tb):
@@ -118,11 +119,20 @@ class SupplyChecker(Scoreboard):
         self.compared += 1
         if not self.enabled:
             return
-        for line in self.plant.check_supplies(cycle):
+        # The register model follows the held table commits only with the DVFS scoreboard on,
+        # so without it the active bank is not known and the need is not checked
+        for line in self.plant.check_supplies(cycle, needs=tb.dvfs.enabled):
             if len(self.errors) < 40:
                 self.errors.append(f"cycle {cycle}: {line}")
             else:
                 break
+
+    def final_check(self):
+        plant = self.plant
+        if plant.need_checks < plant.supply_checks:
+            self.logger.info(f"supply need checked in {plant.need_checks} of {plant.supply_checks} "
+                             f"cycles since the last reset, the DVFS scoreboard was off in the rest")
+        super().final_check()
 
 
 # ============================================================================

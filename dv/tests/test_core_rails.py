@@ -7,7 +7,8 @@ import random
 import cocotb
 
 from model.dvfs import CORES_PER_CLUSTER, TICK_SHIFT, need
-from tb import DOUBLE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, test
+from tb import (DOUBLE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, Handshake,
+                test)
 from tb.ordering import (CORE_NEED, CORE_RAISE, HANDSHAKE, ONE_REQUEST, RAIL_DROPOUT, OrderingProbe,
                          replay)
 
@@ -720,6 +721,10 @@ class CoreDoneHighOutOfReset(ChbTest):
 
         # The done is raised by hand and held through a reset, which restores a drain of 1024
         responders = tb.core_regulators
+        shake = Handshake(cluster=stuck, payload=(BOOT_CORE,), req_cycle=None, ack_cycle=tb.cycle,
+                          spurious=True)
+        responders.log.append(shake)
+        responders.active[stuck] = shake
         responders.mode[stuck] = STUCK
         responders.phase[stuck] = "acked"
         responders.ack[stuck] = 1

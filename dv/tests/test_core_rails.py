@@ -465,7 +465,7 @@ class TrimCommitHeldByCoreStep(ChbTest):
 CORE_TIMEOUT = 64
 
 
-def timeout_window(tb, shake, step):
+def timeout_window(step):
     """Cycles a core request that times out is high for, as (more than, at most)."""
     ticks = -(-(CORE_TIMEOUT + step) // (1 << TICK_SHIFT))
     return NUM_CLUSTERS * (1 << TICK_SHIFT) * ticks, NUM_CLUSTERS * (1 << TICK_SHIFT) * (ticks + 1)
@@ -505,7 +505,7 @@ class CoreTimeoutRetrySucceeds(ChbTest):
         if len(shakes) != 2 or any(shake.req_cycle != first.req_cycle for shake in others):
             errors.append(f"core {late} had {len(shakes)} requests, the others "
                           f"{[shake.req_cycle for shake in others]}, the retry is for core {late} alone")
-        low, high = timeout_window(tb, first, abs(first.payload[0] - old[1]))
+        low, high = timeout_window(abs(first.payload[0] - old[1]))
         length = first.req_fall_cycle - first.req_cycle
         if not low < length <= high:
             errors.append(f"core {late} timed out after {length} cycles, expected more than {low} "

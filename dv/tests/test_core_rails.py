@@ -530,6 +530,73 @@ async def wait_for_shakes(tb, core, since, count, limit=40000):
     raise AssertionError(f"core {core} raised fewer than {count} requests")
 
 
+def tick_visits(tb, cluster, edge, count):
+    """Cycles of the first `count` tick visits of the cluster after edge `edge` (a visit cycle)."""
+    release = tb.clock.release_cycle
+    local = edge - release
+    tick = VISIT_CYCLES << TICK_SHIFT
+    first = ((local - cluster) // tick + 1) * tick + cluster
+    return [release + first + index * tick for index in range(count)]
+
+
+@test()
+class CoreDoneAtExpiryVisit(ChbTest):
+    """One core of a step completes at the tick visit at which the bound of the other core alone
+    has expired, with a bound that still holds with the completing core counted in G."""
+
+    async def body(self, tb):
+        errors = []
+        monitor = await start_checkers(tb)
+        cluster = 0
+        silent, late = 1, 0
+        ratios = [16] * NUM_CLUSTERS
+        await program(tb, errors, ratios, core_timeout=CORE_TIMEOUT, core_slew=4)
+
+        # Trims of core 1 up by 1 and core 0 up by 7: G << 4 is 16 or 112 visits
+        trims = list(TRIMS)
+        trims[silent] += 1
+        trims[late] += 7
+        tb.core_regulators.set_mode(silent, NEVER)
+        tb.core_regulators.set_mode(late, NEVER)
+        since = tb.cycle
+        await write_bank(tb, trims=trims)
+        await tb.commit_and_wait()
+        step = (await wait_for_shakes(tb, late, since, 1))[0]
+        alone = -(-(CORE_TIMEOUT + (1 << 4)) // (1 << TICK_SHIFT))
+        both = -(-(CORE_TIMEOUT + (7 << 4)) // (1 << TICK_SHIFT))
+        visits = tick_visits(tb, cluster, step.req_cycle - 1, both + 2)
+        target = visits[alone]
+
+        # The late done is raised so that the visit in cycle `target` sees it first
+        responders = tb.core_regulators
+
+        def acknowledge(cycle):
+            if cycle == target - 2:
+                responders.mode[late] = NORMAL
+                responders.phase[late] = "acked"
+                responders.ack[late] = 1
+                step.ack_cycle = cycle
+                responders.moved(cycle, late, step.payload, 0)
+                responders.completed(late, step.payload)
+
+        tb.clock.drivers.insert(0, acknowledge)
+        first = core_handshakes(tb, silent, step.req_cycle)[0]
+        await wait_for(tb, lambda: first.req_fall_cycle is not None, f"timeout of core {silent}")
+        fell = first.req_fall_cycle - 1
+        readings = {visits[alone]: "G over the cores left after the completions of the visit",
+                    visits[alone + 1]: "G over the cores whose requests the visit reads"}
+        self.logger.info(f"core {silent} timed out at the visit in cycle {fell}: "
+                         f"{readings.get(fell, 'neither reading')}")
+        if fell not in readings:
+            errors.append(f"core {silent} timed out at the visit in cycle {fell}, tick visits "
+                          f"{visits[alone]} and {visits[alone + 1]} follow the two readings of G")
+        tb.clock.drivers.remove(acknowledge)
+        tb.core_regulators.set_mode(silent, NORMAL)
+        await wait_quiet(tb, errors)
+        errors.extend(await tb.compare_status(CORE_STATUS))
+        finish(self, tb, errors, monitor)
+
+
 @test()
 class CoreTimeoutTwiceFaults(ChbTest):
     """A core that never answers times out twice, faults its cluster and sends it to the safe ratio."""

@@ -164,8 +164,12 @@ def _build():
         Field("SAFE", 0, 8, BOOT_RATIO), Field("HOT", 8, 8, BOOT_RATIO), Field("EXT", 16, 8, BOOT_RATIO))
     add("MANUAL_RATIO_LO", 0x510, RWS, *[Field(f"RATIO_{n}", 8 * n, 8, BOOT_RATIO) for n in range(4)])
     add("MANUAL_RATIO_HI", 0x514, RWS, *[Field(f"RATIO_{n + 4}", 8 * n, 8, BOOT_RATIO) for n in range(4)])
+    add("DVFS_CORE", 0x518, RWS, Field("CORE_TIMEOUT", 0, 16, 1024), Field("CORE_SLEW", 16, 3))
     for i in range(16):
         add(f"OP_POINT{i}", 0x540 + 4 * i, RWS, Field("RATIO", 0, 8, 255), Field("VCODE", 8, 8, BOOT_VCODE))
+    for j in range(4):
+        add(f"CORE_TRIM{j}", 0x580 + 4 * j, RWS, *[Field(f"TRIM_{i}", 4 * i, 4, 0, True) for i in range(8)])
+    add("DVFS_DROPOUT", 0x590, RWS, Field("DROPOUT", 0, 6))
 
     # Status
     add("MARGIN_STATE", 0x600, RO,
@@ -202,6 +206,11 @@ def _build():
         Field("BUSY", 0, 8), Field("FAULT", 8, 8), Field("STUCK", 16, 8),
         Field("TIMEOUT", 24, 1), Field("FAULT_RISE", 25, 1))
     add("DVFS_FAULT", 0x914, W1P, Field("FAULT", 0, 8))
+    add("DVFS_CORE_REQ", 0x918, RO, Field("REQ", 0, 32))
+    add("DVFS_CORE_UNCERTAIN", 0x91C, RO, Field("UNCERTAIN", 0, 32))
+    for n in range(8):
+        add(f"DVFS_CORE_VCODE{n}", 0x920 + 4 * n, RO, *[Field(f"VCODE_{i}", 8 * i, 8, BOOT_VCODE) for i in range(4)])
+    add("DVFS_CORE_CAUSE", 0x940, RO, Field("CAUSE", 0, 32))
 
     # Telemetry
     for n in range(8):
@@ -247,7 +256,8 @@ class RegisterMap:
     def __init__(self):
         self.by_name = {reg.name: reg for reg in REGISTERS}
         self.by_address = {reg.address: reg for reg in REGISTERS}
-        self.table_addresses = {reg.address for reg in REGISTERS if reg.name.startswith("OP_POINT")}
+        self.table_addresses = {reg.address for reg in REGISTERS
+                                if reg.name.startswith(("OP_POINT", "CORE_TRIM", "DVFS_DROPOUT"))}
         self.reset()
 
     def reset(self):

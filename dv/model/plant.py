@@ -145,20 +145,52 @@ class Plant:
         temperature = self.clusters[cluster].temperature_c
         return int(np.clip(np.rint(temperature * self.config.code_per_c), 2, 1022))
 
-    def power(self, counts: np.ndarray) -> dict:
-        """Dynamic, leakage and total power per cluster for one epoch of counts."""
+    def core_codes(self) -> np.ndarray:
+        """Present code of every core rail, the cluster rail code where none is set."""
+        codes = getattr(self, "core_vcode", None)
+        if codes is None:
+            return np.repeat([state.vcode for state in self.clusters], CORES_PER_CLUSTER)
+        return np.asarray(codes)
+
+    def code_volts(self, codes) -> np.ndarray:
         config = self.config
-        volts = np.array([self.volts(c) for c in range(NUM_CLUSTERS)])
+        return (np.asarray(codes, dtype=np.float64) + config.volt_offset) * 2.0 ** config.volt_exponent
+
+    def power(self, counts: np.ndarray) -> dict:
+        """Core, leakage and rail currents and powers per cluster for one epoch of counts.
+
+        A linear core regulator passes its core's current from the cluster rail,
+        so the rail power is the rail voltage times the sum of the core currents.
+        Each core leaks a quarter of the cluster leakage at its own voltage.
+        """
+        config = self.config
+        rail_volts = np.array([self.volts(c) for c in range(NUM_CLUSTERS)])
+        core_codes = self.core_codes()
+        core_volts = self.code_volts(core_codes)
+
+        # Core currents
         energy = counts @ self.event_energy()
-        core_dynamic = energy * np.repeat(volts, CORES_PER_CLUSTER) ** 2 / EPOCH_SECONDS
-        codes = np.array([self.thermal_code(c) for c in range(NUM_CLUSTERS)])
-        vcodes = np.array([state.vcode for state in self.clusters])
-        leakage = np.exp2(config.leak_a + config.leak_b * codes + config.leak_c * vcodes)
-        dynamic = core_dynamic.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1)
-        cluster = dynamic + leakage
+        core_current = energy * core_volts / EPOCH_SECONDS
+        core_dynamic = core_current * core_volts
+        codes = np.repeat([self.thermal_code(c) for c in range(NUM_CLUSTERS)], CORES_PER_CLUSTER)
+        core_leakage = np.exp2(config.leak_a + config.leak_b * codes
+                               + config.leak_c * core_codes) / CORES_PER_CLUSTER
+        core_leakage_current = core_leakage / core_volts
+
+        # Rail current and power
+        def per_cluster(values):
+            return values.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1)
+
+        rail_current = per_cluster(core_current + core_leakage_current)
+        cluster = rail_current * rail_volts
         return {
             "core_dynamic": core_dynamic,
-            "leakage": leakage,
+            "core_current": core_current,
+            "leakage": per_cluster(core_leakage),
+            "leakage_current": per_cluster(core_leakage_current),
+            "rail_current": rail_current,
+            "rail_volts": rail_volts,
+            "core_volts": core_volts,
             "cluster": cluster,
             "die": float(cluster.sum()),
         }

@@ -107,51 +107,75 @@ class PowerResult:
     log_v: np.ndarray
     cluster_bound: np.ndarray
     die_bound: float
+    current: np.ndarray = None
+    leakage: np.ndarray = None
 
 
 def _log2(value: float) -> float:
     return -np.inf if value <= 0 else float(np.log2(value))
 
 
-def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSettings,
-          window_settings: PowerSettings = None) -> PowerResult:
-    """Ideal float64 powers with their error bounds in ulp of the log.
+def core_codes(vcode: list, core_vcode: list = None) -> list:
+    """Present code of every core, the code of its cluster rail where none is given."""
+    if core_vcode is None:
+        return [int(vcode[k // CORES_PER_CLUSTER]) for k in range(NUM_CORES)]
+    return [int(code) for code in core_vcode]
 
-    `settings` are those of the run epoch. Every sum is converted with the
-    activity exponent of `window_settings`, those of the epoch the window closed in.
+
+def highest_codes(core_vcode: list) -> list:
+    return [max(core_vcode[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)])
+            for c in range(NUM_CLUSTERS)]
+
+
+def volts(code: int, settings: PowerSettings) -> float:
+    """V' of a voltage code, with the offset taken as a 9-bit sum."""
+    return (int(code) + settings.volt_offset) * 2.0 ** settings.volt_exponent
+
+
+def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSettings,
+          window_settings: PowerSettings = None, core_vcode: list = None) -> PowerResult:
+    """Ideal float64 powers and currents with their error bounds in ulp of the log.
+
+    `vcode` holds the rail codes and `core_vcode` the present core codes, both
+    as sampled at the run boundary. `settings` are those of the run epoch.
+    Every sum is converted with the activity exponent of `window_settings`,
+    those of the epoch the window closed in.
     """
     window_settings = window_settings or settings
-    codes = np.array(vcode, dtype=np.float64) + settings.volt_offset
-    volts = codes * 2.0 ** settings.volt_exponent
-    log_v = np.array([_log2(v) for v in volts])
-    log_c = np.full(NUM_CLUSTERS, -np.inf if settings.log_c.zero else settings.log_c.log2)
+    core_vcode = core_codes(vcode, core_vcode)
+    highest = highest_codes(core_vcode)
+    rail = np.array([volts(code, settings) for code in vcode])
+    log_v = np.array([_log2(v) for v in rail])
+    capacitance = 0.0 if settings.log_c.zero else 2.0 ** settings.log_c.log2
 
-    # Dynamic power per core
+    # Core currents, A_k x C x V'_k
     exponent = window_settings.act_exponent
-    log_act = np.array([_log2(s * 2.0 ** exponent) for s in sums])
-    cluster_of = np.arange(NUM_CORES) // CORES_PER_CLUSTER
-    log_core = log_act + log_c[cluster_of] + 2.0 * log_v[cluster_of]
-    core = np.exp2(log_core)
+    activity = np.asarray(sums, dtype=np.float64) * 2.0 ** exponent
+    core = activity * capacitance * np.array([volts(code, settings) for code in core_vcode])
 
-    # Leakage, with bT and cV taken on raw codes in the log field
-    leak = np.zeros(NUM_CLUSTERS)
+    # Leakage power at the highest core code, with bT and cV taken on raw codes in the log
+    # field, and its current at that code
+    leakage = np.zeros(NUM_CLUSTERS)
     for c in range(NUM_CLUSTERS):
         if settings.leak_a.zero:
             continue
         b_term, _, _ = lns.scale(Lns(False, 0, int(temperature[c])), settings.leak_b_coef,
                                  settings.leak_b_shift)
-        c_term, _, _ = lns.scale(Lns(False, 0, int(vcode[c])), settings.leak_c_coef,
+        c_term, _, _ = lns.scale(Lns(False, 0, int(highest[c])), settings.leak_c_coef,
                                  settings.leak_c_shift)
-        if b_term.zero or c_term.zero:
+        highest_volts = volts(highest[c], settings)
+        if b_term.zero or c_term.zero or highest_volts == 0.0:
             continue
         log_leak = settings.leak_a.log + b_term.log + c_term.log
-        leak[c] = 2.0 ** (log_leak / 1024.0)
+        leakage[c] = 2.0 ** (log_leak / 1024.0) / highest_volts
 
-    # Cluster and die sums, each ADD within 1 ulp of its exact value
-    cluster = core.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1) + leak
+    # Cluster current and power. Each of the three conversions of a term (activity, core
+    # voltage, rail voltage) and each of the three sums on its way is within 1 ulp.
+    current = core.reshape(NUM_CLUSTERS, CORES_PER_CLUSTER).sum(axis=1) + leakage
+    cluster = current * rail
     cluster_bound = np.full(NUM_CLUSTERS, 3.0 + 3.0)
     die = float(cluster.sum())
-    return PowerResult(core, cluster, die, log_v, cluster_bound, 3.0 + 3.0 + 3.0)
+    return PowerResult(core, cluster, die, log_v, cluster_bound, 3.0 + 3.0 + 3.0, current, leakage)
 
 
 def ulp_error(word: int, expected: float) -> float:
@@ -173,6 +197,9 @@ class PowerRun:
     die: Lns
     log_v: list
     flags: list
+    current: list = None
+    leakage: list = None
+    log_core: list = None
 
 
 def converted(value: int, exponent: int) -> Lns:
@@ -187,58 +214,64 @@ def raw(code: int) -> Lns:
 
 
 def run(sums, vcode: list, temperature: list, settings: PowerSettings,
-        window_settings: PowerSettings = None, band: int = 0) -> PowerRun:
+        window_settings: PowerSettings = None, band: int = 0, core_vcode: list = None,
+        log_a: list = None) -> PowerRun:
     """Words of one run in request order, with the flags of every request.
 
-    `flags` lists (request cycle after the run start, overflow, underflow,
-    settled) for every request that flags, and with a band set for every
-    request whose flags could change with its operands moved by that many ulp.
+    `flags` lists (request name, overflow, underflow, settled) for every
+    request that flags, and with a band set for every request whose flags
+    could change with its operands moved by that many ulp. `log_a` replaces
+    the converted activities where a test knows them exactly.
     """
     window_settings = window_settings or settings
+    core_vcode = core_codes(vcode, core_vcode)
+    highest = highest_codes(core_vcode)
     flags = []
 
-    def op(cycle, function, *words, exact=False, **options):
+    def op(name, function, *words, exact=False, **options):
         word, overflow, underflow = function(*words, **options)
         settled = exact or not band or lns.flags_settled(function, words, band, **options)
         if overflow or underflow or not settled:
-            flags.append((cycle, overflow, underflow, settled))
+            flags.append((name, overflow, underflow, settled))
         return word
 
     # Conversions
-    log_a = [converted(int(value), window_settings.act_exponent) for value in sums]
-    log_v = [converted(int(vcode[c]) + settings.volt_offset, settings.volt_exponent)
-             for c in range(NUM_CLUSTERS)]
+    if log_a is None:
+        log_a = [converted(int(value), window_settings.act_exponent) for value in sums]
 
-    # Factors
-    scale_t, square = [], []
-    for c in range(NUM_CLUSTERS):
-        scale_t.append(op(2 * c, lns.scale, raw(temperature[c]), coef=settings.leak_b_coef,
-                          shift=settings.leak_b_shift, exact=True))
-        square.append(op(2 * c + 1, lns.mul, log_v[c], log_v[c]))
-    leak, factor, scale_v = [], [], []
-    for c in range(NUM_CLUSTERS):
-        leak.append(op(16 + 3 * c, lns.mul, settings.leak_a, scale_t[c]))
-        factor.append(op(17 + 3 * c, lns.mul, settings.log_c, square[c]))
-        scale_v.append(op(18 + 3 * c, lns.scale, raw(vcode[c]), coef=settings.leak_c_coef,
-                          shift=settings.leak_c_shift, exact=True))
+    def log_volts(code):
+        return converted(int(code) + settings.volt_offset, settings.volt_exponent)
 
-    # Core powers and pair sums
-    core = [None] * NUM_CORES
-    leakage, first = [], []
-    for c in range(NUM_CLUSTERS):
-        leakage.append(op(40 + 3 * c, lns.mul, leak[c], scale_v[c]))
-        for i in (0, 1):
-            core[4 * c + i] = op(41 + 3 * c + i, lns.mul, log_a[4 * c + i], factor[c])
-    for c in range(NUM_CLUSTERS):
-        first.append(op(64 + 3 * c, lns.add, core[4 * c], core[4 * c + 1]))
-        for i in (2, 3):
-            core[4 * c + i] = op(63 + 3 * c + i, lns.mul, log_a[4 * c + i], factor[c])
+    log_v = [log_volts(vcode[c]) for c in range(NUM_CLUSTERS)]
+    log_core = [log_volts(code) for code in core_vcode]
+    log_highest = [log_volts(code) for code in highest]
 
-    # Cluster and die trees
-    second = [op(90 + c, lns.add, core[4 * c + 2], core[4 * c + 3]) for c in range(NUM_CLUSTERS)]
-    dynamic = [op(100 + c, lns.add, first[c], second[c]) for c in range(NUM_CLUSTERS)]
-    cluster = [op(110 + c, lns.add, dynamic[c], leakage[c]) for c in range(NUM_CLUSTERS)]
-    pairs = [op(127 + j, lns.add, cluster[2 * j], cluster[2 * j + 1]) for j in range(4)]
-    halves = [op(139 + j, lns.add, pairs[2 * j], pairs[2 * j + 1]) for j in range(2)]
-    die = op(150, lns.add, halves[0], halves[1])
-    return PowerRun(cluster, die, log_v, flags)
+    # Leakage current at the highest core code
+    leakage = []
+    for c in range(NUM_CLUSTERS):
+        scale_t = op(("t", c), lns.scale, raw(temperature[c]), coef=settings.leak_b_coef,
+                     shift=settings.leak_b_shift, exact=True)
+        scale_v = op(("w", c), lns.scale, raw(highest[c]), coef=settings.leak_c_coef,
+                     shift=settings.leak_c_shift, exact=True)
+        leak = op(("u", c), lns.mul, settings.leak_a, scale_t)
+        leak = op(("G", c), lns.mul, leak, scale_v)
+        leakage.append(op(("H", c), lns.div, leak, log_highest[c]))
+
+    # Core currents
+    core = []
+    for k in range(NUM_CORES):
+        factor = op(("K", k), lns.mul, settings.log_c, log_core[k])
+        core.append(op(("i", k), lns.mul, log_a[k], factor))
+
+    # Cluster currents, powers and the die tree
+    cluster, current = [], []
+    for c in range(NUM_CLUSTERS):
+        first = op(("x", c), lns.add, core[4 * c], core[4 * c + 1])
+        second = op(("y", c), lns.add, core[4 * c + 2], core[4 * c + 3])
+        dynamic = op(("D", c), lns.add, first, second)
+        current.append(op(("I", c), lns.add, dynamic, leakage[c]))
+        cluster.append(op(("P", c), lns.mul, current[c], log_v[c]))
+    pairs = [op(("d", j), lns.add, cluster[2 * j], cluster[2 * j + 1]) for j in range(4)]
+    halves = [op(("e", j), lns.add, pairs[2 * j], pairs[2 * j + 1]) for j in range(2)]
+    die = op(("die", 0), lns.add, halves[0], halves[1])
+    return PowerRun(cluster, die, log_v, flags, current, leakage, log_core)

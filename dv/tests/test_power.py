@@ -67,6 +67,7 @@ class PowerChecker:
         self.settings = settings
         self.log = log
         self.vcode = [VCODE_BOOT] * NUM_CLUSTERS
+        self.core_vcode = None
         self.temperature = None
         self.finish = []
         self.checked = 0
@@ -76,7 +77,7 @@ class PowerChecker:
         counts = self.driver.counts[window]
         sums = power_model.activity(counts, self.settings.at(window))
         return power_model.power(sums, self.vcode, self.temperature, self.settings.at(window + 1),
-                                 self.settings.at(window))
+                                 self.settings.at(window), self.core_vcode)
 
     def compare(self, window, name, word, value, bound):
         error = power_model.ulp_error(word, value)

@@ -112,7 +112,7 @@ class SlaveErrors(ChbTest):
         unmapped = [address for address in range(0, ADDRESS_SPACE, 4)
                     if not tb.regs.defined(address) and not TELEMETRY_BASE <= address <= TELEMETRY_END]
         sample = sorted(set(rng.sample(unmapped, 48) + [0x00C, 0x01C, 0x104, 0x14C, 0x18C, 0x208,
-                                                        0x5FC, 0x918, 0xBFC, 0xD00, 0xFFC]))
+                                                        0x51C, 0x594, 0x5FC, 0x944, 0xBFC, 0xD00, 0xFFC]))
         for address in sample:
             value, error = await tb.apb.read(address)
             if not error or value != 0:

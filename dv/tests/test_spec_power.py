@@ -277,26 +277,20 @@ async def change(tb, settings: LimitSettings, names):
 # ============================================================================
 # Power model
 # ============================================================================
-def leakage_word(phase, temperature, vcode) -> (Lns, bool, bool):
-    """LEAK_A x 2^(bT) x 2^(cV) with the flags of its products."""
-    leak_a = word_of(phase["leak_a"])
-    t_term, t_over, t_under = lns.scale(word_of(temperature), phase["b_coef"], phase["b_shift"])
-    v_term, v_over, v_under = lns.scale(word_of(vcode), phase["c_coef"], phase["c_shift"])
-    u_word, u_over, u_under = lns.mul(leak_a, t_term)
-    g_word, g_over, g_under = lns.mul(u_word, v_term)
-    over = t_over or v_over or u_over or g_over
-    under = t_under or v_under or u_under or g_under
-    return g_word, over, under
+def leakage_run(phase, temperatures, vcodes, core_vcodes=None):
+    """Leakage run with zero activity, taken at the highest core code of each cluster.
 
-
-def die_word(cluster):
-    level = list(cluster)
-    flags = [False, False]
-    while len(level) > 1:
-        sums = [lns.add(level[2 * j], level[2 * j + 1]) for j in range(len(level) // 2)]
-        flags = [flags[0] or any(s[1] for s in sums), flags[1] or any(s[2] for s in sums)]
-        level = [s[0] for s in sums]
-    return level[0], flags
+    Returns the cluster and die words with the overflow and underflow of the run.
+    """
+    settings = PowerSettings(
+        mantissa=[0] * NUM_EVENTS, act_exponent=0, log_c=lns.ONE, leak_a=word_of(phase["leak_a"]),
+        leak_b_coef=phase["b_coef"], leak_b_shift=phase["b_shift"],
+        leak_c_coef=phase["c_coef"], leak_c_shift=phase["c_shift"])
+    run = power_model.run(np.zeros(NUM_CORES), vcodes, temperatures, settings,
+                          core_vcode=core_vcodes)
+    over = any(overflow for _, overflow, _, _ in run.flags)
+    under = any(underflow for _, _, underflow, _ in run.flags)
+    return run.cluster, run.die, over, under
 
 
 async def start_leakage_case(tb):
@@ -342,13 +336,7 @@ class PowerLeakageExactTest(ChbTest):
             status = await tb.read("LNS_STATUS")
             irq = await tb.read("IRQ_STATUS")
 
-            expected, over, under = [], False, False
-            for c in range(NUM_CLUSTERS):
-                word, word_over, word_under = leakage_word(phase, temperatures[c], vcodes[c])
-                expected.append(word)
-                over, under = over or word_over, under or word_under
-            expected_die, (die_over, die_under) = die_word(expected)
-            over, under = over or die_over, under or die_under
+            expected, expected_die, over, under = leakage_run(phase, temperatures, vcodes)
             flags = LNS_OVERFLOW * over | LNS_UNDERFLOW * under
 
             name = phase["name"]
@@ -380,15 +368,11 @@ def converted(value: float, exponent: int) -> Lns:
     return lns.ZERO if log < lns.LOG_MIN else Lns(False, 0, log)
 
 
-def dynamic_cluster(activity: list, volts: Lns, log_c: Lns) -> Lns:
-    """Cluster power from the log activities of its four cores, in the order of the run."""
-    square, _, _ = lns.mul(volts, volts)
-    factor, _, _ = lns.mul(log_c, square)
-    core = [lns.mul(word, factor)[0] for word in activity]
-    first, _, _ = lns.add(core[0], core[1])
-    second, _, _ = lns.add(core[2], core[3])
-    dynamic, _, _ = lns.add(first, second)
-    return lns.add(dynamic, lns.ZERO)[0]
+def dynamic_run(activity: list, vcode: int, settings: PowerSettings) -> (list, Lns):
+    """Cluster and die words from exact log activities, every core at its rail code."""
+    run = power_model.run(np.zeros(NUM_CORES), [vcode] * NUM_CLUSTERS, [0] * NUM_CLUSTERS,
+                          settings, log_a=activity)
+    return run.cluster, run.die
 
 
 @test()
@@ -417,12 +401,9 @@ class PowerVoltageRangeTest(ChbTest):
             assert list(tb.regulators.vcode) == [vcode] * NUM_CLUSTERS
             code = vcode + phase["volt_offset"]
 
-            # A voltage that is no power of two converts to within one ulp and enters squared
-            if float(np.log2(code)).is_integer():
-                volts, bound = converted(code, phase["volt_exponent"]), 0
-            else:
-                volts = Lns.from_log2(float(np.log2(code) + phase["volt_exponent"]))
-                bound = 2
+            # A voltage that is no power of two converts to within one ulp and enters twice, as
+            # the core voltage and the rail voltage
+            bound = 0 if float(np.log2(code)).is_integer() else 2
 
             # Every sum of the window before the commit takes the old exponent, also those of
             # cores 29 to 31 that arrive after the boundary
@@ -433,9 +414,7 @@ class PowerVoltageRangeTest(ChbTest):
                 await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
                 die, cluster = await read_powers(tb)
                 activity = [converted(8 * case["count"], exponent) for exponent in exponents]
-                expected = [dynamic_cluster(activity[4 * c:4 * c + 4], volts, log_c)
-                            for c in range(NUM_CLUSTERS)]
-                expected_die, _ = die_word(expected)
+                expected, expected_die = dynamic_run(activity, vcode, settings)
                 exact_die = len(set(expected)) == 1 or expected_die.log == lns.LOG_MAX
                 name = f"{phase['name']}, window {epoch - 2}"
                 self.logger.info(f"{name}: code {code}, clusters "
@@ -507,11 +486,11 @@ class PowerSampledCodesTest(ChbTest):
                                              (change + 2, new_temperatures, applied)):
             await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
             _, cluster = await read_powers(tb)
+            expected, _, _, _ = leakage_run(case, temperatures, vcodes)
             for c in range(NUM_CLUSTERS):
-                expected, _, _ = leakage_word(case, temperatures[c], vcodes[c])
-                if cluster[c] != expected:
+                if cluster[c] != expected[c]:
                     errors.append(f"run of epoch {epoch - 1}: CLUSTER_POWER{c} "
-                                  f"{describe(cluster[c])}, model {describe(expected)} from "
+                                  f"{describe(cluster[c])}, model {describe(expected[c])} from "
                                   f"temperature {temperatures[c]} and voltage code {vcodes[c]}")
         for line in errors:
             self.logger.error(line)

@@ -22,7 +22,7 @@ PKG          := rtl/chb_pkg.sv
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
-                 top-soak top-review top-storage
+                 top-soak top-review top-storage top-core-power
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py dv/tests/test_limit_law.py
@@ -35,6 +35,7 @@ TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 TOP_REVIEW    := dv/tests/test_review_cases.py
 TOP_STORAGE   := dv/tests/test_storage.py
+TOP_CORES     := dv/tests/test_core_power.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -122,6 +123,9 @@ top-review:
 
 top-storage:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_STORAGE) --build $(TEST_DIR)/top_storage
+
+top-core-power:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CORES) --build $(TEST_DIR)/top_core_power
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

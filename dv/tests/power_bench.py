@@ -77,7 +77,10 @@ class PlantDriver(EventDriver):
         for c in range(NUM_CLUSTERS):
             plant.set_ratio(c, self.tb.plls.ratio[c])
             plant.set_voltage(c, self.tb.regulators.vcode[c])
+        plant.core_vcode = list(self.tb.core_regulators.vcode)
         result = plant.step()
+        result["rail_vcode"] = list(self.tb.regulators.vcode)
+        result["core_vcode"] = list(plant.core_vcode)
         self.results[epoch] = result
         for c in range(NUM_CLUSTERS):
             self.tb.sensors.set_code(c, result["thermal_codes"][c])
@@ -200,6 +203,59 @@ def manual_words(ratios) -> dict:
     low = sum(int(ratios[n]) << (8 * n) for n in range(4))
     high = sum(int(ratios[4 + n]) << (8 * n) for n in range(4))
     return {"MANUAL_RATIO_LO": low, "MANUAL_RATIO_HI": high, "DVFS_CTRL": 1}
+
+
+# ============================================================================
+# Core rails
+# ============================================================================
+def trim_words(trims) -> dict:
+    """CORE_TRIM registers from 32 trims, or from eight lists of four."""
+    flat = [int(t) for t in np.ravel(trims)]
+    return {f"CORE_TRIM{j}": sum((flat[8 * j + i] & 0xF) << (4 * i) for i in range(8))
+            for j in range(4)}
+
+
+def core_words(trims, dropout) -> dict:
+    return {**trim_words(trims), "DVFS_DROPOUT": int(dropout)}
+
+
+def core_targets(table, ratio, trims) -> list:
+    """need(ratio) + trim of every core of a cluster at `ratio`, limited to 0 to 255."""
+    code = need(table, ratio)
+    return [min(255, max(0, code + int(t))) for t in trims]
+
+
+def rail_target(table, ratio, trims, dropout) -> int:
+    return min(255, max(need(table, ratio), max(core_targets(table, ratio, trims)) + dropout))
+
+
+async def read_core_codes(tb) -> list:
+    codes = []
+    for n in range(NUM_CLUSTERS):
+        word = await tb.read(f"DVFS_CORE_VCODE{n}")
+        codes += [word >> (8 * i) & 0xFF for i in range(CORES_PER_CLUSTER)]
+    return codes
+
+
+async def settled_cores(tb, ratios, trims, dropout, epochs=10):
+    """Wait until every rail and core rail sits at the codes the active bank gives.
+
+    Returns (rail codes, core codes) as the targets give them, so the power
+    expected from them does not follow a wrong code that the design applied.
+    """
+    table = dvfs_settings_from(tb.regs)
+    trims = np.reshape(trims, (NUM_CLUSTERS, CORES_PER_CLUSTER))
+    rails = [rail_target(table, ratios[c], trims[c], dropout) for c in range(NUM_CLUSTERS)]
+    cores = [code for c in range(NUM_CLUSTERS) for code in core_targets(table, ratios[c], trims[c])]
+    seen = None
+    for _ in range(epochs):
+        await tb.until_epoch_cycle(4)
+        state = await tb.read("DVFS_STATE")
+        seen = (list(tb.plls.ratio), list(tb.regulators.vcode), list(tb.core_regulators.vcode))
+        if state & 0xFF == 0 and seen == (list(ratios), rails, cores):
+            return rails, cores
+    raise AssertionError(f"DVFS did not settle at ratios {list(ratios)}, rails {rails} and cores "
+                         f"{cores}, last seen {seen}")
 
 
 async def settled_vcodes(tb, ratios, epochs=8):

@@ -293,6 +293,33 @@ def leakage_run(phase, temperatures, vcodes, core_vcodes=None):
     return run.cluster, run.die, over, under
 
 
+def leakage_word(phase, temperature, vcode, volts: Lns = None) -> (Lns, bool, bool):
+    """Leakage power of a cluster whose cores all sit at its rail code, with the flags of
+    its requests. The leakage current LEAK_A x 2^(bT) x 2^(cV) / V' is taken back to a
+    power by V' of the rail, by default the raw code (no offset, exponent 0)."""
+    volts = power_model.converted(vcode, 0) if volts is None else volts
+    leak_a = word_of(phase["leak_a"])
+    t_term, t_over, t_under = lns.scale(word_of(temperature), phase["b_coef"], phase["b_shift"])
+    v_term, v_over, v_under = lns.scale(word_of(vcode), phase["c_coef"], phase["c_shift"])
+    u_word, u_over, u_under = lns.mul(leak_a, t_term)
+    g_word, g_over, g_under = lns.mul(u_word, v_term)
+    h_word, h_over, h_under = lns.div(g_word, volts)
+    p_word, p_over, p_under = lns.mul(h_word, volts)
+    over = t_over or v_over or u_over or g_over or h_over or p_over
+    under = t_under or v_under or u_under or g_under or h_under or p_under
+    return p_word, over, under
+
+
+def die_word(cluster):
+    level = list(cluster)
+    flags = [False, False]
+    while len(level) > 1:
+        sums = [lns.add(level[2 * j], level[2 * j + 1]) for j in range(len(level) // 2)]
+        flags = [flags[0] or any(s[1] for s in sums), flags[1] or any(s[2] for s in sums)]
+        level = [s[0] for s in sums]
+    return level[0], flags
+
+
 async def start_leakage_case(tb):
     """Sensor codes of the leakage case and no activity on any core."""
     case = CASES["leakage"]
@@ -366,6 +393,18 @@ def converted(value: float, exponent: int) -> Lns:
     if log > lns.LOG_MAX:
         return Lns(False, 0, lns.LOG_MAX)
     return lns.ZERO if log < lns.LOG_MIN else Lns(False, 0, log)
+
+
+def dynamic_cluster(activity: list, volts: Lns, log_c: Lns) -> Lns:
+    """Cluster power of four log activities with every core at the rail, in the order of the
+    run: core currents A x C x V', their sum and the product with V' of the rail."""
+    factor, _, _ = lns.mul(log_c, volts)
+    core = [lns.mul(word, factor)[0] for word in activity]
+    first, _, _ = lns.add(core[0], core[1])
+    second, _, _ = lns.add(core[2], core[3])
+    dynamic, _, _ = lns.add(first, second)
+    current, _, _ = lns.add(dynamic, lns.ZERO)
+    return lns.mul(current, volts)[0]
 
 
 def dynamic_run(activity: list, vcode: int, settings: PowerSettings) -> (list, Lns):

@@ -1,0 +1,668 @@
+# ============================================================================
+# test_core_power.py : core rails in the power model, limits and registers
+# ============================================================================
+
+import json
+from pathlib import Path
+
+import numpy as np
+
+from model import lns
+from model import power as power_model
+from model.dvfs import dvfs_settings_from, need
+from model.limit import greater
+from model.lns import Lns
+from model.plant import CORES_PER_CLUSTER, Plant, PlantConfig
+from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from power_bench import (TARGET_SETTLE_EPOCHS, EventDriver, PlantDriver,
+                         commit, core_targets, core_words, loop_settings, manual_words,
+                         op_table_words, plant_settings, program, rail_target, read_core_codes,
+                         read_limit, read_power, settle_epochs, settled_cores)
+from test_closed_loop import (ACTIVITY_HIGH, ACTIVITY_LOW, ACTIVITY_NOISE, EPOCHS_AFTER,
+                              EPOCHS_BEFORE, LIMIT_LONG_W, LIMIT_SHORT_W, SETTLE_BAND,
+                              SHORT_OVER_BAND, TARGET_SHORT_OVER_EPOCHS, core_spread,
+                              longest_over, step_settings)
+from test_power import settled_temperatures
+from tb import LATE, MISS_FIRST, NEVER, NORMAL, ChbTest, test
+
+CASES = json.loads((Path(__file__).parent / "cases" / "core_power.json").read_text())
+
+SEED_RAIL_POWER  = 0x5EED_7501
+SEED_CORE_LOOP   = 0x5EED_7502
+SEED_CORE_LIMIT  = 0x5EED_7503
+SEED_CORE_ACCESS = 0x5EED_7504
+
+# The published power is within 6 ulp of its model (0.4%), and the calibrated
+# coefficients round by half an ulp each
+PLANT_MATCH_BAND = 0.01
+
+THERMAL_SHIFT_0  = 0x00040000
+LNS_OVERFLOW     = 1
+LNS_UNDERFLOW    = 2
+STATUS_CYCLE     = 276
+
+CORE_REGISTERS   = (["DVFS_CORE", "DVFS_DROPOUT", "DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN",
+                     "DVFS_CORE_CAUSE"] + [f"CORE_TRIM{j}" for j in range(4)]
+                    + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
+
+
+# ============================================================================
+# Plant truth
+# ============================================================================
+def cluster_values(values) -> np.ndarray:
+    return np.asarray(values, dtype=np.float64).reshape(NUM_CLUSTERS, CORES_PER_CLUSTER)
+
+
+def highest_leakage_current(plant: Plant, result) -> np.ndarray:
+    """Leakage current of each cluster taken whole at its highest core code, from the plant."""
+    config = plant.config
+    highest = cluster_values(result["core_vcode"]).max(axis=1)
+    codes = np.array(result["thermal_codes"])
+    power = np.exp2(config.leak_a + config.leak_b * codes + config.leak_c * highest)
+    return power / plant.code_volts(highest)
+
+
+def truth(plant: Plant, result) -> dict:
+    """Plant rail current and power, and the same with the leakage at the highest core code.
+
+    The model takes the leakage of a cluster at its highest core code, which
+    never underestimates it, so it is compared with the second pair.
+    """
+    excess = highest_leakage_current(plant, result) - result["leakage_current"]
+    return {"current": result["rail_current"], "power": result["cluster"],
+            "model_current": result["rail_current"] + excess,
+            "model_power": result["cluster"] + excess * result["rail_volts"],
+            "excess": excess}
+
+
+def rail_counted(result) -> np.ndarray:
+    """Cluster power with every core counted at the rail voltage, the form the spec replaced."""
+    volts = np.repeat(result["rail_volts"], CORES_PER_CLUSTER)
+    dynamic = result["core_current"] / result["core_volts"] * volts ** 2
+    return cluster_values(dynamic).sum(axis=1) + result["leakage"]
+
+
+def rail_code_of(config: PlantConfig, volts: float) -> int:
+    return int(round(volts / 2.0 ** config.volt_exponent - config.volt_offset))
+
+
+def within(errors, label, value, reference, band=PLANT_MATCH_BAND):
+    offset = value / reference - 1.0
+    if abs(offset) > band:
+        errors.append(f"{label}: {value:.5g} against {reference:.5g}, {100 * offset:+.2f}% "
+                      f"(band {100 * band:.0f}%)")
+    return offset
+
+
+# ============================================================================
+# Setup
+# ============================================================================
+def cluster_trims(case) -> list:
+    return [int(t) for t in np.ravel(case["trims"])]
+
+
+def core_activity(case) -> np.ndarray:
+    levels = np.repeat(case["activity"], CORES_PER_CLUSTER)
+    return np.minimum(levels * np.tile(case["core_spread"], NUM_CLUSTERS), 1.0)
+
+
+async def start_cores(tb, plant, trims, dropout, ratios=None, extra=None):
+    """Calibrated power model, the op table, the trims and the dropout, committed together."""
+    driver = PlantDriver(tb, plant)
+    await program(tb, plant_settings(plant.config).registers())
+    await program(tb, op_table_words())
+    await program(tb, core_words(trims, dropout))
+    if ratios is not None:
+        await program(tb, manual_words(ratios))
+    if extra:
+        await program(tb, extra)
+    start = await commit(tb)
+    return driver, start
+
+
+async def sampled_window(tb, rails, cores):
+    """Wait for a published run whose boundary sampled the settled codes, and return its window."""
+    settled = tb.epoch()
+    while tb.epoch() < settled + 3:
+        await tb.until_epoch_cycle(4)
+    readout = await read_power(tb)
+    assert list(tb.regulators.vcode) == rails and list(tb.core_regulators.vcode) == cores, (
+        "the rails moved after they settled")
+    return readout
+
+
+# ============================================================================
+# DR-20: rail power and current with cores below the rail
+# ============================================================================
+@test()
+class CoreRailPowerTest(ChbTest):
+    """DR-20: a 0.90 V rail, a dropout of 10 and unequal trims, against the plant's rail."""
+
+    WATCHDOG_CYCLES = 40 * 320
+    EPOCHS = 4
+
+    async def body(self, tb):
+        case = CASES["rail"]
+        config = PlantConfig()
+        plant = Plant(config, seed=SEED_RAIL_POWER)
+        plant.freeze_thermal = True
+        plant.activity[:] = core_activity(case)
+        trims, dropout, ratio = cluster_trims(case), case["dropout"], case["ratio"]
+        rail_code = rail_code_of(config, case["rail_volts"])
+        driver, _ = await start_cores(tb, plant, trims, dropout, ratio)
+
+        # Scenario
+        table = dvfs_settings_from(tb.regs)
+        per_cluster = np.reshape(trims, (NUM_CLUSTERS, CORES_PER_CLUSTER))
+        assert all(rail_target(table, ratio, per_cluster[c], dropout) == rail_code
+                   for c in range(NUM_CLUSTERS)), f"the case does not put the rails at {rail_code}"
+        rails, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, trims, dropout)
+        codes = [plant.thermal_code(c) for c in range(NUM_CLUSTERS)]
+        temperatures = await settled_temperatures(tb, codes)
+        settings = plant_settings(config)
+        self.logger.info(f"rails {rails[0]} ({plant.code_volts(rails[0]):.4f} V), cores {cores}")
+
+        errors = []
+        checked = 0
+        readout = await sampled_window(tb, rails, cores)
+        for index in range(self.EPOCHS):
+            if index:
+                await tb.until_epoch_cycle(4)
+                readout = await read_power(tb)
+            window = readout.epoch - 2
+            result = driver.results[window]
+            assert result["rail_vcode"] == rails and result["core_vcode"] == cores
+            sums = power_model.activity(driver.counts[window], settings)
+            model = power_model.power(sums, rails, temperatures, settings, core_vcode=cores)
+            plant_side = truth(plant, result)
+
+            # Scenario: the replaced form is far off the rail power
+            old = rail_counted(result)
+            assert (np.abs(old / result["cluster"] - 1.0) > 3 * PLANT_MATCH_BAND).all(), (
+                "cores this close to the rail cannot tell the current form from the old one")
+
+            for c in range(NUM_CLUSTERS):
+                label = f"window {window} cluster {c}"
+                published = Lns.unpack(readout.cluster[c]).value()
+                rail_volts = result["rail_volts"][c]
+
+                # Published word against the model of the specification
+                error = power_model.ulp_error(readout.cluster[c], model.cluster[c])
+                if error > model.cluster_bound[c]:
+                    errors.append(f"{label}: CLUSTER_POWER 0x{readout.cluster[c]:05x} "
+                                  f"({published:.5g} W), model {model.cluster[c]:.5g} W, "
+                                  f"{error:.2f} ulp > {model.cluster_bound[c]}")
+
+                # Model and published values against the plant's rail
+                within(errors, f"{label} model current", model.current[c],
+                       plant_side["model_current"][c])
+                within(errors, f"{label} model power", model.cluster[c],
+                       plant_side["model_power"][c])
+                within(errors, f"{label} model leakage current", model.leakage[c],
+                       highest_leakage_current(plant, result)[c])
+                within(errors, f"{label} CLUSTER_POWER", published, plant_side["model_power"][c])
+                within(errors, f"{label} CLUSTER_POWER / V rail", published / rail_volts,
+                       plant_side["model_current"][c])
+                if published < plant_side["power"][c] * (1.0 - PLANT_MATCH_BAND):
+                    errors.append(f"{label}: CLUSTER_POWER {published:.5g} W under the plant's "
+                                  f"rail power {plant_side['power'][c]:.5g} W")
+                if index == 0:
+                    self.logger.info(
+                        f"cluster {c}: plant rail {result['rail_current'][c]:.4f} A "
+                        f"{result['cluster'][c]:.4f} W, leakage excess "
+                        f"{plant_side['excess'][c]:.5f} A, model {model.current[c]:.4f} A "
+                        f"{model.cluster[c]:.4f} W, published {published:.4f} W, "
+                        f"cores at the rail {old[c]:.4f} W")
+            error = power_model.ulp_error(readout.die, model.die)
+            if error > model.die_bound:
+                errors.append(f"window {window}: DIE_POWER {error:.2f} ulp from the model")
+            within(errors, f"window {window} DIE_POWER", Lns.unpack(readout.die).value(),
+                   float(plant_side["model_power"].sum()))
+            checked += 1
+
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert checked == self.EPOCHS
+        assert not errors, f"{len(errors)} rail powers and currents off"
+
+
+# ============================================================================
+# DR-21: highest core code with the largest offset
+# ============================================================================
+@test()
+class CoreHighestCodeTest(ChbTest):
+    """DR-21: core code 255 with VOLT_OFFSET 255 converts the 9-bit sum without overflow."""
+
+    WATCHDOG_CYCLES = 40 * 320
+    TEMPERATURE = 400
+    EPOCHS = 3
+
+    async def body(self, tb):
+        case = CASES["highest"]
+        trims = cluster_trims(case)
+        counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        counts[:, 0] = case["count"] * (1 + np.arange(NUM_CORES) % 5)
+        EventDriver(tb, lambda epoch: counts)
+        settings = PowerSettings(
+            mantissa=[8] + [0] * (NUM_EVENTS - 1), act_exponent=-10,
+            volt_exponent=case["volt_exponent"], volt_offset=case["volt_offset"],
+            leak_b_coef=102, leak_b_shift=4, leak_c_coef=40, leak_c_shift=0,
+            log_c=lns.ONE, leak_a=Lns(False, 0, -9216))
+
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        tb.sensors.set_all(self.TEMPERATURE)
+        table = {f"OP_POINT{i}": 255 | (case["table_vcode"] << 8) for i in range(16)}
+        await program(tb, {**settings.registers(), **table, **core_words(trims, 0),
+                           **manual_words(16)})
+        await commit(tb)
+        rails, cores = await settled_cores(tb, [16] * NUM_CLUSTERS, trims, 0)
+        assert rails == [255] * NUM_CLUSTERS and max(cores) == 255, "the case misses code 255"
+        assert await read_core_codes(tb) == cores, "DVFS_CORE_VCODE differs from the core rails"
+        temperatures = [self.TEMPERATURE] * NUM_CLUSTERS
+
+        # No request of the run may flag
+        sums = power_model.activity(counts, settings)
+        words = power_model.run(sums, rails, temperatures, settings, core_vcode=cores)
+        model = power_model.power(sums, rails, temperatures, settings, core_vcode=cores)
+        assert not words.flags, f"the model run flags {words.flags}"
+        await tb.write("LNS_STATUS", LNS_OVERFLOW | LNS_UNDERFLOW)
+
+        errors = []
+        readout = await sampled_window(tb, rails, cores)
+        for index in range(self.EPOCHS):
+            if index:
+                await tb.until_epoch_cycle(4)
+                readout = await read_power(tb)
+            for c in range(NUM_CLUSTERS):
+                error = power_model.ulp_error(readout.cluster[c], model.cluster[c])
+                word = Lns.unpack(readout.cluster[c])
+                if error > model.cluster_bound[c]:
+                    errors.append(f"epoch {readout.epoch} CLUSTER_POWER{c} 0x{word.pack():05x} "
+                                  f"({word.value():.5g}), model {model.cluster[c]:.5g}, "
+                                  f"{error:.1f} ulp")
+            self.logger.info(f"epoch {readout.epoch}: clusters "
+                             + " ".join(f"{Lns.unpack(w).value():.4f}" for w in readout.cluster)
+                             + " W, model " + " ".join(f"{p:.4f}" for p in model.cluster))
+        status = await tb.read("LNS_STATUS")
+        if status:
+            errors.append(f"LNS_STATUS 0x{status:x} after runs the model gives without a flag")
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} results at code 255 off the model"
+
+
+# ============================================================================
+# Activity step with cores below the rails
+# ============================================================================
+def truth_average(previous, power, alpha):
+    return power if previous is None else (1.0 - alpha) * previous + alpha * power
+
+
+@test()
+class CoreClosedLoopStepTest(ChbTest):
+    """Activity steps from 40% to 100% with unequal trims and a dropout, the plant's rail as truth."""
+
+    WATCHDOG_CYCLES = (EPOCHS_BEFORE + EPOCHS_AFTER + 30) * 320
+
+    async def body(self, tb):
+        case = CASES["loop"]
+        limits = step_settings()
+        spread = core_spread(SEED_CORE_LOOP)
+        plant = Plant(PlantConfig(activity_noise=ACTIVITY_NOISE), seed=SEED_CORE_LOOP)
+        plant.activity[:] = np.minimum(ACTIVITY_LOW * spread, 1.0)
+        tb.dvfs.start(compare_model=False)
+        driver, start = await start_cores(tb, plant, cluster_trims(case), case["dropout"],
+                                          extra=limits.registers())
+
+        # Plant averages follow every epoch from the commit on
+        short = long = None
+        shorts, longs, design = [], [], []
+        epoch = start
+        step_epoch = start + EPOCHS_BEFORE
+        while epoch < step_epoch + EPOCHS_AFTER:
+            await tb.until_epoch_cycle(4)
+            epoch = tb.epoch()
+            power = driver.results[epoch - 1]["die"]
+            short = truth_average(short, power, limits.alpha[0])
+            long = truth_average(long, power, limits.alpha[1])
+            if epoch == step_epoch:
+                plant.activity[:] = np.minimum(ACTIVITY_HIGH * spread, 1.0)
+            if epoch >= step_epoch:
+                shorts.append(short)
+                longs.append(long)
+                average = [Lns.unpack_ext(await tb.read(name)).value()
+                           for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
+                design.append(average)
+            if epoch % 20 == 0:
+                result = driver.results[epoch - 1]
+                self.logger.info(f"epoch {epoch}: plant rail {result['die']:.1f} W, short "
+                                 f"{short:.2f} W, long {long:.2f} W, rails {result['rail_vcode']}, "
+                                 f"ratios {list(tb.plls.ratio)}")
+
+        settle = settle_epochs(longs, LIMIT_LONG_W, SETTLE_BAND)
+        over = longest_over(shorts, LIMIT_SHORT_W, SHORT_OVER_BAND)
+        design_settle = settle_epochs([item[1] for item in design], LIMIT_LONG_W, SETTLE_BAND)
+        design_over = longest_over([item[0] for item in design], LIMIT_SHORT_W, SHORT_OVER_BAND)
+        self.logger.info(f"plant rail: long window within 2% after {settle} epochs (target at "
+                         f"most {TARGET_SETTLE_EPOCHS}), short window over by 5% for at most "
+                         f"{over} epochs (target at most {TARGET_SHORT_OVER_EPOCHS}), final long "
+                         f"{longs[-1]:.2f} W")
+        self.logger.info(f"design averages: long within 2% after {design_settle} epochs, short "
+                         f"over by 5% for at most {design_over} epochs, final long "
+                         f"{design[-1][1]:.2f} W")
+        assert settle is not None and settle <= TARGET_SETTLE_EPOCHS, (
+            f"long-window average of the rail power did not settle within 2% in "
+            f"{TARGET_SETTLE_EPOCHS} epochs")
+        assert over <= TARGET_SHORT_OVER_EPOCHS, (
+            f"short window of the rail power ran over by more than 5% for {over} epochs")
+        tb.dvfs.check()
+
+
+# ============================================================================
+# Current limit with cores below the rail
+# ============================================================================
+def steady_plant(config, case, trims, ratio) -> dict:
+    """One epoch of a plant at the settled codes, ahead of the run."""
+    plant = Plant(config, seed=SEED_CORE_LIMIT)
+    plant.freeze_thermal = True
+    plant.activity[:] = np.repeat(case["activity"], CORES_PER_CLUSTER)
+    table = {"op_ratio": [point & 0xFF for point in op_table_words().values()],
+             "op_vcode": [point >> 8 for point in op_table_words().values()]}
+    per_cluster = np.reshape(trims, (NUM_CLUSTERS, CORES_PER_CLUSTER))
+    for c in range(NUM_CLUSTERS):
+        plant.set_ratio(c, ratio)
+        plant.set_voltage(c, rail_target(table, ratio, per_cluster[c], case["dropout"]))
+    plant.core_vcode = [code for c in range(NUM_CLUSTERS)
+                        for code in core_targets(table, ratio, per_cluster[c])]
+    return plant.power(plant.event_counts())
+
+
+@test()
+class CoreCurrentLimitTest(ChbTest):
+    """Clusters are current-limited exactly when their rail current is over CURRENT_MAX."""
+
+    WATCHDOG_CYCLES = 40 * 320
+    RUNS = 10
+
+    async def body(self, tb):
+        case = CASES["current"]
+        config = PlantConfig()
+        trims, ratio = cluster_trims(case), case["ratio"]
+        limited = case["limited_cluster"]
+
+        # CURRENT_MAX just under one cluster's rail current and over its current at the core
+        # voltages, so only the current form of the model limits it
+        steady = steady_plant(config, case, trims, ratio)
+        current_max = float(steady["rail_current"][limited] * (1.0 - case["margin"]))
+        own = (cluster_values(steady["core_dynamic"]).sum(axis=1) + steady["leakage"]) \
+            / steady["rail_volts"]
+        assert own[limited] < current_max * (1.0 - 2 * PLANT_MATCH_BAND), (
+            "the limited cluster would also be limited at its core voltages")
+        gaps = np.abs(steady["rail_current"] / current_max - 1.0)
+        assert (gaps > 2 * PLANT_MATCH_BAND).all(), "a cluster current sits at CURRENT_MAX"
+        self.logger.info(f"CURRENT_MAX {current_max:.3f} A, rail currents "
+                         + " ".join(f"{i:.3f}" for i in steady["rail_current"])
+                         + ", at the core voltages " + " ".join(f"{i:.3f}" for i in own))
+
+        plant = Plant(config, seed=SEED_CORE_LIMIT)
+        plant.freeze_thermal = True
+        plant.activity[:] = np.repeat(case["activity"], CORES_PER_CLUSTER)
+        limits = loop_settings(limit=(400.0, 300.0), current_max=current_max)
+        driver, _ = await start_cores(tb, plant, trims, case["dropout"], ratio,
+                                      extra=limits.registers())
+        rails, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, trims, case["dropout"])
+        await sampled_window(tb, rails, cores)
+
+        errors = []
+        seen = set()
+        current_word = limits.current_word()
+        for _ in range(self.RUNS):
+            epoch = tb.epoch() + 1
+            await tb.until(tb.clock.cycle_of(epoch, 100))
+            powers = [Lns.unpack(await tb.read(f"CLUSTER_POWER{c}")) for c in range(NUM_CLUSTERS)]
+            await tb.until(tb.clock.cycle_of(epoch, STATUS_CYCLE))
+            readout = await read_limit(tb)
+            result = driver.results[epoch - 2]
+            assert result["rail_vcode"] == rails and result["core_vcode"] == cores
+            for c in range(NUM_CLUSTERS):
+                bit = bool(readout.current_limited >> c & 1)
+                over = result["rail_current"][c] > current_max
+                if bit != over:
+                    errors.append(f"run of epoch {epoch}: cluster {c} current_limited {int(bit)} "
+                                  f"with a rail current of {result['rail_current'][c]:.4f} A "
+                                  f"against {current_max:.4f} A")
+                volts = power_model.converted(rails[c] + config.volt_offset, config.volt_exponent)
+                cap, _, _ = lns.mul(current_word, volts)
+                if bit != greater(powers[c], cap):
+                    errors.append(f"run of epoch {epoch}: cluster {c} current_limited {int(bit)}, "
+                                  f"CLUSTER_POWER {powers[c].value():.4f} W against the cap "
+                                  f"{cap.value():.4f} W")
+            seen.add(readout.current_limited)
+        self.logger.info("current_limited read: " + " ".join(f"0x{word:02x}" for word in seen))
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} current limit flags off"
+        assert any(word >> limited & 1 for word in seen), "the chosen cluster was never limited"
+
+
+# ============================================================================
+# Registers
+# ============================================================================
+@test()
+class CoreRegisterResetTest(ChbTest):
+    """The core step, trim, dropout and core status registers read their reset values."""
+
+    async def body(self, tb):
+        errors = []
+        for name in CORE_REGISTERS:
+            register = tb.regs.lookup(name)
+            value = await tb.read(name)
+            if value != register.reset:
+                errors.append(f"{name}: read 0x{value:08x}, reset 0x{register.reset:08x}")
+        for line in errors:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} reset values off"
+
+
+@test()
+class CoreRegisterAccessTest(ChbTest):
+    """Trims read back signed as written, status words refuse writes, and the banks of a commit."""
+
+    async def body(self, tb):
+        rng = np.random.default_rng(SEED_CORE_ACCESS)
+        errors = []
+
+        def expect(label, value, wanted):
+            if value != wanted:
+                errors.append(f"{label}: read 0x{value:08x}, expected 0x{wanted:08x}")
+
+        # Read-back of every defined bit
+        for name in ("DVFS_CORE", "DVFS_DROPOUT", "CORE_TRIM0", "CORE_TRIM1", "CORE_TRIM2",
+                     "CORE_TRIM3"):
+            register = tb.regs.lookup(name)
+            for pattern in (0xFFFF_FFFF, 0, 0x8888_8888, 0x7777_7777, int(rng.integers(1 << 32))):
+                error = await tb.write(name, pattern)
+                if error:
+                    errors.append(f"{name}: PSLVERR writing 0x{pattern:08x}")
+                expect(f"{name} after 0x{pattern:08x}", await tb.read(name), pattern & register.mask)
+            await tb.write(name, register.reset)
+
+        # Signed trims of -8 to 7 keep their sign
+        trims = [int(t) for t in rng.integers(-8, 8, NUM_CORES)]
+        for j in range(4):
+            word = sum((trims[8 * j + i] & 0xF) << (4 * i) for i in range(8))
+            await tb.write(f"CORE_TRIM{j}", word)
+            register = tb.regs.lookup(f"CORE_TRIM{j}")
+            read = await tb.read(f"CORE_TRIM{j}")
+            got = [register.get_field(read, f"TRIM_{i}") for i in range(8)]
+            if got != trims[8 * j:8 * j + 8]:
+                errors.append(f"CORE_TRIM{j}: trims {got}, written {trims[8 * j:8 * j + 8]}")
+            await tb.write(f"CORE_TRIM{j}", 0)
+
+        # Status words refuse writes and keep their values
+        for name in ("DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN", "DVFS_CORE_CAUSE", "DVFS_CORE_VCODE0",
+                     "DVFS_CORE_VCODE7"):
+            register = tb.regs.lookup(name)
+            if not await tb.apb.write(register.address, 0xFFFF_FFFF):
+                errors.append(f"{name}: write without PSLVERR")
+            expect(f"{name} after a write", await tb.read(name), register.reset)
+
+        # A commit after a table-bank write is a table commit, after a main-bank write it is not
+        await tb.until_epoch_cycle(4)
+        for name, value, wanted in (("CORE_TRIM2", 0x0000_0070, 3), ("DVFS_CORE", 0x0001_0200, 1),
+                                    ("DVFS_DROPOUT", 9, 3)):
+            await tb.write(name, value)
+            await tb.commit()
+            expect(f"CTRL after {name} and COMMIT", await tb.read("CTRL"), wanted)
+            await tb.until(tb.boundary_cycle() + 2)
+            expect(f"CTRL after the boundary that follows {name}", await tb.read("CTRL"), 0)
+            await tb.until_epoch_cycle(4)
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} register mismatches"
+
+
+@test()
+class CoreTableHoldTest(ChbTest):
+    """A trim and dropout commit waits while a frequency raise is in flight, then steps the cores."""
+
+    WATCHDOG_CYCLES = 50 * 320
+
+    async def body(self, tb):
+        case = CASES["hold"]
+        ratio, raised = case["ratio"], case["raised_ratio"]
+        trims = list(case["trims"]) * NUM_CLUSTERS
+        await program(tb, {**op_table_words(), **manual_words(ratio)})
+        await commit(tb)
+        rails, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, [0] * NUM_CORES, 0)
+
+        # Frequency raise held up in the PLLs
+        for c in range(NUM_CLUSTERS):
+            tb.plls.set_mode(c, LATE, delay=case["pll_delay"])
+        await program(tb, manual_words(raised))
+        await tb.commit()
+        while len({shake.cluster for shake in tb.plls.log
+                   if shake.payload[0] == raised and shake.req_fall_cycle is None}) < NUM_CLUSTERS:
+            await tb.cycles(8)
+        raised_rails = list(tb.regulators.vcode)
+        raised_cores = list(tb.core_regulators.vcode)
+        written = tb.cycle
+        await program(tb, core_words(trims, case["dropout"]))
+        await tb.commit()
+        for c in range(NUM_CLUSTERS):
+            tb.plls.set_mode(c, NORMAL)
+
+        # Every boundary with a raise in flight keeps the old bank
+        errors = []
+        held_boundaries = 0
+        while any(shake.req_fall_cycle is None for shake in tb.plls.log):
+            await tb.until_epoch_cycle(4)
+            busy = [shake for shake in tb.plls.log if shake.req_fall_cycle is None
+                    or shake.req_fall_cycle >= tb.boundary_cycle(tb.epoch() - 1)]
+            if not busy:
+                break
+            held_boundaries += 1
+            control = await tb.read("CTRL")
+            if not control >> 1 & 1:
+                errors.append(f"epoch {tb.epoch()}: CTRL 0x{control:x} without TABLE while a "
+                              f"frequency raise is in flight")
+            codes = await read_core_codes(tb)
+            if codes != raised_cores:
+                errors.append(f"epoch {tb.epoch()}: core codes {codes}, held {raised_cores}")
+        locked = max(shake.ack_cycle for shake in tb.plls.log if shake.ack_cycle is not None)
+        early = [(shake.cluster, shake.req_cycle) for shake in tb.core_regulators.log
+                 if shake.req_cycle is not None and written <= shake.req_cycle <= locked]
+        if early:
+            errors.append(f"core requests while the table commit was held: {early[:8]}")
+
+        # The new bank raises the rails and steps the cores at the raised ratio
+        new_rails, new_cores = await settled_cores(tb, [raised] * NUM_CLUSTERS, trims,
+                                                   case["dropout"])
+        control = await tb.read("CTRL")
+        if control:
+            errors.append(f"CTRL 0x{control:x} after the table commit")
+        codes = await read_core_codes(tb)
+        if codes != new_cores:
+            errors.append(f"DVFS_CORE_VCODE {codes}, cores {new_cores}")
+        self.logger.info(f"rails {rails[0]} to {raised_rails[0]} to {new_rails[0]}, cores "
+                         f"{raised_cores[:4]} to {new_cores[:4]}, {held_boundaries} boundaries held")
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert held_boundaries >= 1, "no boundary fell while the frequency raise was in flight"
+        assert not errors, f"{len(errors)} hold errors"
+
+
+@test()
+class CoreStatusTest(ChbTest):
+    """Core request, uncertain, cause and code status through a retried step and a faulted one."""
+
+    WATCHDOG_CYCLES = 40 * 320
+
+    async def body(self, tb):
+        case = CASES["status"]
+        ratio = case["ratio"]
+        retried = case["core"]
+        faulted = retried + CORES_PER_CLUSTER
+        step = {"DVFS_CORE": case["core_timeout"], "DVFS_DRAIN": case["drain_time"]}
+        await program(tb, {**op_table_words(), **manual_words(ratio), **step,
+                           **core_words([0] * NUM_CORES, case["dropout"])})
+        await commit(tb)
+        _, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, [0] * NUM_CORES,
+                                       case["dropout"])
+
+        # The faulted core is made to run under its need until the fault lowers its ratio
+        tb.supply.enabled = False
+        tb.core_regulators.set_mode(retried, MISS_FIRST)
+        tb.core_regulators.set_mode(faulted, NEVER)
+        trims = [0] * NUM_CORES
+        trims[retried] = trims[faulted] = case["trim"]
+        await program(tb, core_words(trims, case["dropout"]))
+        await commit(tb)
+        target = need(dvfs_settings_from(tb.regs), ratio) + case["trim"]
+
+        # Requests seen while the steps run
+        requests = set()
+        stepping = (1 << retried) | (1 << faulted)
+        for _ in range(600):
+            word = await tb.read("DVFS_CORE_REQ")
+            requests.add(word)
+            state = await tb.read("DVFS_STATE")
+            if state >> 8 & 0xFF:
+                break
+        await tb.epochs(2)
+
+        errors = []
+
+        def expect(label, value, wanted):
+            if value != wanted:
+                errors.append(f"{label}: read 0x{value:08x}, expected 0x{wanted:08x}")
+
+        faulted_cluster = faulted // CORES_PER_CLUSTER
+        expected_codes = list(cores)
+        expected_codes[retried] = target
+        state = await tb.read("DVFS_STATE")
+        expect("DVFS_STATE fault", state >> 8 & 0xFF, 1 << faulted_cluster)
+        expect("DVFS_CORE_REQ", await tb.read("DVFS_CORE_REQ"), 0)
+        expect("DVFS_CORE_UNCERTAIN", await tb.read("DVFS_CORE_UNCERTAIN"), 1 << faulted)
+        expect("DVFS_CORE_CAUSE", await tb.read("DVFS_CORE_CAUSE"), stepping)
+        codes = await read_core_codes(tb)
+        if codes != expected_codes:
+            errors.append(f"DVFS_CORE_VCODE {codes}, expected {expected_codes}")
+        if not any(word & stepping for word in requests) or any(word & ~stepping for word in requests):
+            errors.append(f"DVFS_CORE_REQ read {sorted(requests)} during the steps, only bits "
+                          f"{retried} and {faulted} may be set")
+
+        # A fault clear drops the cause of that cluster, and the uncertain core is stepped again
+        tb.core_regulators.set_mode(faulted, NORMAL)
+        await tb.write("DVFS_FAULT", 1 << faulted_cluster)
+        await tb.epochs(3)
+        expected_codes[faulted] = target
+        expect("DVFS_STATE fault after the clear", (await tb.read("DVFS_STATE")) >> 8 & 0xFF, 0)
+        expect("DVFS_CORE_UNCERTAIN after the clear", await tb.read("DVFS_CORE_UNCERTAIN"), 0)
+        expect("DVFS_CORE_CAUSE after the clear", await tb.read("DVFS_CORE_CAUSE"), 1 << retried)
+        codes = await read_core_codes(tb)
+        if codes != expected_codes:
+            errors.append(f"DVFS_CORE_VCODE after the clear {codes}, expected {expected_codes}")
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} core status fields off"

@@ -35,7 +35,7 @@ TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 TOP_REVIEW    := dv/tests/test_review_cases.py
 TOP_STORAGE   := dv/tests/test_storage.py
-TOP_CORES     := dv/tests/test_core_power.py
+TOP_CURRENT   := dv/tests/test_core_power.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
@@ -125,7 +125,7 @@ top-storage:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_STORAGE) --build $(TEST_DIR)/top_storage
 
 top-core-power:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CORES) --build $(TEST_DIR)/top_core_power
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CURRENT) --build $(TEST_DIR)/top_core_power
 
 bench-dvfs:
 	$(SIM) --top chb_dvfs_harness --sources $(PKG) rtl/chb_sync.sv rtl/chb_clock_gate.sv \

@@ -350,8 +350,9 @@ class RegisterMap:
 
         A commit or a programming write accepted in that same cycle is left
         for the next boundary. The main bank loads whenever a main commit is
-        due, and the table bank only when `hold` (a DVFS lower or frequency
-        raise in flight) is low.
+        due, and the table bank (operating points, core trims and dropout)
+        only when `hold` (a DVFS lower, frequency raise or core step in
+        flight) is low.
         """
         def due(writes):
             return any(when is None or when < cycle for when in writes)

@@ -19,6 +19,38 @@ ACTIVITY_MAX      = (1 << 24) - 1
 # are converted with the window exponent, which holds the value of cycle 319
 LATE_CORE         = 29
 
+# ============================================================================
+# Request cycles of a run
+# ============================================================================
+# Epoch cycle of every request, by result and cluster, core or tree index.
+# The requests fill the cycles the limit stage leaves free.
+RUN_START = 14
+SCHEDULE  = {
+    "t":   [14, 17, 18, 19, 20, 21, 22, 23],
+    "w":   [24, 33, 39, 44, 57, 62, 83, 88],
+    "f":   [29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56,
+            58, 59, 60, 61, 71, 72, 73, 74, 84, 85, 86, 87, 89, 94, 95, 96],
+    "u":   [97, 98, 99, 100, 101, 102, 105, 106],
+    "G":   [107, 112, 118, 123, 129, 134, 147, 168],
+    "i":   [108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128,
+            130, 131, 132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172],
+    "x":   [173 + 2 * c for c in range(8)],
+    "y":   [174 + 2 * c for c in range(8)],
+    "h":   [189 + c for c in range(8)],
+    "z":   [197 + c for c in range(8)],
+    "I":   [207 + c for c in range(8)],
+    "P":   [217 + c for c in range(8)],
+    "d":   [231 + j for j in range(4)],
+    "e":   [243 + j for j in range(2)],
+    "die": [254],
+}
+LAST_REQUEST = SCHEDULE["die"][0]
+
+
+def request_offsets() -> frozenset:
+    """Cycles of every power request after the run start."""
+    return frozenset(cycle - RUN_START for cycles in SCHEDULE.values() for cycle in cycles)
+
 
 @dataclass
 class PowerSettings:
@@ -218,10 +250,11 @@ def run(sums, vcode: list, temperature: list, settings: PowerSettings,
         log_a: list = None) -> PowerRun:
     """Words of one run in request order, with the flags of every request.
 
-    `flags` lists (request name, overflow, underflow, settled) for every
-    request that flags, and with a band set for every request whose flags
-    could change with its operands moved by that many ulp. `log_a` replaces
-    the converted activities where a test knows them exactly.
+    `flags` lists (request cycle after the run start, overflow, underflow,
+    settled) for every request that flags, and with a band set for every
+    request whose flags could change with its operands moved by that many
+    ulp. `log_a` replaces the converted activities where a test knows them
+    exactly.
     """
     window_settings = window_settings or settings
     core_vcode = core_codes(vcode, core_vcode)
@@ -232,7 +265,8 @@ def run(sums, vcode: list, temperature: list, settings: PowerSettings,
         word, overflow, underflow = function(*words, **options)
         settled = exact or not band or lns.flags_settled(function, words, band, **options)
         if overflow or underflow or not settled:
-            flags.append((name, overflow, underflow, settled))
+            kind, index = name
+            flags.append((SCHEDULE[kind][index] - RUN_START, overflow, underflow, settled))
         return word
 
     # Conversions
@@ -255,12 +289,12 @@ def run(sums, vcode: list, temperature: list, settings: PowerSettings,
                      shift=settings.leak_c_shift, exact=True)
         leak = op(("u", c), lns.mul, settings.leak_a, scale_t)
         leak = op(("G", c), lns.mul, leak, scale_v)
-        leakage.append(op(("H", c), lns.div, leak, log_highest[c]))
+        leakage.append(op(("h", c), lns.div, leak, log_highest[c]))
 
     # Core currents
     core = []
     for k in range(NUM_CORES):
-        factor = op(("K", k), lns.mul, settings.log_c, log_core[k])
+        factor = op(("f", k), lns.mul, settings.log_c, log_core[k])
         core.append(op(("i", k), lns.mul, log_a[k], factor))
 
     # Cluster currents, powers and the die tree
@@ -268,10 +302,11 @@ def run(sums, vcode: list, temperature: list, settings: PowerSettings,
     for c in range(NUM_CLUSTERS):
         first = op(("x", c), lns.add, core[4 * c], core[4 * c + 1])
         second = op(("y", c), lns.add, core[4 * c + 2], core[4 * c + 3])
-        dynamic = op(("D", c), lns.add, first, second)
+        dynamic = op(("z", c), lns.add, first, second)
         current.append(op(("I", c), lns.add, dynamic, leakage[c]))
         cluster.append(op(("P", c), lns.mul, current[c], log_v[c]))
     pairs = [op(("d", j), lns.add, cluster[2 * j], cluster[2 * j + 1]) for j in range(4)]
     halves = [op(("e", j), lns.add, pairs[2 * j], pairs[2 * j + 1]) for j in range(2)]
     die = op(("die", 0), lns.add, halves[0], halves[1])
+    flags.sort()
     return PowerRun(cluster, die, log_v, flags, current, leakage, log_core)

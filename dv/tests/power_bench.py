@@ -12,15 +12,18 @@ from model.dvfs import dvfs_settings_from, need
 from model.limit import LimitModel, LimitResult, LimitSettings, LimitState, log_f_bounds
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
-from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, PowerSettings
+from model.power import CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, PowerSettings
 
 TARGET_POWER_FINISH  = 200
 TARGET_LIMIT_FINISH  = 319
 TARGET_SETTLE_EPOCHS = 200
 LNS_LATENCY          = 5
 ALOG_LATENCY         = 2
-POWER_FINISH_CYCLE   = 24 + 150 + LNS_LATENCY
-LIMIT_POST_CYCLE     = 266 + LNS_LATENCY + ALOG_LATENCY
+POWER_FINISH_CYCLE   = LAST_REQUEST + LNS_LATENCY
+
+# The power run keeps to the cycles the limit items leave free, so item 75 is
+# accepted in cycle 166 and its antilog request presented L cycles after 167
+LIMIT_POST_CYCLE     = 167 + LNS_LATENCY + ALOG_LATENCY
 
 # One extended ADD is within 16 units of 2^-16 of the exact sum
 EXTENDED_ADD_ERROR = 16 * EXT_ULP

@@ -16,7 +16,7 @@ from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
                          read_limit)
 from tb import NEVER, ChbTest, test
-from tb.stages import LNS_LATENCY, RUN_START, item_cycles
+from tb.stages import LNS_LATENCY, item_cycles
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_power.json").read_text())
 
@@ -1003,12 +1003,13 @@ class LnsFlagCycleTest(ChbTest):
             return next((cycle for cycle, level in tb.ports.irq_log if level and cycle > cleared),
                         None)
 
-        # Limit run on a die with no power: items 15 and 16 divide by a zero average
+        # Limit run on a die with no power: items 15 and 16 divide by a zero average. The power
+        # run keeps off the cycles of the limit items, so they fall as in an epoch without one.
         limit = LimitSettings(limit=(64.0, 64.0), alpha=(1.0, 1.0))
         await program(tb, limit.registers())
         run = max(await commit(tb), 2) + 1
         rise = await first_rise(run)
-        expected = tb.clock.cycle_of(run, item_cycles(True)[15] + LNS_LATENCY + IRQ_DELAY)
+        expected = tb.clock.cycle_of(run, item_cycles(False)[15] + LNS_LATENCY + IRQ_DELAY)
         self.logger.info(f"limit run: irq rose in cycle {rise}, expected {expected}")
         if rise != expected:
             errors.append(f"limit run of epoch {run}: irq rose in cycle {rise}, expected {expected} "
@@ -1027,7 +1028,7 @@ class LnsFlagCycleTest(ChbTest):
                                 settings)
         first = min(offset for offset, overflow, _, _ in model.flags if overflow)
         rise = await first_rise(run)
-        expected = tb.clock.cycle_of(run, RUN_START + first + LNS_LATENCY + IRQ_DELAY)
+        expected = tb.clock.cycle_of(run, power_model.RUN_START + first + LNS_LATENCY + IRQ_DELAY)
         self.logger.info(f"power run: irq rose in cycle {rise}, expected {expected}")
         if rise != expected:
             errors.append(f"power run of epoch {run}: irq rose in cycle {rise}, expected {expected} "

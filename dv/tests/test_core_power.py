@@ -41,6 +41,8 @@ LNS_OVERFLOW     = 1
 LNS_UNDERFLOW    = 2
 STATUS_CYCLE     = 276
 
+CORE_STATUS      = (["DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN", "DVFS_CORE_CAUSE"]
+                    + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
 CORE_REGISTERS   = (["DVFS_CORE", "DVFS_DROPOUT", "DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN",
                      "DVFS_CORE_CAUSE"] + [f"CORE_TRIM{j}" for j in range(4)]
                     + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
@@ -651,6 +653,9 @@ class CoreStatusTest(ChbTest):
         if not any(word & stepping for word in requests) or any(word & ~stepping for word in requests):
             errors.append(f"DVFS_CORE_REQ read {sorted(requests)} during the steps, only bits "
                           f"{retried} and {faulted} may be set")
+        errors += await tb.compare_status(CORE_STATUS)
+        self.logger.info("DVFS_CORE_REQ during the steps: "
+                         + " ".join(f"0x{word:08x}" for word in sorted(requests)))
 
         # A fault clear drops the cause of that cluster, and the uncertain core is stepped again
         tb.core_regulators.set_mode(faulted, NORMAL)
@@ -663,6 +668,7 @@ class CoreStatusTest(ChbTest):
         codes = await read_core_codes(tb)
         if codes != expected_codes:
             errors.append(f"DVFS_CORE_VCODE after the clear {codes}, expected {expected_codes}")
+        errors += await tb.compare_status(CORE_STATUS)
         for line in errors[:30]:
             self.logger.error(line)
         assert not errors, f"{len(errors)} core status fields off"

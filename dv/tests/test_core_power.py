@@ -595,6 +595,68 @@ class CoreTableHoldTest(ChbTest):
 
 
 @test()
+class CoreStepHoldTest(ChbTest):
+    """A dropout commit waits while a core step is in flight, then moves the rails."""
+
+    WATCHDOG_CYCLES = 50 * 320
+
+    async def body(self, tb):
+        case = CASES["step_hold"]
+        ratio, dropout = case["ratio"], case["dropout"]
+        trims = list(case["trims"]) * NUM_CLUSTERS
+        raised = list(case["raised_trims"]) * NUM_CLUSTERS
+        await program(tb, {**op_table_words(), **manual_words(ratio), **core_words(trims, dropout)})
+        await commit(tb)
+        await settled_cores(tb, [ratio] * NUM_CLUSTERS, trims, dropout)
+
+        # Core step held up in the core regulators
+        for core in range(NUM_CORES):
+            tb.core_regulators.set_mode(core, LATE, delay=case["core_delay"])
+        await program(tb, core_words(raised, dropout))
+        await commit(tb)
+        while len({shake.cluster for shake in tb.core_regulators.log
+                   if shake.req_fall_cycle is None}) < NUM_CORES:
+            await tb.cycles(8)
+        stepping_rails = list(tb.regulators.vcode)
+        written = tb.cycle
+        await program(tb, {"DVFS_DROPOUT": case["new_dropout"]})
+        await tb.commit()
+        for core in range(NUM_CORES):
+            tb.core_regulators.set_mode(core, NORMAL)
+
+        # Every boundary with a core step in flight keeps the old dropout
+        errors = []
+        held_boundaries = 0
+        while True:
+            await tb.until_epoch_cycle(4)
+            boundary = tb.boundary_cycle(tb.epoch() - 1)
+            if not any(shake.req_fall_cycle is None or shake.req_fall_cycle >= boundary
+                       for shake in tb.core_regulators.log if shake.req_cycle is not None):
+                break
+            held_boundaries += 1
+            control = await tb.read("CTRL")
+            if not control >> 1 & 1:
+                errors.append(f"epoch {tb.epoch()}: CTRL 0x{control:x} without TABLE while a core "
+                              f"step is in flight")
+        done = max(shake.ack_cycle for shake in tb.core_regulators.log if shake.ack_cycle is not None)
+        early = [(shake.cluster, shake.req_cycle) for shake in tb.regulators.log
+                 if shake.req_cycle is not None and written <= shake.req_cycle <= done]
+        if early:
+            errors.append(f"rail requests while the dropout commit was held: {early[:8]}")
+
+        # The new dropout raises the rails once the step is done
+        rails, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, raised, case["new_dropout"])
+        if await tb.read("CTRL"):
+            errors.append("CTRL still pending after the dropout commit")
+        self.logger.info(f"rails {stepping_rails[0]} during the step and {rails[0]} after the "
+                         f"dropout commit, cores {cores[:4]}, {held_boundaries} boundaries held")
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert held_boundaries >= 1, "no boundary fell while the core step was in flight"
+        assert not errors, f"{len(errors)} hold errors"
+
+
+@test()
 class CoreStatusTest(ChbTest):
     """Core request, uncertain, cause and code status through a retried step and a faulted one."""
 

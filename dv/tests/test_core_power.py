@@ -78,7 +78,7 @@ def truth(plant: Plant, result) -> dict:
 
 
 def rail_counted(result) -> np.ndarray:
-    """Cluster power with every core counted at the rail voltage, the form the spec replaced."""
+    """Cluster power with every core counted at the rail voltage, as the former model had it."""
     volts = np.repeat(result["rail_volts"], CORES_PER_CLUSTER)
     dynamic = result["core_current"] / result["core_volts"] * volts ** 2
     return cluster_values(dynamic).sum(axis=1) + result["leakage"]
@@ -188,7 +188,7 @@ class CoreRailPowerTest(ChbTest):
                 published = Lns.unpack(readout.cluster[c]).value()
                 rail_volts = result["rail_volts"][c]
 
-                # Published word against the model of the specification
+                # Published word against the model
                 error = power_model.ulp_error(readout.cluster[c], model.cluster[c])
                 if error > model.cluster_bound[c]:
                     errors.append(f"{label}: CLUSTER_POWER 0x{readout.cluster[c]:05x} "

@@ -29,12 +29,17 @@ module chb_dvfs_formal
   input logic [1:0]                            drain_time,
   input logic [RATIO_W-1:0]                    safe_ratio,
   input logic [RATIO_W-1:0]                    hot_ratio,
-  input logic [RATIO_W-1:0]                    ext_ratio
+  input logic [RATIO_W-1:0]                    ext_ratio,
+  input logic [3:0]                            core_vdone,
+  input logic [1:0][3:0][TRIM_W-1:0]           trim,
+  input logic [1:0][DROPOUT_W-1:0]             dropout,
+  input logic [SLEW_W-1:0]                     core_slew,
+  input logic [1:0]                            core_timeout
 );
 
-  // Two clusters, a tick of two visits and a two-bit timer
+  // Two clusters of two cores, a tick of two visits and a two-bit timer
   localparam chb_cfg_t CFG = '{
-    num_cores:       8,
+    num_cores:       4,
     num_clusters:    2,
     num_sensors:     2,
     epoch_cycles:    320,
@@ -46,6 +51,8 @@ module chb_dvfs_formal
   };
 
   localparam int unsigned NCL        = CFG.num_clusters;
+  localparam int unsigned NCORE      = CFG.num_cores;
+  localparam int unsigned CPC        = NCORE / NCL;
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
   localparam int unsigned TICK_LIMIT = (2 ** CFG.dvfs_timer_w) - 1;
   localparam int unsigned TICK       = NCL * (2 ** TICK_SHIFT);
@@ -57,17 +64,21 @@ module chb_dvfs_formal
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Each table is two steps: entries below the split need the low code, the
-  // rest the high code. A commit switches between the two tables. The timeouts
-  // may change in any cycle, which covers a commit at every boundary, and the
-  // other settings keep the value of the first cycle.
-  localparam int unsigned SETTINGS_W = 4 * RATIO_W + 4 * VCODE_W + 8 + SLEW_W + 3 * RATIO_W;
+  // A table bank is a table of two steps (entries below the split need the low
+  // code, the rest the high code), four core trims and a dropout. A commit
+  // switches between the two banks. The timeouts, the core timeout and the core
+  // slew may change in any cycle, which covers a commit at every boundary, and
+  // the other settings keep the value of the first cycle. Trims and dropouts
+  // take any value, so the firmware rule that keeps need + trim + dropout at
+  // most 255 is not assumed.
+  localparam int unsigned SETTINGS_W = 4 * RATIO_W + 4 * VCODE_W + 8 + SLEW_W + 3 * RATIO_W
+                                       + 8 * TRIM_W + 2 * DROPOUT_W;
 
   logic [SETTINGS_W-1:0] settings;
   logic [SETTINGS_W-1:0] settings_first;
 
   assign settings = {low_ratio, low_vcode, high_ratio, high_vcode, split, volt_slew, safe_ratio,
-                     hot_ratio, ext_ratio};
+                     hot_ratio, ext_ratio, trim, dropout};
 
   always_ff @(posedge clk) begin
     settings_first <= settings;
@@ -82,6 +93,8 @@ module chb_dvfs_formal
   logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode;
   chb_dvfs_cfg_t                         cfg;
 
+  // Both tables are in order, as firmware must keep them, and the cluster
+  // slew is 0 or 1
   always_comb begin
     for (int t = 0; t < 2; t++) begin
       assume (low_ratio[t] <= high_ratio[t]);
@@ -111,6 +124,36 @@ module chb_dvfs_formal
     end
   endfunction
 
+  // Need of core n at a ratio, with its signed trim and not limited to a code
+  function automatic logic signed [VCODE_W+1:0] core_need(input logic select,
+                                                         input logic [RATIO_W-1:0] ratio,
+                                                         input int unsigned core);
+    logic [TRIM_W-1:0] offset;
+    offset    = trim[select][core];
+    core_need = $signed({2'b00, step_need(select, ratio)})
+                + $signed({{(VCODE_W + 2 - TRIM_W){offset[TRIM_W-1]}}, offset});
+  endfunction
+
+  function automatic logic core_supported(input logic select, input logic [RATIO_W-1:0] ratio,
+                                          input int unsigned core,
+                                          input logic [VCODE_W-1:0] code);
+    core_supported = core_need(select, ratio, core) <= $signed({2'b00, code});
+  endfunction
+
+  // Lowest rail code above a core code. The rail target is limited to 255, so
+  // a core whose code plus the dropout passes 255 is covered by a rail at 255.
+  function automatic logic [VCODE_W-1:0] rail_floor(input logic select,
+                                                    input logic [VCODE_W-1:0] code);
+    logic [VCODE_W:0] sum;
+    sum        = {1'b0, code} + (VCODE_W + 1)'(dropout[select]);
+    rail_floor = sum[VCODE_W] ? '1 : sum[VCODE_W-1:0];
+  endfunction
+
+  function automatic logic below_rail(input logic select, input logic [VCODE_W-1:0] code,
+                                      input logic [VCODE_W-1:0] rail);
+    below_rail = ({1'b0, code} + (VCODE_W + 1)'(dropout[select])) <= {1'b0, rail};
+  endfunction
+
   assign op_ratio = table_ratios(table_select);
   assign op_vcode = table_codes(table_select);
 
@@ -127,6 +170,12 @@ module chb_dvfs_formal
     cfg.ext_ratio     = ext_ratio;
     cfg.manual_enable = manual_enable;
     cfg.manual_ratio  = manual_ratio;
+    cfg.dropout       = dropout[table_select];
+    cfg.core_slew     = core_slew;
+    cfg.core_timeout  = 16'(core_timeout);
+    for (int n = 0; n < NCORE; n++) begin
+      cfg.core_trim[n] = trim[table_select][n];
+    end
   end
 
   // Commit as the register block makes it, at any boundary
@@ -152,6 +201,8 @@ module chb_dvfs_formal
   logic             [NCL-1:0][VCODE_W-1:0] volt_target;
   logic             [NCL-1:0][ SLEW_W-1:0] volt_slew_out;
   logic             [NCL-1:0]              volt_req;
+  logic           [NCORE-1:0][VCODE_W-1:0] core_vtarget;
+  logic           [NCORE-1:0]              core_vreq;
   chb_dvfs_status_t                        status;
 
   chb_dvfs_seq #(
@@ -174,6 +225,9 @@ module chb_dvfs_formal
     .volt_slew_o     (volt_slew_out),
     .volt_req_o      (volt_req),
     .volt_done_i     (volt_done),
+    .core_vtarget_o  (core_vtarget),
+    .core_vreq_o     (core_vreq),
+    .core_vdone_i    (core_vdone),
     .status_o        (status)
   );
 
@@ -181,7 +235,8 @@ module chb_dvfs_formal
     .clk(clk)
   );
 
-  // Start in reset, later resets are free
+  // Start in reset, later resets are free. Acknowledges and core dones are
+  // free in every cycle, as they are after the synchronizers.
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -204,20 +259,29 @@ module chb_dvfs_formal
   logic [NCL-1:0] volt_req_past;
   logic [NCL-1:0] freq_lock_past;
   logic [NCL-1:0] volt_done_past;
+  logic [NCORE-1:0] core_vreq_past;
+  logic [NCORE-1:0] core_vdone_past;
+  logic [NCORE-1:0][VCODE_W-1:0] core_vtarget_past;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      past_valid     <= 1'b0;
-      freq_req_past  <= '0;
-      volt_req_past  <= '0;
-      freq_lock_past <= '0;
-      volt_done_past <= '0;
+      past_valid        <= 1'b0;
+      freq_req_past     <= '0;
+      volt_req_past     <= '0;
+      freq_lock_past    <= '0;
+      volt_done_past    <= '0;
+      core_vreq_past    <= '0;
+      core_vdone_past   <= '0;
+      core_vtarget_past <= {NCORE{VCODE_W'(CFG.boot_core_vcode)}};
     end else begin
-      past_valid     <= 1'b1;
-      freq_req_past  <= freq_req;
-      volt_req_past  <= volt_req;
-      freq_lock_past <= freq_lock;
-      volt_done_past <= volt_done;
+      past_valid        <= 1'b1;
+      freq_req_past     <= freq_req;
+      volt_req_past     <= volt_req;
+      freq_lock_past    <= freq_lock;
+      volt_done_past    <= volt_done;
+      core_vreq_past    <= core_vreq;
+      core_vdone_past   <= core_vdone;
+      core_vtarget_past <= core_vtarget;
     end
   end
 
@@ -264,6 +328,118 @@ module chb_dvfs_formal
   end
 
   // ==========================================================================
+  // Core rail monitors
+  // ==========================================================================
+  logic [  NCL-1:0][VCODE_W-1:0] rail_low_now;
+  logic [  NCL-1:0][RATIO_W-1:0] rail_ratio_now;
+  logic [  NCL-1:0]              cluster_core_req;
+  logic [  NCL-1:0]              cluster_core_req_past;
+  logic [  NCL-1:0]              cluster_core_done;
+  logic [NCORE-1:0][VCODE_W-1:0] core_low_now;
+  logic [NCORE-1:0][VCODE_W-1:0] core_high_now;
+  logic [NCORE-1:0][VCODE_W-1:0] core_gap;
+  logic [NCORE-1:0]              core_uncertain_now;
+
+  always_comb begin
+    cluster_core_req      = '0;
+    cluster_core_req_past = '0;
+    cluster_core_done     = '0;
+    for (int n = 0; n < NCORE; n++) begin
+      cluster_core_req[n/CPC]      |= core_vreq[n];
+      cluster_core_req_past[n/CPC] |= core_vreq_past[n];
+      cluster_core_done[n/CPC]     |= core_vdone[n];
+    end
+  end
+
+  for (genvar n = 0; n < NCORE; n++) begin : g_core
+    localparam int unsigned C = n / CPC;
+
+    logic [VCODE_W-1:0] old_code;
+    logic               uncertain;
+    logic [VCODE_W-1:0] old_now;
+    logic               uncertain_now;
+    logic [VCODE_W-1:0] payload;
+    logic [VCODE_W-1:0] payload_past;
+    logic               rose;
+    logic               fell;
+
+    assign payload      = core_vtarget[n];
+    assign payload_past = core_vtarget_past[n];
+    assign rose         = core_vreq[n] && !core_vreq_past[n];
+    assign fell         = !core_vreq[n] && core_vreq_past[n];
+
+    // Old code of the core from its handshake at the pins. A retry raises the
+    // same payload again and keeps the old code of its first attempt, and a
+    // new step that keeps the payload has an old code at or below it.
+    always_comb begin
+      old_now       = old_code;
+      uncertain_now = uncertain;
+      if (fell && core_vdone_past[n]) begin
+        old_now       = payload;
+        uncertain_now = 1'b0;
+      end else if (fell) begin
+        uncertain_now = 1'b1;
+      end else if (rose && (payload != payload_past)) begin
+        old_now = (payload_past < old_code) ? payload_past : old_code;
+      end
+    end
+
+    assign core_low_now[n]       = (payload < old_now) ? payload : old_now;
+    assign core_high_now[n]      = (payload < old_now) ? old_now : payload;
+    assign core_gap[n]           = !core_vreq[n] ? '0 : core_high_now[n] - core_low_now[n];
+    assign core_uncertain_now[n] = uncertain_now;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        old_code  <= VCODE_W'(CFG.boot_core_vcode);
+        uncertain <= 1'b0;
+      end else begin
+        old_code  <= old_now;
+        uncertain <= uncertain_now;
+      end
+    end
+
+`ifndef CHECK_DRAIN
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        // One transaction of the cluster, one core step at a time
+        assert (!(core_vreq[n] && (volt_req[C] || freq_req[C])));
+        if (rose) begin
+          assert (!cluster_core_req_past[C]);
+        end
+
+        // Four-phase handshake
+        if (rose) begin
+          assert (!core_vdone_past[n]);
+        end else begin
+          assert (payload == payload_past);
+        end
+
+        // Core step in the bank of the cycle it was decided in
+        if (rose) begin
+          assert (core_supported(table_select_past, rail_ratio_now[C], n, payload));
+          assert (below_rail(table_select_past, payload, rail_low_now[C]));
+        end
+
+        // Core step in flight, under the table hold
+        if (core_vreq[n]) begin
+          assert (commit_hold);
+          assert (core_supported(table_select, rail_ratio_now[C], n, payload));
+          assert (below_rail(table_select, payload, rail_low_now[C]));
+        end
+
+        assert (status.core_vcode[n] == core_low_now[n]);
+        assert (status.core_uncertain[n] == uncertain_now);
+        assert (status.core_req[n] == core_vreq[n]);
+        if (!core_vreq[n] && !uncertain_now) begin
+          assert (old_now == payload);
+        end
+      end
+    end
+`endif
+  end
+
+  // ==========================================================================
   // Rail monitors
   // ==========================================================================
   for (genvar c = 0; c < NCL; c++) begin : g_rail
@@ -286,6 +462,15 @@ module chb_dvfs_formal
     count_t             freq_high_count;
     count_t             volt_drain_count;
     count_t             freq_drain_count;
+    logic [VCODE_W-1:0] gap;
+    logic               step_rose;
+    count_t             core_now;
+    count_t             core_widest_q;
+    count_t             core_widest;
+    count_t             core_drain_widest_q;
+    count_t             core_drain_widest;
+    count_t             core_high_count;
+    count_t             core_drain_count;
     logic [VCODE_W-1:0] distance;
     logic               volt_rose;
     logic               freq_rose;
@@ -311,6 +496,7 @@ module chb_dvfs_formal
     assign freq_fell = !freq_req[c] && freq_req_past[c];
     assign lower     = volt_req[c] && (volt_target[c] <= low_now);
     assign raise     = freq_req[c] && (freq_ratio[c] > ratio_now);
+    assign step_rose = cluster_core_req[c] && !cluster_core_req_past[c];
 
     // Rail point from the handshake seen at the pins, known in the cycle after the fall
     always_comb begin
@@ -339,7 +525,20 @@ module chb_dvfs_formal
       end
     end
 
-    assign idle = !volt_req[c] && !freq_req[c] && !status.stuck[c];
+    assign rail_low_now[c]   = low_now;
+    assign rail_ratio_now[c] = ratio_now;
+
+    // Largest code step among the cores still requested
+    always_comb begin
+      gap = '0;
+      for (int m = 0; m < CPC; m++) begin
+        if (core_gap[c*CPC+m] > gap) begin
+          gap = core_gap[c*CPC+m];
+        end
+      end
+    end
+
+    assign idle = !volt_req[c] && !freq_req[c] && !cluster_core_req[c] && !status.stuck[c];
 
     // Control state of cluster c on the ring, stage 0 stored inverted
     always_comb begin
@@ -363,6 +562,10 @@ module chb_dvfs_formal
                                ? drain_cycles : volt_drain_widest_q;
     assign freq_drain_widest = (freq_drain_count == 0 || drain_cycles > freq_drain_widest_q)
                                ? drain_cycles : freq_drain_widest_q;
+    assign core_now          = wait_cycles(17'(core_timeout) + (17'(gap) << core_slew));
+    assign core_widest       = (step_rose || core_now > core_widest_q) ? core_now : core_widest_q;
+    assign core_drain_widest = (core_drain_count == 0 || drain_cycles > core_drain_widest_q)
+                               ? drain_cycles : core_drain_widest_q;
     assign volt_ticks        = volt_widest / TICK - 1;
     assign freq_ticks        = freq_widest / TICK - 1;
 
@@ -379,6 +582,10 @@ module chb_dvfs_formal
         freq_high_count  <= '0;
         volt_drain_count <= '0;
         freq_drain_count <= '0;
+        core_widest_q       <= '0;
+        core_drain_widest_q <= '0;
+        core_high_count     <= '0;
+        core_drain_count    <= '0;
       end else begin
         rail_low       <= low_now;
         rail_uncertain <= uncertain_now;
@@ -391,15 +598,24 @@ module chb_dvfs_formal
         volt_high_count  <= volt_req[c] ? volt_high_count + 1'b1 : '0;
         freq_high_count  <= freq_req[c] ? freq_high_count + 1'b1 : '0;
         volt_drain_count <= (idle && volt_done[c]) ? volt_drain_count + 1'b1 : '0;
-        freq_drain_count <= (idle && freq_lock[c]) ? freq_drain_count + 1'b1 : '0;
+        core_drain_count <= (idle && cluster_core_done[c]) ? core_drain_count + 1'b1 : '0;
+        freq_drain_count <= (idle && freq_lock[c] && !volt_done[c] && !cluster_core_done[c])
+                            ? freq_drain_count + 1'b1 : '0;
+        core_widest_q       <= core_widest;
+        core_drain_widest_q <= core_drain_widest;
+        core_high_count     <= cluster_core_req[c] ? core_high_count + 1'b1 : '0;
       end
     end
 
 `ifdef CHECK_DRAIN
-    // The other rail can drain first, drop its retry and drain once more
+    // Another rail can drain first, drop its retry and drain once more. The
+    // drain order puts the PLL last, so a cluster rail and core dones that rise
+    // in turn can hold its drain wait off for as long as they alternate. Its
+    // lock is therefore counted only while the other acknowledges are low.
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
         assert (volt_drain_count <= 3 * volt_drain_widest + count_t'(NCL) + 2);
+        assert (core_drain_count <= 3 * core_drain_widest + count_t'(NCL) + 2);
         assert (freq_drain_count <= 3 * freq_drain_widest + count_t'(NCL) + 2);
       end
     end
@@ -412,21 +628,43 @@ module chb_dvfs_formal
         end
         if (freq_rose && raise) begin
           assert (step_need(table_select_past, freq_ratio[c]) <= low_now);
+          for (int m = 0; m < CPC; m++) begin
+            assert (core_supported(table_select_past, freq_ratio[c], c * CPC + m,
+                                   core_low_now[c*CPC+m]));
+          end
         end
         if (volt_rose) begin
           assert (volt_target[c] >= step_need(table_select_past, ratio_now));
           assert (!volt_done_past[c]);
+          for (int m = 0; m < CPC; m++) begin
+            assert (volt_target[c] >= rail_floor(table_select_past, core_high_now[c*CPC+m]));
+          end
+        end
+
+        // Lower and frequency raise in flight, under the table hold
+        if (lower || raise) begin
+          assert (commit_hold);
         end
         if (lower || (u_dut.holding[c] && volt_flight)) begin
           assert (volt_target[c] >= step_need(table_select, ratio_now));
+          for (int m = 0; m < CPC; m++) begin
+            assert (volt_target[c] >= rail_floor(table_select, core_high_now[c*CPC+m]));
+          end
         end
         if (raise || (u_dut.holding[c] && freq_flight)) begin
           assert (step_need(table_select, freq_ratio[c]) <= status.vcode[c]);
+          for (int m = 0; m < CPC; m++) begin
+            assert (core_supported(table_select, freq_ratio[c], c * CPC + m,
+                                   core_low_now[c*CPC+m]));
+          end
         end
+
+        // Request bounds
         if (volt_req[c] && !volt_rose) begin
           assert (volt_high_count <= volt_widest);
         end
         assert (freq_high_count <= freq_widest);
+        assert (core_high_count <= core_widest);
         assert (status.vcode[c] == low_now);
 
         // Helper invariants for k-induction

@@ -1,5 +1,5 @@
 # ============================================================================
-# dvfs.sby : DVFS ordering and progress proofs at two clusters
+# dvfs.sby : DVFS ordering and progress proofs at two clusters of two cores
 # ============================================================================
 
 [tasks]
@@ -21,13 +21,14 @@ drain: abc pdr
 
 [script]
 read_verilog -formal chb_formal_clock.v
-prove: read_slang -D SYNTHESIS --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
-drain: read_slang -D SYNTHESIS -D CHECK_DRAIN --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_seq.sv harness.sv
+prove: read_slang -D SYNTHESIS --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_core_rails.sv chb_dvfs_seq.sv harness.sv
+drain: read_slang -D SYNTHESIS -D CHECK_DRAIN --top chb_dvfs_formal chb_pkg.sv chb_clock_gate.sv chb_dvfs_core_rails.sv chb_dvfs_seq.sv harness.sv
 prep -top chb_dvfs_formal
 
 [files]
 ../../../rtl/chb_pkg.sv
 ../../../rtl/chb_clock_gate.sv
+../../../rtl/chb_dvfs_core_rails.sv
 ../../../rtl/chb_dvfs_seq.sv
 ../chb_formal_clock.v
 harness.sv

@@ -16,7 +16,7 @@ multiclock on
 timeout 1800
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 drain: abc pdr
 
 [script]

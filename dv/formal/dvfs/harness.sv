@@ -324,6 +324,7 @@ module chb_dvfs_formal
     if (rst_n && started) begin
       assert (u_dut.visiting != 0 && (u_dut.visiting & (u_dut.visiting - 1)) == 0);
       assert (u_dut.warmup_q != 2'b10);
+      assert (past_valid == (u_dut.warmup_q != 2'b00));
     end
   end
 
@@ -335,6 +336,7 @@ module chb_dvfs_formal
   logic [  NCL-1:0]              cluster_core_req;
   logic [  NCL-1:0]              cluster_core_req_past;
   logic [  NCL-1:0]              cluster_core_done;
+  logic [NCORE-1:0][VCODE_W-1:0] core_old_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_low_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_high_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_gap;
@@ -384,6 +386,7 @@ module chb_dvfs_formal
       end
     end
 
+    assign core_old_now[n]       = old_now;
     assign core_low_now[n]       = (payload < old_now) ? payload : old_now;
     assign core_high_now[n]      = (payload < old_now) ? old_now : payload;
     assign core_gap[n]           = !core_vreq[n] ? '0 : core_high_now[n] - core_low_now[n];
@@ -415,16 +418,18 @@ module chb_dvfs_formal
           assert (payload == payload_past);
         end
 
-        // Core step in the bank of the cycle it was decided in
+        // Core step in the bank of the cycle it was decided in. A core target
+        // is limited to 255, so a payload of 255 with a dropout of 0 is the
+        // step to a need beyond the code range.
         if (rose) begin
-          assert (core_supported(table_select_past, rail_ratio_now[C], n, payload));
+          assert (core_supported(table_select_past, rail_ratio_now[C], n, payload) || payload == '1);
           assert (below_rail(table_select_past, payload, rail_low_now[C]));
         end
 
         // Core step in flight, under the table hold
         if (core_vreq[n]) begin
           assert (commit_hold);
-          assert (core_supported(table_select, rail_ratio_now[C], n, payload));
+          assert (core_supported(table_select, rail_ratio_now[C], n, payload) || payload == '1);
           assert (below_rail(table_select, payload, rail_low_now[C]));
         end
 
@@ -473,6 +478,8 @@ module chb_dvfs_formal
     count_t             core_drain_count;
     logic [VCODE_W-1:0] distance;
     logic               volt_rose;
+    logic               volt_retry_past;
+    logic [VCODE_W-1:0] volt_target_past;
     logic               freq_rose;
     logic               volt_fell;
     logic               freq_fell;
@@ -481,6 +488,7 @@ module chb_dvfs_formal
     logic               raise;
     logic               volt_flight;
     logic               freq_flight;
+    logic               core_flight;
     logic [CONTROL_W-1:0] control;
     logic [2:0]           held_state;
     logic [TIMER_W-1:0]   held_elapsed;
@@ -489,6 +497,7 @@ module chb_dvfs_formal
     count_t               until_tick;
     count_t               volt_ticks;
     count_t               freq_ticks;
+    count_t               core_ticks;
 
     assign volt_rose = volt_req[c] && !volt_req_past[c];
     assign freq_rose = freq_req[c] && !freq_req_past[c];
@@ -551,6 +560,7 @@ module chb_dvfs_formal
     assign held_uncertain = control[0];
     assign volt_flight    = (held_state == 3'd1) || (held_state == 3'd3 && held_retry);
     assign freq_flight    = (held_state == 3'd2) || (held_state == 3'd4 && held_retry);
+    assign core_flight    = (held_state == 3'd5) || (held_state == 3'd6 && held_retry);
     assign until_tick     = count_t'((c + TICK - slot) % TICK);
 
     // Largest bound in force since the request rose or the acknowledge went high
@@ -568,10 +578,13 @@ module chb_dvfs_formal
                                ? drain_cycles : core_drain_widest_q;
     assign volt_ticks        = volt_widest / TICK - 1;
     assign freq_ticks        = freq_widest / TICK - 1;
+    assign core_ticks        = core_widest / TICK - 1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_low         <= VCODE_W'(CFG.boot_vcode);
+        volt_retry_past  <= 1'b0;
+        volt_target_past <= VCODE_W'(CFG.boot_vcode);
         rail_uncertain   <= 1'b0;
         rail_ratio       <= RATIO_W'(CFG.boot_ratio);
         volt_widest_q       <= '0;
@@ -590,6 +603,8 @@ module chb_dvfs_formal
         rail_low       <= low_now;
         rail_uncertain <= uncertain_now;
         rail_ratio     <= ratio_now;
+        volt_retry_past  <= (held_state == 3'd3) && held_retry;
+        volt_target_past <= volt_target[c];
 
         volt_widest_q       <= volt_widest;
         freq_widest_q       <= freq_widest;
@@ -636,9 +651,18 @@ module chb_dvfs_formal
         if (volt_rose) begin
           assert (volt_target[c] >= step_need(table_select_past, ratio_now));
           assert (!volt_done_past[c]);
+        end
+
+        // A rail raise is not held, and its retry keeps the code of the first
+        // attempt even when a commit has raised the dropout since. The dropout
+        // is checked on the first attempt and the retry is checked to keep it.
+        if (volt_rose && !volt_retry_past) begin
           for (int m = 0; m < CPC; m++) begin
             assert (volt_target[c] >= rail_floor(table_select_past, core_high_now[c*CPC+m]));
           end
+        end
+        if (volt_rose && volt_retry_past) begin
+          assert (volt_target[c] == volt_target_past);
         end
 
         // Lower and frequency raise in flight, under the table hold
@@ -659,6 +683,16 @@ module chb_dvfs_formal
           end
         end
 
+        if (u_dut.holding[c] && core_flight) begin
+          for (int m = 0; m < CPC; m++) begin
+            if (core_vreq[c*CPC+m] || core_uncertain_now[c*CPC+m]) begin
+              assert (core_supported(table_select, ratio_now, c * CPC + m, core_vtarget[c*CPC+m])
+                      || core_vtarget[c*CPC+m] == '1);
+              assert (below_rail(table_select, core_vtarget[c*CPC+m], low_now));
+            end
+          end
+        end
+
         // Request bounds
         if (volt_req[c] && !volt_rose) begin
           assert (volt_high_count <= volt_widest);
@@ -670,22 +704,45 @@ module chb_dvfs_formal
         // Helper invariants for k-induction
         assert (status.ratio[c] == ratio_now);
         assert (held_uncertain == uncertain_now);
-        assert (held_state <= 3'd4);
+        assert (held_state <= 3'd6);
         assert (volt_req[c] == (held_state == 3'd1));
         assert (freq_req[c] == (held_state == 3'd2));
+        assert (cluster_core_req[c] == (held_state == 3'd5));
         assert (status.busy[c] == (held_state != 3'd0));
         assert (held_state != 3'd0 || !held_retry);
+        assert (!status.stuck[c] || status.fault[c]);
         assert (u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
-                                     || (freq_flight && freq_ratio[c] >= status.ratio[c])));
+                                     || (freq_flight && freq_ratio[c] >= status.ratio[c])
+                                     || core_flight));
+        for (int m = 0; m < CPC; m++) begin
+          assert (u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
+          assert (u_dut.pins[c].cores.falling[m]
+                  == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
+          if (held_state == 3'd6 && held_retry) begin
+            assert (!core_vreq[c*CPC+m]);
+          end
+        end
+        if (held_state == 3'd6 && held_retry) begin
+          assert (core_uncertain_now[c*CPC+:CPC] != '0);
+        end
         if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
           assert (volt_req_past[c] == volt_req[c]);
           assert (freq_req_past[c] == freq_req[c]);
+          for (int m = 0; m < CPC; m++) begin
+            assert (core_vreq_past[c*CPC+m] == core_vreq[c*CPC+m]);
+            assert (core_vtarget_past[c*CPC+m] == core_vtarget[c*CPC+m]);
+          end
         end
         if (!u_dut.warmup_q[1]) begin
           assert (held_state == 3'd0);
           assert (status.vcode[c] == VCODE_W'(CFG.boot_vcode));
           assert (status.ratio[c] == RATIO_W'(CFG.boot_ratio));
           assert (!held_uncertain && !u_dut.holding[c]);
+          for (int m = 0; m < CPC; m++) begin
+            assert (core_vtarget[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            assert (core_old_now[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            assert (!core_uncertain_now[c*CPC+m]);
+          end
         end
         if (volt_req[c]) begin
           assert (count_t'(held_elapsed) <= volt_ticks);
@@ -694,6 +751,10 @@ module chb_dvfs_formal
         if (freq_req[c]) begin
           assert (count_t'(held_elapsed) <= freq_ticks);
           assert (freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        if (cluster_core_req[c]) begin
+          assert (count_t'(held_elapsed) <= core_ticks);
+          assert (core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
       end
     end

@@ -498,6 +498,14 @@ module chb_dvfs_formal
     count_t               volt_ticks;
     count_t               freq_ticks;
     count_t               core_ticks;
+    logic [2:0]           state_past;
+    logic                 in_drain;
+    logic                 drain_start;
+    count_t               wait_count;
+    count_t               wait_prior;
+    count_t               wait_widest_q;
+    count_t               wait_widest;
+    count_t               wait_ticks;
 
     assign volt_rose = volt_req[c] && !volt_req_past[c];
     assign freq_rose = freq_req[c] && !freq_req_past[c];
@@ -579,6 +587,26 @@ module chb_dvfs_formal
     assign volt_ticks        = volt_widest / TICK - 1;
     assign freq_ticks        = freq_widest / TICK - 1;
     assign core_ticks        = core_widest / TICK - 1;
+
+    // Drain wait from the state of the cluster. A drain that ends can start
+    // one on another rail at the same visit, which changes the state.
+    assign in_drain    = (held_state == 3'd3) || (held_state == 3'd4) || (held_state == 3'd6);
+    assign drain_start = in_drain && (held_state != state_past);
+    assign wait_prior  = drain_start ? '0 : wait_count;
+    assign wait_widest = (drain_start || drain_cycles > wait_widest_q) ? drain_cycles : wait_widest_q;
+    assign wait_ticks  = wait_widest / TICK - 1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_past    <= 3'd0;
+        wait_count    <= '0;
+        wait_widest_q <= '0;
+      end else begin
+        state_past    <= held_state;
+        wait_count    <= in_drain ? wait_prior + 1'b1 : '0;
+        wait_widest_q <= in_drain ? wait_widest : wait_widest_q;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -699,6 +727,7 @@ module chb_dvfs_formal
         end
         assert (freq_high_count <= freq_widest);
         assert (core_high_count <= core_widest);
+        assert (wait_count <= wait_widest_q);
         assert (status.vcode[c] == low_now);
 
         // Helper invariants for k-induction
@@ -756,6 +785,11 @@ module chb_dvfs_formal
           assert (count_t'(held_elapsed) <= core_ticks);
           assert (core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
+        if (in_drain) begin
+          assert (count_t'(held_elapsed) <= wait_ticks);
+          assert (wait_prior + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        assert (state_past == held_state || u_dut.visiting[c] == 1'b0);
       end
     end
 `endif

@@ -574,6 +574,10 @@ module chb_power_seq
         request.op  = LNS_OP_DIV;
         request.b   = core_operand;
         request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
+        // An unpowered cluster divides zero by zero, which gives zero instead of an overflow
+        if (core_operand.zero) begin
+          request.a = LNS_ZERO;
+        end
       end
       RND_QUAD, RND_CURRENT: begin
         request.tag = store_tag(STORE_A, WORD_EVEN + 5'({form_cluster, 1'b0}));

@@ -3,7 +3,7 @@
 # ============================================================================
 
 from unit.power.lns_float import (OP_ADD, OP_DIV, OP_MUL, OP_SCALE, ZERO_WORD, lns_op,
-                                  log_convert, word)
+                                  log_convert, split, word)
 
 CLUSTERS = 8
 CORES    = 32
@@ -167,7 +167,9 @@ def model_run(cfg, act_logs, rail_codes, core_codes, temperatures):
             issue(cycle, OP_ADD, values[("i", 4 * c + 2)], values[("i", 4 * c + 3)], ("y", c))
         elif slot == "h":
             top = LANES * c + highest_core(core_codes[LANES * c:LANES * c + LANES])
-            issue(cycle, OP_DIV, values[("G", c)], core_logs[top], ("h", c))
+            # A zero divisor takes a zero dividend, so an unpowered cluster has no leakage
+            dividend = ZERO_WORD if split(core_logs[top])[0] else values[("G", c)]
+            issue(cycle, OP_DIV, dividend, core_logs[top], ("h", c))
         elif slot == "z":
             issue(cycle, OP_ADD, values[("x", c)], values[("y", c)], ("z", c))
         elif slot == "I":

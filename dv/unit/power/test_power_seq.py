@@ -41,9 +41,13 @@ SEED_BELOW_RAIL  = 0x5EED_070B
 SEED_CODE_LIMIT  = 0x5EED_070C
 SEED_HIGHEST     = 0x5EED_070D
 SEED_CODE_NOISE  = 0x5EED_070E
+SEED_UNPOWERED   = 0x5EED_070F
 
 ACTIVITY_MAX = (1 << 24) - 1
 SETTING_WORDS = {SET_LOG_C: "log_c", SET_LEAK_A: "leak_a"}
+
+# Cluster whose cores all sit at code 0
+UNPOWERED = 5
 
 POWER_CFG_FIELDS = [("act_exponent", 6), ("volt_offset", 8), ("volt_exponent", 6),
                     ("leak_b_coef", 8), ("leak_b_shift", 4), ("leak_c_coef", 8),
@@ -829,3 +833,33 @@ async def test_converter_latency_bounds(dut):
         check_runs(bench, range(2))
         for window in range(2):
             check_highest_core(bench, window)
+
+
+@cocotb.test()
+async def test_unpowered_cluster(dut):
+    """Every core of one cluster at code 0 with VOLT_OFFSET 0: the leakage division divides the
+    zero word by the zero word, and the cluster power is zero instead of saturated."""
+    rng = random.Random(SEED_UNPOWERED)
+    bench = PowerBench(dut, rng)
+    bench.cfg["volt_offset"] = 0
+    for epoch in range(3):
+        rails, temperatures, cores = random_codes(rng, dropout=0)
+        cores = [max(code, 1) for code in cores]
+        cores[LANES * UNPOWERED:LANES * UNPOWERED + LANES] = [0] * LANES
+        bench.window(epoch, random_sums(rng))
+        bench.codes(epoch, rails, temperatures, cores)
+    await bench.reset()
+    await bench.run(3 * EPOCH + 4)
+    check_runs(bench, range(2))
+    for window in range(2):
+        _, results = bench.expected_run(window)
+        assert results["cluster"][UNPOWERED] == ZERO_WORD
+        assert all(power != ZERO_WORD for c, power in enumerate(results["cluster"])
+                   if c != UNPOWERED)
+        base = (window + 1) * EPOCH
+        run = bench.accepted_between(base, base + EPOCH - 1)
+        divisions = [request for request in run if request[1] == OP_DIV]
+        assert divisions[UNPOWERED][2:4] == (ZERO_WORD, ZERO_WORD)
+        assert all(split(request[2])[0] == 0 for c, request in enumerate(divisions)
+                   if c != UNPOWERED)
+        assert bench.published[window + 2]["cluster"][UNPOWERED] == ZERO_WORD

@@ -6,9 +6,9 @@ power. It is the only client of the log converter, converts every activity sum a
 writes the log activities into a register file. At the boundary that starts a run it samples the
 rail voltage codes, the core voltage codes and the filtered temperatures, and it converts the
 voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
-epoch cycles, ahead of the limit stage. Every value the run computes is
-written to one of two operand register files, one for operand A and one for operand B of the
-requests, and each request reads at most one word of each. The boundary samples, the log requests
+epoch cycles, ahead of the limit stage. Every value the run computes is written to one of two
+operand register files, one for operand A and one for operand B of the requests, and each request
+reads at most one word of each. The boundary samples, the log requests
 and the search for the highest core code are held in ``chb_power_conv``, and the register files, the
 result register and the flops per cluster in ``chb_power_store``. The cluster and die powers are
 published at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the
@@ -218,7 +218,7 @@ items 1 to 12 in cycles 2 to 13, before the run, and its later items take the ro
 cycles after the die request.
 
 The requests go ahead of the limit items because the die result must arrive by cycle 200. The
-dependency gaps of the die tree leave 27 cycles at the end of the run in which the limit items
+gaps of the last five rounds leave 27 cycles at the end of the run in which the limit items
 proceed, so the limit stage still finishes well before the boundary. A placement that leaves some
 of the earlier cycles to the limit items gains at most five cycles at the end of the limit stage,
 and only with the die result in cycle 200 exactly.

@@ -701,6 +701,11 @@ module chb_power_seq
   a_request_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
 
+  // Limit items 1 to 12 take cycles 2 to 13, ahead of the run
+  a_first_request_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lns_req_valid_o && requests == 0 |-> epoch_cycle_i == FIRST_FETCH + EPOCH_CYCLE_W'(2));
+
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);
 

@@ -574,6 +574,10 @@ module chb_power_seq
         request.op  = LNS_OP_DIV;
         request.b   = core_operand;
         request.tag = store_tag(STORE_B, WORD_LEAK + 5'(form_cluster));
+        // An unpowered cluster divides zero by zero, which gives zero instead of an overflow
+        if (core_operand.zero) begin
+          request.a = LNS_ZERO;
+        end
       end
       RND_QUAD, RND_CURRENT: begin
         request.tag = store_tag(STORE_A, WORD_EVEN + 5'({form_cluster, 1'b0}));
@@ -696,6 +700,11 @@ module chb_power_seq
   // The schedule has no stall, so the high-priority port must take every request
   a_request_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) lns_req_valid_o |-> lns_req_ready_i);
+
+  // Limit items 1 to 12 take cycles 2 to 13, ahead of the run
+  a_first_request_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lns_req_valid_o && requests == 0 |-> epoch_cycle_i == FIRST_FETCH + EPOCH_CYCLE_W'(2));
 
   a_no_result_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_hit |-> active);

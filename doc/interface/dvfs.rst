@@ -145,7 +145,9 @@ need(x) + t\ :sub:`n` at ratio x.
 The bounds of core n are lo\ :sub:`n` = min(O\ :sub:`n`, P\ :sub:`n`) and hi\ :sub:`n` =
 max(O\ :sub:`n`, P\ :sub:`n`). While q\ :sub:`n` or u\ :sub:`n` is set, the core may be anywhere
 between them. Otherwise O\ :sub:`n` equals P\ :sub:`n` and the core is exactly at P\ :sub:`n`.
-lo\ :sub:`n` is the present code of the core that status, firmware and the power model see.
+P\ :sub:`n` is the present code of the core that status, firmware and the power model see. It is
+the code the core has reached once its done has come, and q\ :sub:`n` and u\ :sub:`n` tell
+whether it has, so no other copy of the code is held.
 
 At a visit with the effective ratio X of the decisions below, the target of core n is
 c\ :sub:`n` = need(X) + t\ :sub:`n`, limited to 0 to 255. A core is settled when u\ :sub:`n` is
@@ -502,7 +504,7 @@ Entries for clusters at or above N read 0. The status fields are listed in the f
    * - ``stuck[c]``
      - Stuck acknowledge, throttle level 7 in the droop sequencer
    * - ``core_vcode[n]``
-     - lo\ :sub:`n`, the present code of core n and its voltage code in the power model
+     - P\ :sub:`n`, the present code of core n and its voltage code in the power model
    * - ``core_req[n]``
      - q\ :sub:`n`
    * - ``core_uncertain[n]``

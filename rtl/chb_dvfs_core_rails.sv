@@ -18,12 +18,15 @@ module chb_dvfs_core_rails
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              request_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_i,
+  input logic                                                   rail_retry_i,
+  input logic [                       VCODE_W-1:0]              rail_code_i,
 
   // Rule inputs
   output logic [                       VCODE_W-1:0] rail_target_o,
   output logic [CFG.num_cores/CFG.num_clusters-1:0] unsettled_o,
   output logic                                      fits_o,
   output logic                                      supported_o,
+  output logic                                      rail_covers_o,
   output logic [                       VCODE_W-1:0] spread_o,
   output logic [CFG.num_cores/CFG.num_clusters-1:0] remaining_o,
 
@@ -60,7 +63,10 @@ module chb_dvfs_core_rails
   logic        [VCODE_W-1:0] step       [CORES];
   logic        [VCODE_W-1:0] gap        [CORES];
 
-  assign headroom = signed'({2'b00, vcode_i}) - signed'(SUM_W'(dropout_i));
+  // A retried rail request measures its own code against the cores. No rule
+  // is decided at that visit, so the headroom subtractor is free.
+  assign headroom = signed'({2'b00, rail_retry_i ? rail_code_i : vcode_i})
+                    - signed'(SUM_W'(dropout_i));
 
   // An uncertain core steps to its higher bound or above, so its payload and
   // O bound the core exactly even if the step times out.
@@ -137,10 +143,13 @@ module chb_dvfs_core_rails
     end
   end
 
-  assign unsettled_o = ~settled;
-  assign fits_o      = &(settled | fits);
-  assign supported_o = &(~over & within_low);
-  assign remaining_o = request_i & ~done_i;
+  assign unsettled_o   = ~settled;
+  assign fits_o        = &(settled | fits);
+  // The top core fitting under the rail implies that no core target is over
+  // the code range, so over needs no term here
+  assign supported_o   = &within_low && (sum_top <= headroom);
+  assign rail_covers_o = (signed'({2'b00, high_top}) <= headroom) || (rail_code_i == CODE_MAX);
+  assign remaining_o   = request_i & ~done_i;
 
   // ==========================================================================
   // Core state after the visit

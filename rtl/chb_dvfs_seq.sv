@@ -375,6 +375,7 @@ module chb_dvfs_seq
   logic [  CORES-1:0]              unsettled;
   logic                            cores_fit;
   logic                            cores_supported;
+  logic                            rail_covers;
   logic [VCODE_W-1:0]              spread;
   logic [  CORES-1:0]              remaining;
   logic [  CORES-1:0][VCODE_W-1:0] payload_next;
@@ -397,10 +398,13 @@ module chb_dvfs_seq
     .request_i    (visited.cores.request),
     .uncertain_i  (visited.cores.uncertain),
     .falling_i    (visited.cores.falling),
+    .rail_retry_i (volt_retry),
+    .rail_code_i  (current.volt_target),
     .rail_target_o(rail_target),
     .unsettled_o  (unsettled),
     .fits_o       (cores_fit),
     .supported_o  (cores_supported),
+    .rail_covers_o(rail_covers),
     .spread_o     (spread),
     .remaining_o  (remaining),
     .step_i       (core_step),
@@ -477,7 +481,8 @@ module chb_dvfs_seq
   assign freq_up = target > current.ratio;
   assign freq_down = target < current.ratio;
   assign rule_raise = !fault_now && (current.vcode < rail_target);
-  assign rule_cores = !fault_now && !commit_pending_i && (unsettled != '0) && cores_fit;
+  assign rule_cores = !fault_now && !commit_pending_i && !freq_down && (unsettled != '0)
+                    && cores_fit;
   assign rule_freq  = freq_down || (freq_up && (need <= current.vcode) && cores_supported
                                     && !commit_pending_i);
   assign rule_lower = !fault_now && !commit_pending_i && !freq_up && !freq_down && (unsettled == '0)
@@ -581,7 +586,8 @@ module chb_dvfs_seq
           next.state = ST_IDLE;
           if (!current.retry) begin
             ready = 1'b1;
-          end else if (volt_retry && !fault_now && (current.volt_target >= need)) begin
+          end else if (volt_retry && !fault_now && (current.volt_target >= need) && rail_covers)
+          begin
             next.retry   = 1'b1;
             next.state   = ST_VOLT_REQ;
             next.elapsed = '0;
@@ -735,13 +741,12 @@ module chb_dvfs_seq
       status_o.fault[c] = pins[c].fault;
       status_o.stuck[c] = pins[c].stuck;
       for (int n = 0; n < CORES; n++) begin
-        core_vtarget_o[c*CORES+n] = pins[c].cores.payload[n];
-        core_vreq_o[c*CORES+n] = pins[c].cores.request[n];
-        status_o.core_vcode[c*CORES+n]     = pins[c].cores.falling[n] ? pins[c].cores.payload[n]
-                                                                      : pins[c].cores.old[n];
-        status_o.core_req[c*CORES+n] = pins[c].cores.request[n];
+        core_vtarget_o[c*CORES+n]          = pins[c].cores.payload[n];
+        core_vreq_o[c*CORES+n]             = pins[c].cores.request[n];
+        status_o.core_vcode[c*CORES+n]     = pins[c].cores.payload[n];
+        status_o.core_req[c*CORES+n]       = pins[c].cores.request[n];
         status_o.core_uncertain[c*CORES+n] = pins[c].cores.uncertain[n];
-        status_o.core_cause[c*CORES+n] = pins[c].cores.cause[n];
+        status_o.core_cause[c*CORES+n]     = pins[c].cores.cause[n];
       end
     end
   end
@@ -1088,18 +1093,18 @@ module chb_dvfs_seq
       logic [VCODE_W-1:0] high;
       logic               in_step;
 
-      assign low = status_o.core_vcode[CORE];
+      assign low     = (core_vtarget_o[CORE] < pins[c].cores.old[n]) ? core_vtarget_o[CORE]
+                                                                     : pins[c].cores.old[n];
       assign high    = (core_vtarget_o[CORE] > pins[c].cores.old[n]) ? core_vtarget_o[CORE]
                                                                      : pins[c].cores.old[n];
       assign in_step = core_vreq_o[CORE] || status_o.core_uncertain[CORE];
 
       a_core_bounds :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (low == ((pins[c].cores.old[n] < core_vtarget_o[CORE]) ? pins[c].cores.old[n]
-                                                                : core_vtarget_o[CORE]))
+        (pins[c].cores.falling[n] == (core_vtarget_o[CORE] < pins[c].cores.old[n]))
         && (in_step || pins[c].cores.old[n] == core_vtarget_o[CORE]));
 
-      // Frequency raises against the lower bound of every core
+      // Frequency raises against the lower bound of every core and the rail
       a_freq_cores_supported :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           freq_req_o[c]
@@ -1108,6 +1113,15 @@ module chb_dvfs_seq
       ) |-> core_need(
           table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]), core_trim_past[CORE]
       ) <= int'(low));
+
+      a_freq_cores_under_rail :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          freq_req_o[c]
+      ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
+          op_ratio_past, op_vcode_past
+      ) |-> core_need(
+          table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]), core_trim_past[CORE]
+      ) + int'(dropout_past) <= int'(status_o.vcode[c]));
 
       // Step payloads between the need of the running ratio and the rail less the dropout
       a_core_payload_range :
@@ -1120,13 +1134,10 @@ module chb_dvfs_seq
       ) || core_vtarget_o[CORE] == '1) &&
           (int'(core_vtarget_o[CORE]) + int'(dropout_past) <= int'(status_o.vcode[c])));
 
-      // The rail keeps the dropout above every core. A retried rail raise keeps
-      // the code of its first attempt, which a dropout commit can have outrun.
+      // The rail keeps the dropout above every core, on retries too
       a_rail_above_core :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           volt_req_o[c]
-      ) && !$past(
-          held_retry
       ) |-> int'(volt_target_o[c]) >= int'(high) + int'(dropout_past) || volt_target_o[c] == '1);
 
       a_core_step_in_bounds :

@@ -172,8 +172,14 @@ class DvfsModel:
         ready = False
 
         def supported(ratio):
-            """need(ratio) + t_n is at most lo_n for every core."""
-            return all(cfg.need(ratio) + trim <= core.low for core, trim in zip(now.cores, trims))
+            """need(ratio) + t_n is at most lo_n, and need(ratio) + t_n + D at most VL."""
+            need = cfg.need(ratio)
+            return all(need + trim <= core.low and need + trim + cfg.dropout <= now.vcode_low
+                       for core, trim in zip(now.cores, trims))
+
+        def covers(code):
+            """A rail code keeps the dropout above the higher bound of every core."""
+            return all(code >= min(CODE_MAX, core.high + cfg.dropout) for core in now.cores)
 
         def wait_bound():
             if now.state == VOLT_REQ:
@@ -262,7 +268,8 @@ class DvfsModel:
                     nxt.retry = 0
                     nxt.state = IDLE
                     if (now.state == VOLT_DRAIN and not fault
-                            and now.volt_target >= cfg.need(now.ratio)):
+                            and now.volt_target >= cfg.need(now.ratio)
+                            and covers(now.volt_target)):
                         nxt.retry = 1
                         nxt.volt_req = 1
                         nxt.state = VOLT_REQ
@@ -322,7 +329,8 @@ class DvfsModel:
             elif not fault and now.vcode_low < rail:
                 self._volt_request(cfg, nxt, rail)
                 self.events.append((cycle, c, "volt_raise"))
-            elif not fault and not inputs.commit_pending and not all(settled) and fit:
+            elif (not fault and not inputs.commit_pending and target >= now.ratio
+                  and not all(settled) and fit):
                 for core, done, payload in zip(cores, settled, payloads):
                     if not done:
                         core.old = core.low
@@ -385,7 +393,7 @@ class DvfsModel:
             "status_fault_rise": self.fault_rise,
             "core_vtarget": [core.payload for core in self.all_cores()],
             "core_vreq": [core.req for core in self.all_cores()],
-            "status_core_vcode": [core.low for core in self.all_cores()],
+            "status_core_vcode": [core.payload for core in self.all_cores()],
             "status_core_req": [core.req for core in self.all_cores()],
             "status_core_uncertain": [core.uncertain for core in self.all_cores()],
             "status_core_cause": [core.cause for core in self.all_cores()],

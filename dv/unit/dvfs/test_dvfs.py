@@ -1211,9 +1211,9 @@ async def test_core_fault_safe_ratio(dut):
     assert seen["status_ratio"][6] == bench.cfg.safe_ratio
     assert seen["status_core_cause"][24:28] == [0, 0, 1, 0]
     assert seen["status_core_uncertain"][24:28] == [0, 0, 1, 0]
-    # The core may be anywhere between its old code and the payload, and status shows the lower
+    # The core may be anywhere between its old code and the payload, and status shows the payload
     assert seen["core_vtarget"][26] == bench.cfg.need(64)
-    assert seen["status_core_vcode"][26] == bench.cfg.need(BOOT_RATIO)
+    assert seen["status_core_vcode"][26] == bench.cfg.need(64)
     rises = dict(bench.rises)
     await bench.run(800)
     assert bench.rises["volt"] == rises["volt"] and bench.rises["core"] == rises["core"]
@@ -1332,7 +1332,7 @@ async def test_uncertain_core_after_clear(dut):
     seen = bench.read()
     assert seen["fault"][7] and seen["status_core_uncertain"][28:32] == [0, 1, 0, 0]
     low, high = bench.cfg.need(BOOT_RATIO), bench.cfg.need(40)
-    assert seen["status_core_vcode"][28:32] == [high, low, high, high]
+    assert seen["status_core_vcode"][28:32] == [high] * CORES_PER_CLUSTER
 
     bench.core[29] = Responder()
     targets[7] = BOOT_RATIO
@@ -1445,6 +1445,131 @@ async def test_core_code_limit(dut):
     assert seen["status_ratio"][0] == top_ratio
     assert seen["status_core_vcode"][0:4] == [255, 250, 242, 250]
     assert sequence(bench, 0)[-2:] == ["freq", "lock"]
+
+
+@cocotb.test()
+async def test_cap_during_core_step(dut):
+    """A cap below the running ratio that arrives during the core step of a raise lowers the
+    frequency first, and the cores then step once, to their need at the capped ratio."""
+    bench = Bench(dut)
+    bench.cfg.hot_ratio = 8
+    bench.cfg.core_timeout = 400
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(2):
+        bench.core[n] = Responder(rise_delay=300)
+    first_step = len(bench.core_log)
+    mark = len(bench.model.events)
+
+    def heat(b, cycle):
+        if any(b.read()["core_vreq"][n] for n in cores_of(2)):
+            b.inputs.hot = 1 << 2
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[2] = 40
+    bench.set_targets(targets)
+    await bench.run(3000, heat)
+
+    kinds = [name for _, c, name in bench.model.events[mark:]
+             if c == 2 and not name.startswith("core_done")]
+    assert kinds == ["volt_raise", "done", "core_step", "core_end", "freq", "lock", "core_step",
+                     "core_end", "volt_lower", "done"], kinds
+    codes = [code for _, n, code in bench.core_log[first_step:] if n in cores_of(2)]
+    steps = [bench.cfg.need(40)] * CORES_PER_CLUSTER + [bench.cfg.need(8)] * CORES_PER_CLUSTER
+    assert codes == steps, codes
+    assert at_point(bench, 2, 8)
+
+
+@cocotb.test()
+async def test_raise_under_dropout(dut):
+    """A frequency raise waits until need plus trim plus dropout fits under the rail for every
+    core, where the rail is held at code 255."""
+    bench = Bench(dut)
+    bench.cfg.op_vcode = [40, 48, 56, 64] + [230] * (NUM_OP_POINTS - 4)
+    bench.cfg.core_trim[0:4] = [0, 3, 0, 0]
+    bench.cfg.dropout = 10
+    await bench.start()
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[0] = 40
+    bench.set_targets(targets)
+    await bench.run(1500)
+    assert at_point(bench, 0, 40) and bench.read()["vcode"][0] == 243
+
+    # Ratio 48 needs the same code as ratio 40, so the cores are already at their targets, and
+    # only the dropout holds the PLL back
+    bench.cfg.dropout = 40
+    await bench.run(600)
+    assert bench.read()["vcode"][0] == 255
+    mark = len(bench.model.events)
+    targets[0] = 48
+    bench.set_targets(targets)
+    for dropout, ratio in ((40, 40), (25, 40), (22, 48)):
+        bench.cfg.dropout = dropout
+        await bench.run(800)
+        seen = bench.read()
+        assert seen["status_ratio"][0] == ratio and not seen["status_busy"][0], dropout
+    kinds = [name for _, c, name in bench.model.events[mark:] if c == 0]
+    assert kinds == ["freq", "lock"], kinds
+    assert bench.read()["vcode"][0] == 255 and not bench.read()["fault"][0]
+
+
+@cocotb.test()
+async def test_freq_retry_under_dropout(dut):
+    """A retried frequency raise is dropped when a dropout raised during its drain leaves a core
+    too close to the rail."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.freq[4] = Responder(mode="never")
+
+    def raise_dropout(b, cycle):
+        if events_of(b, 4, "freq_timeout"):
+            b.cfg.dropout = 30
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[4] = 40
+    bench.set_targets(targets)
+    mark = len(bench.model.events)
+    await bench.run(2000, raise_dropout)
+
+    kinds = [name for _, c, name in bench.model.events[mark:]
+             if c == 4 and not name.startswith("core_done")]
+    assert kinds[:6] == ["volt_raise", "done", "core_step", "core_end", "freq",
+                         "freq_timeout"], kinds
+    assert "freq_retry" not in kinds, kinds
+    assert not bench.read()["fault"][4]
+
+
+@cocotb.test()
+async def test_volt_retry_under_dropout(dut):
+    """A retried rail raise is dropped when a dropout raised during its drain puts a core within
+    the dropout of its code, and rule 1 raises the rail afresh."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    bench.volt[3] = Responder(mode="never")
+    codes = []
+
+    def watch(b, cycle):
+        seen = b.read()
+        if seen["volt_req"][3] and not b.previous_volt:
+            codes.append(seen["volt_target"][3])
+        b.previous_volt = seen["volt_req"][3]
+        if events_of(b, 3, "volt_timeout") and b.cfg.dropout == 0:
+            b.cfg.dropout = 30
+            b.volt[3] = Responder()
+    bench.previous_volt = 0
+    targets = [BOOT_RATIO] * CLUSTERS
+    targets[3] = 40
+    bench.set_targets(targets)
+    mark = len(bench.model.events)
+    await bench.run(2500, watch)
+
+    # The first raise goes to the need of ratio 40, and the raise after the drop keeps the new
+    # dropout above the core targets at that ratio
+    kinds = [name for _, c, name in bench.model.events[mark:] if c == 3]
+    assert kinds[:4] == ["volt_raise", "volt_timeout", "volt_raise", "done"], kinds
+    need = bench.cfg.need(40)
+    assert codes[:2] == [need, need + 30], codes
+    assert at_point(bench, 3, 40)
 
 
 @cocotb.test()

@@ -55,23 +55,25 @@ module chb_dvfs_seq
     ST_CORE_DRAIN = 3'd6
   } state_e;
 
-  // Core rails of a cluster. O is above P only during or after a lower step,
-  // and falling records it, so lo and hi need no comparator.
+  // Core rails of a cluster seen by ports and status
   typedef struct packed {
     logic [CORES-1:0][VCODE_W-1:0] payload;
-    logic [CORES-1:0][VCODE_W-1:0] old;
     logic [CORES-1:0]              request;
     logic [CORES-1:0]              uncertain;
-    logic [CORES-1:0]              falling;
     logic [CORES-1:0]              cause;
   } cores_t;
 
-  // Control state of a cluster, carried round the ring
+  // Control state of a cluster, carried round the ring. The old core codes
+  // ride along because nothing outside the engine reads them. O is above P
+  // only during or after a lower step, and falling records it, so lo and hi
+  // need no comparator.
   typedef struct packed {
-    state_e             state;
-    logic [TIMER_W-1:0] elapsed;
-    logic               retry;
-    logic               uncertain;
+    logic [CORES-1:0][VCODE_W-1:0] old;
+    logic [CORES-1:0]              falling;
+    state_e                        state;
+    logic [TIMER_W-1:0]            elapsed;
+    logic                          retry;
+    logic                          uncertain;
   } control_t;
 
   // Everything the engine reads and writes at a visit
@@ -109,6 +111,8 @@ module chb_dvfs_seq
   localparam int unsigned CONTROL_W = $bits(control_t);
 
   localparam control_t CONTROL_RESET = '{
+      old: {CORES{BOOT_CORE_VCODE}},
+      falling: '0,
       state: ST_IDLE,
       elapsed: '0,
       retry: 1'b0,
@@ -127,14 +131,7 @@ module chb_dvfs_seq
       fault: 1'b0,
       stuck: 1'b0,
       holding: 1'b0,
-      cores: '{
-          payload: {CORES{BOOT_CORE_VCODE}},
-          old: {CORES{BOOT_CORE_VCODE}},
-          request: '0,
-          uncertain: '0,
-          falling: '0,
-          cause: '0
-      }
+      cores: '{payload: {CORES{BOOT_CORE_VCODE}}, request: '0, uncertain: '0, cause: '0}
   };
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
@@ -243,13 +240,6 @@ module chb_dvfs_seq
     current.freq_ratio  = visited.freq_ratio;
     current.volt_target = visited.volt_target;
     current.volt_slew   = visited.volt_slew;
-  end
-
-  always_comb begin
-    tail.state     = next.state;
-    tail.elapsed   = next.elapsed;
-    tail.retry     = next.retry;
-    tail.uncertain = next.uncertain;
   end
 
   // Each stage stores the complement of the one behind it, so the inverted
@@ -394,10 +384,10 @@ module chb_dvfs_seq
     .vcode_i      (current.vcode),
     .done_i       (done_visited),
     .payload_i    (visited.cores.payload),
-    .old_i        (visited.cores.old),
+    .old_i        (head.old),
     .request_i    (visited.cores.request),
     .uncertain_i  (visited.cores.uncertain),
-    .falling_i    (visited.cores.falling),
+    .falling_i    (head.falling),
     .rail_retry_i (volt_retry),
     .rail_code_i  (current.volt_target),
     .rail_target_o(rail_target),
@@ -698,12 +688,20 @@ module chb_dvfs_seq
     pins_next.holding = next.holding;
     pins_next.cores = '{
         payload: payload_next,
-        old: old_next,
         request: request_next,
         uncertain: uncertain_next,
-        falling: falling_next,
         cause: cause_next
     };
+  end
+
+  // Control state back onto the ring
+  always_comb begin
+    tail.old       = old_next;
+    tail.falling   = falling_next;
+    tail.state     = next.state;
+    tail.elapsed   = next.elapsed;
+    tail.retry     = next.retry;
+    tail.uncertain = next.uncertain;
   end
 
   // ==========================================================================
@@ -958,18 +956,22 @@ module chb_dvfs_seq
     assign position = INDEX_W'((offset >= (INDEX_W + 1)'(NCL)) ? offset - (INDEX_W + 1)'(NCL)
                                                                 : offset);
 
-    state_e               held_state;
-    logic                 held_retry;
-    logic                 held_uncertain;
-    logic   [TIMER_W-1:0] held_elapsed;
-    logic                 volt_flight;
-    logic                 freq_flight;
-    logic                 core_flight;
+    state_e                            held_state;
+    logic                              held_retry;
+    logic                              held_uncertain;
+    logic   [TIMER_W-1:0]              held_elapsed;
+    logic   [  CORES-1:0][VCODE_W-1:0] held_old;
+    logic   [  CORES-1:0]              held_falling;
+    logic                              volt_flight;
+    logic                              freq_flight;
+    logic                              core_flight;
 
     assign held_state     = held_control(position).state;
     assign held_retry     = held_control(position).retry;
     assign held_uncertain = held_control(position).uncertain;
     assign held_elapsed   = held_control(position).elapsed;
+    assign held_old       = held_control(position).old;
+    assign held_falling   = held_control(position).falling;
 
     a_pins_follow_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -1047,7 +1049,7 @@ module chb_dvfs_seq
             pins[c].vcode,
             pins[c].volt_slew,
             pins[c].cores.payload,
-            pins[c].cores.old,
+            held_old,
             pins[c].cores.request)
     );
     assign widest = (bound_ticks > widest_q) ? bound_ticks : widest_q;
@@ -1093,16 +1095,14 @@ module chb_dvfs_seq
       logic [VCODE_W-1:0] high;
       logic               in_step;
 
-      assign low     = (core_vtarget_o[CORE] < pins[c].cores.old[n]) ? core_vtarget_o[CORE]
-                                                                     : pins[c].cores.old[n];
-      assign high    = (core_vtarget_o[CORE] > pins[c].cores.old[n]) ? core_vtarget_o[CORE]
-                                                                     : pins[c].cores.old[n];
+      assign low     = (core_vtarget_o[CORE] < held_old[n]) ? core_vtarget_o[CORE] : held_old[n];
+      assign high    = (core_vtarget_o[CORE] > held_old[n]) ? core_vtarget_o[CORE] : held_old[n];
       assign in_step = core_vreq_o[CORE] || status_o.core_uncertain[CORE];
 
       a_core_bounds :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (pins[c].cores.falling[n] == (core_vtarget_o[CORE] < pins[c].cores.old[n]))
-        && (in_step || pins[c].cores.old[n] == core_vtarget_o[CORE]));
+        (held_falling[n] == (core_vtarget_o[CORE] < held_old[n]))
+        && (in_step || held_old[n] == core_vtarget_o[CORE]));
 
       // Frequency raises against the lower bound of every core and the rail
       a_freq_cores_supported :

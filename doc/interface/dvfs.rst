@@ -535,10 +535,12 @@ The sequencer holds the state listed in the following table, for the product con
 the engine, and each rotation stage stores the complement of the stage behind it, so that the
 library flops with an inverted output need no inverter between stages. The pin and status
 registers store the complement of their value for the same reason, because their outputs drive
-ports. The core state is held in the pin and status registers of its cluster rather than on the
-ring, because status shows lo\ :sub:`n`, u\ :sub:`n` and cause\ :sub:`n` of every core in every
-cycle. A falling flag per core records that O\ :sub:`n` is above P\ :sub:`n`, so that lo\ :sub:`n`
-and hi\ :sub:`n` are read through a multiplexer instead of a comparator.
+ports. P\ :sub:`n`, q\ :sub:`n`, u\ :sub:`n` and cause\ :sub:`n` are held in the pin and status
+registers of their cluster, because ports and status show them for every core in every cycle.
+O\ :sub:`n` is read only by the engine, so it rides on the ring with the control state and needs
+no select. A falling flag per core, also on the ring, records that O\ :sub:`n` is above
+P\ :sub:`n`, so that lo\ :sub:`n` and hi\ :sub:`n` are read through a multiplexer instead of a
+comparator.
 
 .. list-table::
    :header-rows: 1
@@ -547,8 +549,8 @@ and hi\ :sub:`n` are read through a multiplexer instead of a comparator.
    * - State held
      - Bits
      - Why
-   * - Control state per cluster (state 3, E 12, retry, U)
-     - 8 x 17
+   * - Control state per cluster (state 3, E 12, retry, U, O\ :sub:`n` and falling of four cores)
+     - 8 x 53
      - The engine reads and rewrites one cluster per cycle
    * - Requests, payloads and slew per cluster
      - 8 x 21
@@ -565,12 +567,9 @@ and hi\ :sub:`n` are read through a multiplexer instead of a comparator.
    * - P\ :sub:`n` and q\ :sub:`n` per core
      - 32 x 9
      - Core ports, stable while a request is high, kept for the retry
-   * - O\ :sub:`n` per core
-     - 32 x 8
-     - The other bound of a core step in flight or timed out
-   * - u\ :sub:`n`, cause\ :sub:`n` and falling per core
-     - 32 x 3
-     - Status, and the direction of the step of each core
+   * - u\ :sub:`n` and cause\ :sub:`n` per core
+     - 32 x 2
+     - Status
    * - One-hot visit ring, tick phase, warm-up
      - 8 + 5 + 2
      - One shared schedule and timebase for all clusters

@@ -51,7 +51,6 @@ module chb_dvfs_core_rails
   // Targets and bounds per core
   // ==========================================================================
   logic signed [  SUM_W-1:0] headroom;
-  logic        [  CORES-1:0] over;
   logic        [  CORES-1:0] below_high;
   logic        [  CORES-1:0] within_low;
   logic        [  CORES-1:0] fits;
@@ -72,21 +71,20 @@ module chb_dvfs_core_rails
   // O bound the core exactly even if the step times out.
   always_comb begin
     for (int n = 0; n < CORES; n++) begin
-      logic signed [SUM_W-1:0] sum;
+      logic [VCODE_W:0] sum;
+      logic             saturate;
 
-      sum     = signed'({2'b00, need_i}) + SUM_W'(signed'(trim_i[n]));
-      over[n] = (sum > signed'(SUM_W'(CODE_MAX)));
-      if (sum < 0) begin
-        target[n] = '0;
-      end else if (over[n]) begin
-        target[n] = CODE_MAX;
-      end else begin
-        target[n] = sum[VCODE_W-1:0];
-      end
+      // Nine bits suffice. A carry with a positive trim, or none with a
+      // negative one, leaves the code range and saturates the target.
+      sum           = {1'b0, need_i} + {1'b0, VCODE_W'(signed'(trim_i[n]))};
+      saturate      = sum[VCODE_W] ^ trim_i[n][TRIM_W-1];
+      target[n]     = saturate ? {VCODE_W{sum[VCODE_W]}} : sum[VCODE_W-1:0];
 
       low[n]        = falling_i[n] ? payload_i[n] : old_i[n];
       high[n]       = falling_i[n] ? old_i[n] : payload_i[n];
-      gap[n]        = request_i[n] ? high[n] - low[n] : '0;
+      // Only read during a step, where a core without a request has O equal
+      // to P, so the gap needs no request gate
+      gap[n]        = high[n] - low[n];
 
       // With no request and no uncertainty both bounds equal P, and the two
       // compares also give equality
@@ -95,7 +93,7 @@ module chb_dvfs_core_rails
       settled[n]    = !uncertain_i[n] && within_low[n] && !below_high[n];
       top[n]        = below_high[n] ? high[n] : target[n];
       step[n]       = uncertain_i[n] ? top[n] : target[n];
-      fits[n]       = (signed'({2'b00, step[n]}) <= headroom);
+      fits[n]       = !headroom[SUM_W-1] && (step[n] <= headroom[VCODE_W-1:0]);
     end
   end
 
@@ -143,13 +141,14 @@ module chb_dvfs_core_rails
     end
   end
 
-  assign unsettled_o   = ~settled;
-  assign fits_o        = &(settled | fits);
-  // The top core fitting under the rail implies that no core target is over
-  // the code range, so over needs no term here
-  assign supported_o   = &within_low && (sum_top <= headroom);
-  assign rail_covers_o = (signed'({2'b00, high_top}) <= headroom) || (rail_code_i == CODE_MAX);
-  assign remaining_o   = request_i & ~done_i;
+  // A top core that fits under the rail less the dropout also keeps every
+  // core target inside the code range, so the saturated targets compare exactly
+  assign unsettled_o = ~settled;
+  assign fits_o = &(settled | fits);
+  assign supported_o = &within_low && (sum_top <= headroom);
+  assign rail_covers_o = (!headroom[SUM_W-1] && (high_top <= headroom[VCODE_W-1:0]))
+                         || (rail_code_i == CODE_MAX);
+  assign remaining_o = request_i & ~done_i;
 
   // ==========================================================================
   // Core state after the visit

@@ -1084,6 +1084,10 @@ module chb_dvfs_seq
     ));
 
     // Core rails of the cluster
+    a_step_covers_uncertain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state == ST_CORE_REQ) |-> (pins[c].cores.uncertain & ~pins[c].cores.request) == '0);
+
     a_one_transaction :
     assert property (@(posedge clk) disable iff (!rst_n)
       (pins[c].cores.request != '0) |-> !volt_req_o[c] && !freq_req_o[c]);

@@ -180,14 +180,14 @@ class Plant:
                                  if op_ratio[index] >= ratio), op_vcode[NUM_OP_POINTS - 1])
         return cache[ratio]
 
-    def check_supplies(self, cycle, needs=True):
+    def check_supplies(self, cycle, check_need=True):
         """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
-        asked for more than its rail less the dropout allows. Without `needs` only the dropout
-        is checked."""
+        asked for more than its rail less the dropout allows. Without `check_need` only the
+        dropout is checked."""
         if not self.banks:
             return []
         self.supply_checks += 1
-        self.need_checks += needs
+        self.need_checks += check_need
         found = []
         for cluster in range(NUM_CLUSTERS):
             ratio = self.pll_high[cluster]
@@ -196,7 +196,7 @@ class Plant:
             needs = [(self._need(key, cache, ratio), key[2]) for key, cache in self.banks
                      if key in allowed]
             rail_need = min(code for code, _ in needs)
-            if needs and rail < rail_need:
+            if check_need and rail < rail_need:
                 found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "
                              f"ratio {ratio}")
             for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
@@ -207,7 +207,7 @@ class Plant:
                                  f"{rail:.1f} less the dropout {self.config.core_dropout}")
                 actual = min(wanted, ceiling)
                 required = min(code + trims[core] for code, trims in needs)
-                if needs and actual < required:
+                if check_need and actual < required:
                     found.append(f"core {core} at {actual:.1f} below {required}, the need plus "
                                  f"trim of ratio {ratio}")
         return found

@@ -121,7 +121,7 @@ class SupplyChecker(Scoreboard):
             return
         # The register model follows the held table commits only with the DVFS scoreboard on,
         # so without it the active bank is not known and the need is not checked
-        for line in self.plant.check_supplies(cycle, needs=tb.dvfs.enabled):
+        for line in self.plant.check_supplies(cycle, check_need=tb.dvfs.enabled):
             if len(self.errors) < 40:
                 self.errors.append(f"cycle {cycle}: {line}")
             else:

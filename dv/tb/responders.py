@@ -134,9 +134,18 @@ class FourPhaseResponder(uvm_component):
         shake = Handshake(cluster=cluster, payload=payload, req_cycle=cycle)
         self.log.append(shake)
         self.raised[cluster] = shake
-        if self.phase[cluster] != "idle":
+
+        # A new target for an output still moving to one whose request has fallen is taken up at
+        # once, as a real regulator or PLL would. Answering the old target instead would complete
+        # the new request with the output somewhere else.
+        active = self.active[cluster]
+        retarget = (self.phase[cluster] == "busy" and active is not None
+                    and active.req_fall_cycle is not None and active.payload != payload)
+        if self.phase[cluster] != "idle" and not retarget:
             shake.extra["overlapped"] = self.phase[cluster]
             return
+        if retarget:
+            active.extra["abandoned"] = cycle
         self.active[cluster] = shake
         self.requested(cycle, cluster, payload)
         mode = self.mode[cluster]

@@ -267,12 +267,12 @@ class DvfsModel:
             elif core.payload != core_code:
                 payloads[index] = core_code
         step_fits = all(code <= state.vlow - settings["dropout"] for code in payloads.values())
-        raise_fits = all(core_need(settings, target, core) <= state.cores[index].low
-                         for index, core in enumerate(cores_of(cluster)))
+        raise_fits = self._cores_carry(settings, cluster, state, target)
 
         if not state.fault and state.vlow < rail:
             self._volt_request(time, cluster, state, settings, rail)
-        elif not state.fault and not self.commit_pending and payloads and step_fits:
+        elif (not state.fault and target >= state.ratio and not self.commit_pending and payloads
+              and step_fits):
             for index, code in payloads.items():
                 core = state.cores[index]
                 core.old = core.low
@@ -362,16 +362,23 @@ class DvfsModel:
         state.elapsed = 0
         self.requests.append((time, cluster, rail, payload, retry))
 
+    def _cores_carry(self, settings, cluster, state, ratio):
+        """need(ratio) + t_n fits lo_n and the rail less the dropout, for every core."""
+        top = state.vlow - settings["dropout"]
+        return all(core_need(settings, ratio, core) <= min(state.cores[index].low, top)
+                   for index, core in enumerate(cores_of(cluster)))
+
     def _retry_holds(self, settings, cluster, state, rail):
         if rail == VOLT:
-            return not state.fault and state.volt_target >= need(settings, state.ratio)
+            floor = min(CODE_MAX, max(core.high for core in state.cores) + settings["dropout"])
+            return (not state.fault and state.volt_target >= need(settings, state.ratio)
+                    and state.volt_target >= floor)
         if rail == CORE:
             return True
         if state.freq_ratio < state.ratio:
             return True
         return (need(settings, state.freq_ratio) <= state.vlow
-                and all(core_need(settings, state.freq_ratio, core) <= state.cores[index].low
-                        for index, core in enumerate(cores_of(cluster))))
+                and self._cores_carry(settings, cluster, state, state.freq_ratio))
 
     def _bound(self, settings, state, rail):
         if rail == VOLT:
@@ -479,7 +486,7 @@ class DvfsModel:
             "DVFS_CORE_CAUSE": sum(int(core.cause) << n for n, core in enumerate(cores)),
         }
         for cluster, state in enumerate(self.clusters):
-            words[f"DVFS_CORE_VCODE{cluster}"] = sum(core.low << (8 * index)
+            words[f"DVFS_CORE_VCODE{cluster}"] = sum(core.payload << (8 * index)
                                                      for index, core in enumerate(state.cores))
         return words
 
@@ -621,7 +628,7 @@ class OrderingChecker:
             code = core_target >> (8 * core) & 0xFF
             if core_req & bit and not self.core_prev & bit:
                 self.checked += 1
-                low = core_need(settings, self.rhigh[cluster], core)
+                low = min(CODE_MAX, core_need(settings, self.rhigh[cluster], core))
                 high = self.vlow[cluster] - settings["dropout"]
                 if not low <= code <= high:
                     self.errors.append(
@@ -631,7 +638,7 @@ class OrderingChecker:
                 self.core_high[core] = max(self.core_high[core], code)
                 self.core_hold[cluster] = True
             if core_req & bit:
-                low = core_need(table_now, self.rhigh[cluster], core)
+                low = min(CODE_MAX, core_need(table_now, self.rhigh[cluster], core))
                 high = self.vlow[cluster] - table_now["dropout"]
                 if not low <= code <= high:
                     self.errors.append(

@@ -493,8 +493,8 @@ class OrderingMonitor:
         tables = {bank.table for bank in self.banks}
         for index, code in payloads.items():
             core = CORES * cluster + index
-            ranges = [(core_need(table, state.ratio, core), state.vcode - table[DROPOUT])
-                      for table in tables]
+            ranges = [(min(CODE_MAX, core_need(table, state.ratio, core)),
+                       state.vcode - table[DROPOUT]) for table in tables]
             if not any(low <= code <= high for low, high in ranges):
                 low, high = ranges[0]
                 self.fail(cycle, cluster, CORE_NEED,

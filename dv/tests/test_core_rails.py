@@ -542,7 +542,7 @@ def tick_visits(tb, cluster, edge, count):
 @test()
 class CoreDoneAtExpiryVisit(ChbTest):
     """One core of a step completes at the tick visit at which the bound of the other core alone
-    has expired, with a bound that still holds with the completing core counted in G."""
+    has expired. G still counts the completing core there, so the other times out a tick later."""
 
     async def body(self, tb):
         errors = []
@@ -582,14 +582,11 @@ class CoreDoneAtExpiryVisit(ChbTest):
         tb.clock.drivers.insert(0, acknowledge)
         first = core_handshakes(tb, silent, step.req_cycle)[0]
         await wait_for(tb, lambda: first.req_fall_cycle is not None, f"timeout of core {silent}")
+        # The completing core still has q set at that tick visit, so G counts it there
         fell = first.req_fall_cycle - 1
-        readings = {visits[alone]: "G over the cores left after the completions of the visit",
-                    visits[alone + 1]: "G over the cores whose requests the visit reads"}
-        self.logger.info(f"core {silent} timed out at the visit in cycle {fell}: "
-                         f"{readings.get(fell, 'neither reading')}")
-        if fell not in readings:
-            errors.append(f"core {silent} timed out at the visit in cycle {fell}, tick visits "
-                          f"{visits[alone]} and {visits[alone + 1]} follow the two readings of G")
+        if fell != visits[alone + 1]:
+            errors.append(f"core {silent} timed out at the visit in cycle {fell}, expected the tick "
+                          f"visit in cycle {visits[alone + 1]} after the one in cycle {target}")
         tb.clock.drivers.remove(acknowledge)
         tb.core_regulators.set_mode(silent, NORMAL)
         await wait_quiet(tb, errors)

@@ -54,6 +54,20 @@ class CoreDvfsScoreboard(DvfsScoreboard):
         previous = self.previous_settings or settings
         self.ordering.cores(cycle, previous, core_req, core_target, tb.core_regulators.ack_word(),
                             table_now=settings)
+
+        # A follower takes new core steps from the ports, as it takes the other requests
+        rising = core_req & ~self.core_req_prev
+        self.core_req_prev = core_req
+        if model.follow and rising:
+            visit = cycle - tb.clock.release_cycle - 1
+            for cluster, state in enumerate(model.clusters):
+                bits = rising >> (CORES_PER_CLUSTER * cluster) & CORE_MASK
+                if bits and not state.core_step:
+                    payloads = {index: core_target >> (8 * (CORES_PER_CLUSTER * cluster + index)) & 0xFF
+                                for index in range(CORES_PER_CLUSTER) if bits >> index & 1}
+                    self.adopted += model.adopt_cores(visit, cluster, payloads)
+
+        # Model against the ports
         expected = model.core_ports()
         if self.compare_model and (core_req, core_target) != expected:
             if len(self.errors) < 40:
@@ -62,18 +76,6 @@ class CoreDvfsScoreboard(DvfsScoreboard):
                     f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
                     f"{expected[1]:064x}")
         model.core_done = tb.core_regulators.synced_word()
-
-        # A follower takes new core steps from the ports, as it takes the other requests
-        rising = core_req & ~self.core_req_prev
-        self.core_req_prev = core_req
-        if model.follow and rising:
-            visit = cycle - tb.clock.release_cycle - 1
-            for cluster, state in enumerate(model.clusters):
-                bits = rising >> (CORES_PER_CLUSTER * cluster) & ((1 << CORES_PER_CLUSTER) - 1)
-                if bits and not state.core_step:
-                    payloads = {index: core_target >> (8 * (CORES_PER_CLUSTER * cluster + index)) & 0xFF
-                                for index in range(CORES_PER_CLUSTER) if bits >> index & 1}
-                    self.adopted += model.adopt_cores(visit, cluster, payloads)
 
     def status_snapshot(self):
         words = super().status_snapshot()

@@ -294,6 +294,94 @@ class CoreHighestCodeTest(ChbTest):
 
 
 # ============================================================================
+# Core codes sampled at the run boundary
+# ============================================================================
+@test()
+class CoreSampledCodesTest(ChbTest):
+    """Core codes that change early in a run epoch wait for the next run, also the highest."""
+
+    WATCHDOG_CYCLES = 40 * 320
+    CONVERSIONS = (12, 43)
+
+    async def body(self, tb):
+        case = CASES["sampled"]
+        ratio, dropout = case["ratio"], case["dropout"]
+        old_trims = list(case["trims"]) * NUM_CLUSTERS
+        new_trims = list(case["new_trims"]) * NUM_CLUSTERS
+        counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        counts[:, 0] = case["count"] * (1 + np.arange(NUM_CORES) % 3)
+        EventDriver(tb, lambda epoch: counts)
+        settings = plant_settings(PlantConfig())
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        tb.sensors.set_all(case["temperature"])
+        await program(tb, {**settings.registers(), **op_table_words(), **manual_words(ratio),
+                           **core_words(old_trims, dropout)})
+        await commit(tb)
+        old_rails, old_cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, old_trims, dropout)
+
+        # New trims active from the boundary that starts the run epoch
+        samples = {}
+        tb.on_epoch(lambda epoch, cycle: samples.setdefault(
+            epoch, (list(tb.regulators.vcode), list(tb.core_regulators.vcode))))
+        await tb.until_epoch_cycle(case["commit_cycle"])
+        await program(tb, core_words(new_trims, dropout))
+        await tb.commit()
+        run_epoch = tb.epoch() + 1
+        table = dvfs_settings_from(tb.regs, "program")
+        per_cluster = np.reshape(new_trims, (NUM_CLUSTERS, CORES_PER_CLUSTER))
+        new_rails = [rail_target(table, ratio, per_cluster[c], dropout) for c in range(NUM_CLUSTERS)]
+        new_cores = [code for c in range(NUM_CLUSTERS)
+                     for code in core_targets(table, ratio, per_cluster[c])]
+
+        # Runs of the epoch after the commit and of the next one
+        errors = []
+        sums = power_model.activity(counts, settings)
+        temperatures = [case["temperature"]] * NUM_CLUSTERS
+        for epoch, rails, cores in ((run_epoch, old_rails, old_cores),
+                                    (run_epoch + 1, new_rails, new_cores)):
+            await tb.until(tb.clock.cycle_of(epoch + 1, 4))
+            readout = await read_power(tb)
+            assert samples.get(epoch) == (rails, cores), (
+                f"codes at the start of epoch {epoch} {samples.get(epoch)}, expected "
+                f"{(rails, cores)}")
+            model = power_model.power(sums, rails, temperatures, settings, core_vcode=cores)
+            other = power_model.power(sums, new_rails if rails == old_rails else old_rails,
+                                      temperatures, settings,
+                                      core_vcode=new_cores if cores == old_cores else old_cores)
+            for c in range(NUM_CLUSTERS):
+                error = power_model.ulp_error(readout.cluster[c], model.cluster[c])
+                apart = power_model.ulp_error(Lns.from_value(other.cluster[c]).pack(),
+                                              model.cluster[c])
+                if apart <= 2 * model.cluster_bound[c]:
+                    errors.append(f"run of epoch {epoch} cluster {c}: the codes before and after "
+                                  f"are only {apart:.1f} ulp apart")
+                if error > model.cluster_bound[c]:
+                    errors.append(f"run of epoch {epoch} CLUSTER_POWER{c} "
+                                  f"{Lns.unpack(readout.cluster[c]).value():.5g}, model "
+                                  f"{model.cluster[c]:.5g} from rails {rails[c]} and cores "
+                                  f"{cores[4 * c:4 * c + 4]}, {error:.1f} ulp")
+
+        # Scenario: core codes moved while the run epoch converted them
+        start = tb.clock.cycle_of(run_epoch, 0)
+        moved = [shake.ack_cycle - start for shake in tb.core_regulators.log
+                 if shake.ack_cycle is not None and shake.ack_cycle >= start]
+        first, last = self.CONVERSIONS
+        assert any(first <= cycle <= last for cycle in moved), (
+            f"no core code changed in cycles {self.CONVERSIONS} of the run epoch, done in "
+            f"cycles {sorted(moved)[:8]}")
+        assert highest_of(old_cores) != highest_of(new_cores), "the highest core codes did not move"
+        self.logger.info(f"cores {old_cores[:4]} to {new_cores[:4]}, rails {old_rails[0]} to "
+                         f"{new_rails[0]}, core dones in run epoch cycles {sorted(moved)[:8]}")
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} powers did not use the codes sampled at the boundary"
+
+
+def highest_of(cores) -> list:
+    return [max(cores[4 * c:4 * c + 4]) for c in range(NUM_CLUSTERS)]
+
+
+# ============================================================================
 # Activity step with cores below the rails
 # ============================================================================
 def truth_average(previous, power, alpha):

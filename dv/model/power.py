@@ -23,26 +23,25 @@ LATE_CORE         = 29
 # Request cycles of a run
 # ============================================================================
 # Epoch cycle of every request, by result and cluster, core or tree index.
-# The requests fill the cycles the limit stage leaves free.
+# The requests run from cycle 14 ahead of the limit items, with gaps in front
+# of some rounds.
 RUN_START = 14
 SCHEDULE  = {
-    "t":   [14, 17, 18, 19, 20, 21, 22, 23],
-    "w":   [24, 33, 39, 44, 57, 62, 83, 88],
-    "f":   [29, 30, 31, 32, 34, 35, 37, 38, 40, 41, 42, 43, 45, 54, 55, 56,
-            58, 59, 60, 61, 71, 72, 73, 74, 84, 85, 86, 87, 89, 94, 95, 96],
-    "u":   [97, 98, 99, 100, 101, 102, 105, 106],
-    "G":   [107, 112, 118, 123, 129, 134, 147, 168],
-    "i":   [108, 109, 110, 111, 113, 114, 116, 117, 119, 120, 121, 122, 124, 125, 127, 128,
-            130, 131, 132, 133, 135, 136, 145, 146, 156, 157, 158, 167, 169, 170, 171, 172],
-    "x":   [173 + 2 * c for c in range(8)],
-    "y":   [174 + 2 * c for c in range(8)],
-    "h":   [189 + c for c in range(8)],
-    "z":   [197 + c for c in range(8)],
-    "I":   [207 + c for c in range(8)],
-    "P":   [217 + c for c in range(8)],
-    "d":   [231 + j for j in range(4)],
-    "e":   [243 + j for j in range(2)],
-    "die": [254],
+    "t":   [14 + c for c in range(8)],
+    "w":   [22 + 5 * c for c in range(8)],
+    "f":   [23 + 5 * (k // 4) + k % 4 for k in range(32)],
+    "u":   [62 + c for c in range(8)],
+    "G":   [72 + 5 * c for c in range(8)],
+    "i":   [73 + 5 * (k // 4) + k % 4 for k in range(32)],
+    "x":   [112 + 2 * c for c in range(8)],
+    "y":   [113 + 2 * c for c in range(8)],
+    "h":   [128 + c for c in range(8)],
+    "z":   [136 + c for c in range(8)],
+    "I":   [146 + c for c in range(8)],
+    "P":   [156 + c for c in range(8)],
+    "d":   [170 + j for j in range(4)],
+    "e":   [182 + j for j in range(2)],
+    "die": [193],
 }
 LAST_REQUEST = SCHEDULE["die"][0]
 
@@ -289,7 +288,9 @@ def run(sums, vcode: list, temperature: list, settings: PowerSettings,
                      shift=settings.leak_c_shift, exact=True)
         leak = op(("u", c), lns.mul, settings.leak_a, scale_t)
         leak = op(("G", c), lns.mul, leak, scale_v)
-        leakage.append(op(("h", c), lns.div, leak, log_highest[c]))
+        # A zero divisor takes a zero dividend, so an unpowered cluster gives no leakage
+        dividend = lns.ZERO if log_highest[c].zero else leak
+        leakage.append(op(("h", c), lns.div, dividend, log_highest[c]))
 
     # Core currents
     core = []

@@ -21,9 +21,9 @@ LNS_LATENCY          = 5
 ALOG_LATENCY         = 2
 POWER_FINISH_CYCLE   = LAST_REQUEST + LNS_LATENCY
 
-# The power run keeps to the cycles the limit items leave free, so item 75 is
-# accepted in cycle 166 and its antilog request presented L cycles after 167
-LIMIT_POST_CYCLE     = 167 + LNS_LATENCY + ALOG_LATENCY
+# Limit items wait for the power requests, so item 75 is accepted in cycle
+# 295 and its antilog request presented L cycles after 296
+LIMIT_POST_CYCLE     = 296 + LNS_LATENCY + ALOG_LATENCY
 
 # One extended ADD is within 16 units of 2^-16 of the exact sum
 EXTENDED_ADD_ERROR = 16 * EXT_ULP

@@ -1003,13 +1003,12 @@ class LnsFlagCycleTest(ChbTest):
             return next((cycle for cycle, level in tb.ports.irq_log if level and cycle > cleared),
                         None)
 
-        # Limit run on a die with no power: items 15 and 16 divide by a zero average. The power
-        # run keeps off the cycles of the limit items, so they fall as in an epoch without one.
+        # Limit run on a die with no power: items 15 and 16 divide by a zero average
         limit = LimitSettings(limit=(64.0, 64.0), alpha=(1.0, 1.0))
         await program(tb, limit.registers())
         run = max(await commit(tb), 2) + 1
         rise = await first_rise(run)
-        expected = tb.clock.cycle_of(run, item_cycles(False)[15] + LNS_LATENCY + IRQ_DELAY)
+        expected = tb.clock.cycle_of(run, item_cycles(True)[15] + LNS_LATENCY + IRQ_DELAY)
         self.logger.info(f"limit run: irq rose in cycle {rise}, expected {expected}")
         if rise != expected:
             errors.append(f"limit run of epoch {run}: irq rose in cycle {rise}, expected {expected} "

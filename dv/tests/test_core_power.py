@@ -39,7 +39,8 @@ PLANT_MATCH_BAND = 0.01
 THERMAL_SHIFT_0  = 0x00040000
 LNS_OVERFLOW     = 1
 LNS_UNDERFLOW    = 2
-STATUS_CYCLE     = 276
+# The limit run posts in cycle 303, so its status is read early in the next epoch
+STATUS_CYCLE     = 40
 
 CORE_STATUS      = (["DVFS_CORE_REQ", "DVFS_CORE_UNCERTAIN", "DVFS_CORE_CAUSE"]
                     + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
@@ -510,7 +511,7 @@ class CoreCurrentLimitTest(ChbTest):
             epoch = tb.epoch() + 1
             await tb.until(tb.clock.cycle_of(epoch, 100))
             powers = [Lns.unpack(await tb.read(f"CLUSTER_POWER{c}")) for c in range(NUM_CLUSTERS)]
-            await tb.until(tb.clock.cycle_of(epoch, STATUS_CYCLE))
+            await tb.until(tb.clock.cycle_of(epoch + 1, STATUS_CYCLE))
             readout = await read_limit(tb)
             result = driver.results[epoch - 2]
             assert result["rail_vcode"] == rails and result["core_vcode"] == cores

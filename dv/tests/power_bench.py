@@ -22,8 +22,10 @@ ALOG_LATENCY         = 2
 POWER_FINISH_CYCLE   = LAST_REQUEST + LNS_LATENCY
 
 # Limit items wait for the power requests, so item 75 is accepted in cycle
-# 295 and its antilog request presented L cycles after 296
+# 295 and its antilog request presented L cycles after 296. The averages of
+# the next run are the first status to move, from item 13 in cycle 70.
 LIMIT_POST_CYCLE     = 296 + LNS_LATENCY + ALOG_LATENCY
+LIMIT_AVERAGE_CYCLE  = 70 + LNS_LATENCY
 
 # One extended ADD is within 16 units of 2^-16 of the exact sum
 EXTENDED_ADD_ERROR = 16 * EXT_ULP
@@ -163,13 +165,21 @@ def signed_log(word: int) -> int:
 
 
 async def read_limit(tb) -> LimitReadout:
+    """Limit status of one run. The epoch is that of the first read.
+
+    A run posts late in its epoch and its status holds into the next one, so
+    the readout may cross a boundary but never a posting.
+    """
     epoch = tb.epoch()
+    start = tb.cycle
     average = [Lns.unpack_ext(await tb.read(name)) for name in ("AVERAGE_SHORT", "AVERAGE_LONG")]
     headroom = [Lns.unpack(await tb.read(name)) for name in ("HEADROOM_SHORT", "HEADROOM_LONG")]
     state = await tb.read("LIMIT_STATE")
     finish = await tb.read("LIMIT_FINISH")
     log_f = [signed_log(await tb.read(f"LOG_F{c}")) for c in range(NUM_CLUSTERS)]
-    assert tb.epoch() == epoch, "limit readout crossed a boundary"
+    posts = [cycle for cycle in range(start + 1, tb.cycle + 1)
+             if tb.epoch_cycle(cycle) in (LIMIT_POST_CYCLE + 1, LIMIT_AVERAGE_CYCLE)]
+    assert not posts, f"limit readout from cycle {start} met a status change in cycle {posts[0]}"
     return LimitReadout(epoch, average, headroom, state & 0x3, bool(state >> 3 & 1),
                         state >> 8 & 0xFF, state >> 16 & 0xFF, finish & 0x1FF, log_f)
 
@@ -369,12 +379,12 @@ class LimitChecker:
     """Predicts every run from the state read before it and the powers it reads.
 
     The published powers are read at epoch cycle 100 and the status of the
-    run at cycle 276, after it has posted and before the next run moves any
+    run from cycle 305, after it has posted and before the next run moves any
     field. The prediction starts from the status read one epoch earlier.
     """
 
     POWER_READ_CYCLE = 100
-    STATUS_READ_CYCLE = 276
+    STATUS_READ_CYCLE = LIMIT_POST_CYCLE + 2
 
     def __init__(self, tb, settings: LimitSettings, log):
         self.tb = tb
@@ -442,7 +452,7 @@ class LimitChecker:
 
         await tb.until(tb.clock.cycle_of(epoch, self.STATUS_READ_CYCLE))
         readout = await read_limit(tb)
-        assert tb.epoch() == epoch, "limit readout crossed a boundary"
+        assert readout.epoch == epoch, "limit readout started in another epoch"
         self.finish.append(readout.finish_cycle)
         if pending is not None:
             assert readout.finish_cycle < self.STATUS_READ_CYCLE, (

@@ -39,7 +39,7 @@ IRQ_DELAY         = 2
 # Read cycles of a limit run
 POWER_READ_CYCLE  = 8
 RATIO_READ_CYCLE  = 150
-STATUS_READ_CYCLE = 279
+STATUS_READ_CYCLE = LIMIT_POST_CYCLE + 2
 
 # The antilog result is within one unit of a 13-bit significand, so a ratio
 # that lies this close to a half may round either way

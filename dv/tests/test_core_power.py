@@ -791,8 +791,9 @@ class CoreStatusTest(ChbTest):
                 errors.append(f"{label}: read 0x{value:08x}, expected 0x{wanted:08x}")
 
         faulted_cluster = faulted // CORES_PER_CLUSTER
+        # The status shows the payload of a core, also of one left uncertain by its timeouts
         expected_codes = list(cores)
-        expected_codes[retried] = target
+        expected_codes[retried] = expected_codes[faulted] = target
         state = await tb.read("DVFS_STATE")
         expect("DVFS_STATE fault", state >> 8 & 0xFF, 1 << faulted_cluster)
         expect("DVFS_CORE_REQ", await tb.read("DVFS_CORE_REQ"), 0)
@@ -812,7 +813,6 @@ class CoreStatusTest(ChbTest):
         tb.core_regulators.set_mode(faulted, NORMAL)
         await tb.write("DVFS_FAULT", 1 << faulted_cluster)
         await tb.epochs(3)
-        expected_codes[faulted] = target
         expect("DVFS_STATE fault after the clear", (await tb.read("DVFS_STATE")) >> 8 & 0xFF, 0)
         expect("DVFS_CORE_UNCERTAIN after the clear", await tb.read("DVFS_CORE_UNCERTAIN"), 0)
         expect("DVFS_CORE_CAUSE after the clear", await tb.read("DVFS_CORE_CAUSE"), 1 << retried)

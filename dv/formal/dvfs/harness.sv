@@ -37,6 +37,14 @@ module chb_dvfs_formal
   input logic [1:0]                            core_timeout
 );
 
+  // The drain proof takes the invariants that the ordering proof proves as
+  // assumptions, which bounds its search to states the ordering proof reaches
+`ifdef CHECK_DRAIN
+`define INVARIANT(expr) assume (expr)
+`else
+`define INVARIANT(expr) assert (expr)
+`endif
+
   // Two clusters of two cores, a tick of two visits and a two-bit timer
   localparam chb_cfg_t CFG = '{
     num_cores:       4,
@@ -411,11 +419,9 @@ module chb_dvfs_formal
           assert (!cluster_core_req_past[C]);
         end
 
-        // Four-phase handshake
+        // Four-phase handshake, the payload is checked with the invariants
         if (rose) begin
           assert (!core_vdone_past[n]);
-        end else begin
-          assert (payload == payload_past);
         end
 
         // Core step in the bank of the cycle it was decided in. A core target
@@ -433,15 +439,23 @@ module chb_dvfs_formal
           assert (below_rail(table_select, payload, rail_low_now[C]));
         end
 
-        assert (status.core_vcode[n] == core_low_now[n]);
-        assert (status.core_uncertain[n] == uncertain_now);
-        assert (status.core_req[n] == core_vreq[n]);
-        if (!core_vreq[n] && !uncertain_now) begin
-          assert (old_now == payload);
-        end
       end
     end
 `endif
+
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        `INVARIANT(status.core_vcode[n] == core_low_now[n]);
+        `INVARIANT(status.core_uncertain[n] == uncertain_now);
+        `INVARIANT(status.core_req[n] == core_vreq[n]);
+        if (!core_vreq[n] && !uncertain_now) begin
+          `INVARIANT(old_now == payload);
+        end
+        if (!rose) begin
+          `INVARIANT(payload == payload_past);
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -728,71 +742,75 @@ module chb_dvfs_formal
         assert (freq_high_count <= freq_widest);
         assert (core_high_count <= core_widest);
         assert (wait_count <= wait_widest_q);
-        assert (status.vcode[c] == low_now);
-
-        // Helper invariants for k-induction
-        assert (status.ratio[c] == ratio_now);
-        assert (held_uncertain == uncertain_now);
-        assert (held_state <= 3'd6);
-        assert (volt_req[c] == (held_state == 3'd1));
-        assert (freq_req[c] == (held_state == 3'd2));
-        assert (cluster_core_req[c] == (held_state == 3'd5));
-        assert (status.busy[c] == (held_state != 3'd0));
-        assert (held_state != 3'd0 || !held_retry);
-        assert (!status.stuck[c] || status.fault[c]);
-        assert (u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
-                                     || (freq_flight && freq_ratio[c] >= status.ratio[c])
-                                     || core_flight));
-        for (int m = 0; m < CPC; m++) begin
-          assert (u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
-          assert (u_dut.pins[c].cores.falling[m]
-                  == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
-          if (held_state == 3'd6 && held_retry) begin
-            assert (!core_vreq[c*CPC+m]);
-          end
-        end
-        if (held_state == 3'd6 && held_retry) begin
-          assert (core_uncertain_now[c*CPC+:CPC] != '0);
-        end
-        if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
-          assert (volt_req_past[c] == volt_req[c]);
-          assert (freq_req_past[c] == freq_req[c]);
-          for (int m = 0; m < CPC; m++) begin
-            assert (core_vreq_past[c*CPC+m] == core_vreq[c*CPC+m]);
-            assert (core_vtarget_past[c*CPC+m] == core_vtarget[c*CPC+m]);
-          end
-        end
-        if (!u_dut.warmup_q[1]) begin
-          assert (held_state == 3'd0);
-          assert (status.vcode[c] == VCODE_W'(CFG.boot_vcode));
-          assert (status.ratio[c] == RATIO_W'(CFG.boot_ratio));
-          assert (!held_uncertain && !u_dut.holding[c]);
-          for (int m = 0; m < CPC; m++) begin
-            assert (core_vtarget[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
-            assert (core_old_now[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
-            assert (!core_uncertain_now[c*CPC+m]);
-          end
-        end
-        if (volt_req[c]) begin
-          assert (count_t'(held_elapsed) <= volt_ticks);
-          assert (volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
-        end
-        if (freq_req[c]) begin
-          assert (count_t'(held_elapsed) <= freq_ticks);
-          assert (freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
-        end
-        if (cluster_core_req[c]) begin
-          assert (count_t'(held_elapsed) <= core_ticks);
-          assert (core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
-        end
-        if (in_drain) begin
-          assert (count_t'(held_elapsed) <= wait_ticks);
-          assert (wait_prior + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
-        end
-        assert (state_past == held_state || u_dut.visiting[c] == 1'b0);
       end
     end
 `endif
+
+    // Helper invariants for k-induction
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        `INVARIANT(status.vcode[c] == low_now);
+        `INVARIANT(status.ratio[c] == ratio_now);
+        `INVARIANT(held_uncertain == uncertain_now);
+        `INVARIANT(held_state <= 3'd6);
+        `INVARIANT(volt_req[c] == (held_state == 3'd1));
+        `INVARIANT(freq_req[c] == (held_state == 3'd2));
+        `INVARIANT(cluster_core_req[c] == (held_state == 3'd5));
+        `INVARIANT(status.busy[c] == (held_state != 3'd0));
+        `INVARIANT(held_state != 3'd0 || !held_retry);
+        `INVARIANT(!status.stuck[c] || status.fault[c]);
+        `INVARIANT(u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
+                                        || (freq_flight && freq_ratio[c] >= status.ratio[c])
+                                        || core_flight));
+        for (int m = 0; m < CPC; m++) begin
+          `INVARIANT(u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
+          `INVARIANT(u_dut.pins[c].cores.falling[m]
+                     == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
+          if (held_state == 3'd6 && held_retry) begin
+            `INVARIANT(!core_vreq[c*CPC+m]);
+          end
+        end
+        if (held_state == 3'd6 && held_retry) begin
+          `INVARIANT(core_uncertain_now[c*CPC+:CPC] != '0);
+        end
+        if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
+          `INVARIANT(volt_req_past[c] == volt_req[c]);
+          `INVARIANT(freq_req_past[c] == freq_req[c]);
+          for (int m = 0; m < CPC; m++) begin
+            `INVARIANT(core_vreq_past[c*CPC+m] == core_vreq[c*CPC+m]);
+            `INVARIANT(core_vtarget_past[c*CPC+m] == core_vtarget[c*CPC+m]);
+          end
+        end
+        if (!u_dut.warmup_q[1]) begin
+          `INVARIANT(held_state == 3'd0);
+          `INVARIANT(status.vcode[c] == VCODE_W'(CFG.boot_vcode));
+          `INVARIANT(status.ratio[c] == RATIO_W'(CFG.boot_ratio));
+          `INVARIANT(!held_uncertain && !u_dut.holding[c]);
+          for (int m = 0; m < CPC; m++) begin
+            `INVARIANT(core_vtarget[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            `INVARIANT(core_old_now[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            `INVARIANT(!core_uncertain_now[c*CPC+m]);
+          end
+        end
+        if (volt_req[c]) begin
+          `INVARIANT(count_t'(held_elapsed) <= volt_ticks);
+          `INVARIANT(volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        if (freq_req[c]) begin
+          `INVARIANT(count_t'(held_elapsed) <= freq_ticks);
+          `INVARIANT(freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        if (cluster_core_req[c]) begin
+          `INVARIANT(count_t'(held_elapsed) <= core_ticks);
+          `INVARIANT(core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        if (in_drain) begin
+          `INVARIANT(count_t'(held_elapsed) <= wait_ticks);
+          `INVARIANT(wait_prior + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+        end
+        `INVARIANT(state_past == held_state || u_dut.visiting[c] == 1'b0);
+      end
+    end
   end
 
 endmodule

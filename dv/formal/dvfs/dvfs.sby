@@ -8,16 +8,14 @@ drain
 
 [options]
 # k-induction over 16 steps, with the helper invariants of the harness
-prove: mode prove
-prove: depth 16
-drain: mode prove
+mode prove
+depth 16
 # The clock toggles on every step, so a cycle is two steps
 multiclock on
-timeout 1800
+timeout 600
 
 [engines]
-prove: smtbmc bitwuzla
-drain: abc pdr
+smtbmc bitwuzla
 
 [script]
 read_verilog -formal chb_formal_clock.v

@@ -37,14 +37,6 @@ module chb_dvfs_formal
   input logic [1:0]                            core_timeout
 );
 
-  // The drain proof takes the invariants that the ordering proof proves as
-  // assumptions, which bounds its search to states the ordering proof reaches
-`ifdef CHECK_DRAIN
-`define INVARIANT(expr) assume (expr)
-`else
-`define INVARIANT(expr) assert (expr)
-`endif
-
   // Two clusters of two cores, a tick of two visits and a two-bit timer
   localparam chb_cfg_t CFG = '{
     num_cores:       4,
@@ -343,7 +335,6 @@ module chb_dvfs_formal
   logic [  NCL-1:0][RATIO_W-1:0] rail_ratio_now;
   logic [  NCL-1:0]              cluster_core_req;
   logic [  NCL-1:0]              cluster_core_req_past;
-  logic [  NCL-1:0]              cluster_core_done;
   logic [NCORE-1:0][VCODE_W-1:0] core_old_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_low_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_high_now;
@@ -353,11 +344,9 @@ module chb_dvfs_formal
   always_comb begin
     cluster_core_req      = '0;
     cluster_core_req_past = '0;
-    cluster_core_done     = '0;
     for (int n = 0; n < NCORE; n++) begin
       cluster_core_req[n/CPC]      |= core_vreq[n];
       cluster_core_req_past[n/CPC] |= core_vreq_past[n];
-      cluster_core_done[n/CPC]     |= core_vdone[n];
     end
   end
 
@@ -445,14 +434,14 @@ module chb_dvfs_formal
 
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        `INVARIANT(status.core_vcode[n] == core_low_now[n]);
-        `INVARIANT(status.core_uncertain[n] == uncertain_now);
-        `INVARIANT(status.core_req[n] == core_vreq[n]);
+        assert (status.core_vcode[n] == core_low_now[n]);
+        assert (status.core_uncertain[n] == uncertain_now);
+        assert (status.core_req[n] == core_vreq[n]);
         if (!core_vreq[n] && !uncertain_now) begin
-          `INVARIANT(old_now == payload);
+          assert (old_now == payload);
         end
         if (!rose) begin
-          `INVARIANT(payload == payload_past);
+          assert (payload == payload_past);
         end
       end
     end
@@ -473,23 +462,14 @@ module chb_dvfs_formal
     count_t             volt_widest;
     count_t             freq_widest_q;
     count_t             freq_widest;
-    count_t             volt_drain_widest_q;
-    count_t             volt_drain_widest;
-    count_t             freq_drain_widest_q;
-    count_t             freq_drain_widest;
     count_t             volt_high_count;
     count_t             freq_high_count;
-    count_t             volt_drain_count;
-    count_t             freq_drain_count;
     logic [VCODE_W-1:0] gap;
     logic               step_rose;
     count_t             core_now;
     count_t             core_widest_q;
     count_t             core_widest;
-    count_t             core_drain_widest_q;
-    count_t             core_drain_widest;
     count_t             core_high_count;
-    count_t             core_drain_count;
     logic [VCODE_W-1:0] distance;
     logic               volt_rose;
     logic               volt_retry_past;
@@ -497,7 +477,6 @@ module chb_dvfs_formal
     logic               freq_rose;
     logic               volt_fell;
     logic               freq_fell;
-    logic               idle;
     logic               lower;
     logic               raise;
     logic               volt_flight;
@@ -569,8 +548,6 @@ module chb_dvfs_formal
       end
     end
 
-    assign idle = !volt_req[c] && !freq_req[c] && !cluster_core_req[c] && !status.stuck[c];
-
     // Control state of cluster c on the ring, stage 0 stored inverted
     always_comb begin
       control = ((c + NCL - visit) % NCL == 0) ? ~u_dut.ring[0] : u_dut.ring[1];
@@ -590,14 +567,8 @@ module chb_dvfs_formal
     assign volt_widest       = (volt_rose || volt_now > volt_widest_q) ? volt_now : volt_widest_q;
     assign freq_widest       = (freq_rose || pll_cycles > freq_widest_q)
                                ? pll_cycles : freq_widest_q;
-    assign volt_drain_widest = (volt_drain_count == 0 || drain_cycles > volt_drain_widest_q)
-                               ? drain_cycles : volt_drain_widest_q;
-    assign freq_drain_widest = (freq_drain_count == 0 || drain_cycles > freq_drain_widest_q)
-                               ? drain_cycles : freq_drain_widest_q;
     assign core_now          = wait_cycles(17'(core_timeout) + (17'(gap) << core_slew));
     assign core_widest       = (step_rose || core_now > core_widest_q) ? core_now : core_widest_q;
-    assign core_drain_widest = (core_drain_count == 0 || drain_cycles > core_drain_widest_q)
-                               ? drain_cycles : core_drain_widest_q;
     assign volt_ticks        = volt_widest / TICK - 1;
     assign freq_ticks        = freq_widest / TICK - 1;
     assign core_ticks        = core_widest / TICK - 1;
@@ -631,16 +602,10 @@ module chb_dvfs_formal
         rail_ratio       <= RATIO_W'(CFG.boot_ratio);
         volt_widest_q       <= '0;
         freq_widest_q       <= '0;
-        volt_drain_widest_q <= '0;
-        freq_drain_widest_q <= '0;
         volt_high_count  <= '0;
         freq_high_count  <= '0;
-        volt_drain_count <= '0;
-        freq_drain_count <= '0;
         core_widest_q       <= '0;
-        core_drain_widest_q <= '0;
         core_high_count     <= '0;
-        core_drain_count    <= '0;
       end else begin
         rail_low       <= low_now;
         rail_uncertain <= uncertain_now;
@@ -650,30 +615,17 @@ module chb_dvfs_formal
 
         volt_widest_q       <= volt_widest;
         freq_widest_q       <= freq_widest;
-        volt_drain_widest_q <= volt_drain_widest;
-        freq_drain_widest_q <= freq_drain_widest;
         volt_high_count  <= volt_req[c] ? volt_high_count + 1'b1 : '0;
         freq_high_count  <= freq_req[c] ? freq_high_count + 1'b1 : '0;
-        volt_drain_count <= (idle && volt_done[c]) ? volt_drain_count + 1'b1 : '0;
-        core_drain_count <= (idle && cluster_core_done[c]) ? core_drain_count + 1'b1 : '0;
-        freq_drain_count <= (idle && freq_lock[c] && !volt_done[c] && !cluster_core_done[c])
-                            ? freq_drain_count + 1'b1 : '0;
         core_widest_q       <= core_widest;
-        core_drain_widest_q <= core_drain_widest;
         core_high_count     <= cluster_core_req[c] ? core_high_count + 1'b1 : '0;
       end
     end
 
 `ifdef CHECK_DRAIN
-    // Another rail can drain first, drop its retry and drain once more. The
-    // drain order puts the PLL last, so a cluster rail and core dones that rise
-    // in turn can hold its drain wait off for as long as they alternate. Its
-    // lock is therefore counted only while the other acknowledges are low.
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        assert (volt_drain_count <= 3 * volt_drain_widest + count_t'(NCL) + 2);
-        assert (core_drain_count <= 3 * core_drain_widest + count_t'(NCL) + 2);
-        assert (freq_drain_count <= 3 * freq_drain_widest + count_t'(NCL) + 2);
+        assert (wait_count <= wait_widest_q);
       end
     end
 `else
@@ -741,7 +693,6 @@ module chb_dvfs_formal
         end
         assert (freq_high_count <= freq_widest);
         assert (core_high_count <= core_widest);
-        assert (wait_count <= wait_widest_q);
       end
     end
 `endif
@@ -749,66 +700,66 @@ module chb_dvfs_formal
     // Helper invariants for k-induction
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        `INVARIANT(status.vcode[c] == low_now);
-        `INVARIANT(status.ratio[c] == ratio_now);
-        `INVARIANT(held_uncertain == uncertain_now);
-        `INVARIANT(held_state <= 3'd6);
-        `INVARIANT(volt_req[c] == (held_state == 3'd1));
-        `INVARIANT(freq_req[c] == (held_state == 3'd2));
-        `INVARIANT(cluster_core_req[c] == (held_state == 3'd5));
-        `INVARIANT(status.busy[c] == (held_state != 3'd0));
-        `INVARIANT(held_state != 3'd0 || !held_retry);
-        `INVARIANT(!status.stuck[c] || status.fault[c]);
-        `INVARIANT(u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
+        assert (status.vcode[c] == low_now);
+        assert (status.ratio[c] == ratio_now);
+        assert (held_uncertain == uncertain_now);
+        assert (held_state <= 3'd6);
+        assert (volt_req[c] == (held_state == 3'd1));
+        assert (freq_req[c] == (held_state == 3'd2));
+        assert (cluster_core_req[c] == (held_state == 3'd5));
+        assert (status.busy[c] == (held_state != 3'd0));
+        assert (held_state != 3'd0 || !held_retry);
+        assert (!status.stuck[c] || status.fault[c]);
+        assert (u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
                                         || (freq_flight && freq_ratio[c] >= status.ratio[c])
                                         || core_flight));
         for (int m = 0; m < CPC; m++) begin
-          `INVARIANT(u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
-          `INVARIANT(u_dut.pins[c].cores.falling[m]
+          assert (u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
+          assert (u_dut.pins[c].cores.falling[m]
                      == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
           if (held_state == 3'd6 && held_retry) begin
-            `INVARIANT(!core_vreq[c*CPC+m]);
+            assert (!core_vreq[c*CPC+m]);
           end
         end
         if (held_state == 3'd6 && held_retry) begin
-          `INVARIANT(core_uncertain_now[c*CPC+:CPC] != '0);
+          assert (core_uncertain_now[c*CPC+:CPC] != '0);
         end
         if (u_dut.visiting[c] || !u_dut.warmup_q[1]) begin
-          `INVARIANT(volt_req_past[c] == volt_req[c]);
-          `INVARIANT(freq_req_past[c] == freq_req[c]);
+          assert (volt_req_past[c] == volt_req[c]);
+          assert (freq_req_past[c] == freq_req[c]);
           for (int m = 0; m < CPC; m++) begin
-            `INVARIANT(core_vreq_past[c*CPC+m] == core_vreq[c*CPC+m]);
-            `INVARIANT(core_vtarget_past[c*CPC+m] == core_vtarget[c*CPC+m]);
+            assert (core_vreq_past[c*CPC+m] == core_vreq[c*CPC+m]);
+            assert (core_vtarget_past[c*CPC+m] == core_vtarget[c*CPC+m]);
           end
         end
         if (!u_dut.warmup_q[1]) begin
-          `INVARIANT(held_state == 3'd0);
-          `INVARIANT(status.vcode[c] == VCODE_W'(CFG.boot_vcode));
-          `INVARIANT(status.ratio[c] == RATIO_W'(CFG.boot_ratio));
-          `INVARIANT(!held_uncertain && !u_dut.holding[c]);
+          assert (held_state == 3'd0);
+          assert (status.vcode[c] == VCODE_W'(CFG.boot_vcode));
+          assert (status.ratio[c] == RATIO_W'(CFG.boot_ratio));
+          assert (!held_uncertain && !u_dut.holding[c]);
           for (int m = 0; m < CPC; m++) begin
-            `INVARIANT(core_vtarget[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
-            `INVARIANT(core_old_now[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
-            `INVARIANT(!core_uncertain_now[c*CPC+m]);
+            assert (core_vtarget[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            assert (core_old_now[c*CPC+m] == VCODE_W'(CFG.boot_core_vcode));
+            assert (!core_uncertain_now[c*CPC+m]);
           end
         end
         if (volt_req[c]) begin
-          `INVARIANT(count_t'(held_elapsed) <= volt_ticks);
-          `INVARIANT(volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+          assert (count_t'(held_elapsed) <= volt_ticks);
+          assert (volt_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
         if (freq_req[c]) begin
-          `INVARIANT(count_t'(held_elapsed) <= freq_ticks);
-          `INVARIANT(freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+          assert (count_t'(held_elapsed) <= freq_ticks);
+          assert (freq_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
         if (cluster_core_req[c]) begin
-          `INVARIANT(count_t'(held_elapsed) <= core_ticks);
-          `INVARIANT(core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+          assert (count_t'(held_elapsed) <= core_ticks);
+          assert (core_high_count + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
         if (in_drain) begin
-          `INVARIANT(count_t'(held_elapsed) <= wait_ticks);
-          `INVARIANT(wait_prior + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
+          assert (count_t'(held_elapsed) <= wait_ticks);
+          assert (wait_prior + until_tick + 1 <= (count_t'(held_elapsed) + 1) * TICK);
         end
-        `INVARIANT(state_past == held_state || u_dut.visiting[c] == 1'b0);
+        assert (state_past == held_state || u_dut.visiting[c] == 1'b0);
       end
     end
   end

@@ -149,6 +149,13 @@ module chb_dvfs_formal
     rail_floor = sum[VCODE_W] ? '1 : sum[VCODE_W-1:0];
   endfunction
 
+  // Need of core n at a ratio plus the dropout, at or below a rail code
+  function automatic logic carried(input logic select, input logic [RATIO_W-1:0] ratio,
+                                   input int unsigned core, input logic [VCODE_W-1:0] rail);
+    carried = core_need(select, ratio, core) + $signed((VCODE_W + 2)'(dropout[select]))
+              <= $signed({2'b00, rail});
+  endfunction
+
   function automatic logic below_rail(input logic select, input logic [VCODE_W-1:0] code,
                                       input logic [VCODE_W-1:0] rail);
     below_rail = ({1'b0, code} + (VCODE_W + 1)'(dropout[select])) <= {1'b0, rail};
@@ -434,7 +441,7 @@ module chb_dvfs_formal
 
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        assert (status.core_vcode[n] == core_low_now[n]);
+        assert (status.core_vcode[n] == payload);
         assert (status.core_uncertain[n] == uncertain_now);
         assert (status.core_req[n] == core_vreq[n]);
         if (!core_vreq[n] && !uncertain_now) begin
@@ -640,6 +647,7 @@ module chb_dvfs_formal
           for (int m = 0; m < CPC; m++) begin
             assert (core_supported(table_select_past, freq_ratio[c], c * CPC + m,
                                    core_low_now[c*CPC+m]));
+            assert (carried(table_select_past, freq_ratio[c], c * CPC + m, low_now));
           end
         end
         if (volt_rose) begin
@@ -647,10 +655,9 @@ module chb_dvfs_formal
           assert (!volt_done_past[c]);
         end
 
-        // A rail raise is not held, and its retry keeps the code of the first
-        // attempt even when a commit has raised the dropout since. The dropout
-        // is checked on the first attempt and the retry is checked to keep it.
-        if (volt_rose && !volt_retry_past) begin
+        // A retry keeps the code of its first attempt, and a rail raise is not
+        // held, so a dropout commit before the retry must drop the retry
+        if (volt_rose) begin
           for (int m = 0; m < CPC; m++) begin
             assert (volt_target[c] >= rail_floor(table_select_past, core_high_now[c*CPC+m]));
           end
@@ -674,6 +681,7 @@ module chb_dvfs_formal
           for (int m = 0; m < CPC; m++) begin
             assert (core_supported(table_select, freq_ratio[c], c * CPC + m,
                                    core_low_now[c*CPC+m]));
+            assert (carried(table_select, freq_ratio[c], c * CPC + m, status.vcode[c]));
           end
         end
 

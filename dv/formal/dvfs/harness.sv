@@ -312,7 +312,10 @@ module chb_dvfs_formal
   // Schedule seen from the design
   // ==========================================================================
   localparam int unsigned TIMER_W   = CFG.dvfs_timer_w;
-  localparam int unsigned CONTROL_W = 5 + TIMER_W;
+  localparam int unsigned STATE_AT   = 2 + TIMER_W;
+  localparam int unsigned FALLING_AT = 5 + TIMER_W;
+  localparam int unsigned OLD_AT     = FALLING_AT + CPC;
+  localparam int unsigned CONTROL_W  = OLD_AT + CPC * VCODE_W;
 
   logic [$clog2(NCL)-1:0] visit;
   logic [$clog2(TICK)-1:0] slot;
@@ -560,7 +563,7 @@ module chb_dvfs_formal
       control = ((c + NCL - visit) % NCL == 0) ? ~u_dut.ring[0] : u_dut.ring[1];
     end
 
-    assign held_state     = control[CONTROL_W-1-:3];
+    assign held_state     = control[STATE_AT+:3];
     assign held_elapsed   = control[2+:TIMER_W];
     assign held_retry     = control[1];
     assign held_uncertain = control[0];
@@ -722,11 +725,13 @@ module chb_dvfs_formal
                                         || (freq_flight && freq_ratio[c] >= status.ratio[c])
                                         || core_flight));
         for (int m = 0; m < CPC; m++) begin
-          assert (u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
-          assert (u_dut.pins[c].cores.falling[m]
-                     == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
+          assert (control[OLD_AT+m*VCODE_W+:VCODE_W] == core_old_now[c*CPC+m]);
+          assert (control[FALLING_AT+m] == (core_vtarget[c*CPC+m] < core_old_now[c*CPC+m]));
           if (held_state == 3'd6 && held_retry) begin
             assert (!core_vreq[c*CPC+m]);
+          end
+          if (held_state == 3'd5) begin
+            assert (core_vreq[c*CPC+m] || !core_uncertain_now[c*CPC+m]);
           end
         end
         if (held_state == 3'd6 && held_retry) begin

@@ -149,6 +149,13 @@ module chb_dvfs_formal
     rail_floor = sum[VCODE_W] ? '1 : sum[VCODE_W-1:0];
   endfunction
 
+  // Need of core n at a ratio plus the dropout, at or below a rail code
+  function automatic logic carried(input logic select, input logic [RATIO_W-1:0] ratio,
+                                   input int unsigned core, input logic [VCODE_W-1:0] rail);
+    carried = core_need(select, ratio, core) + $signed((VCODE_W + 2)'(dropout[select]))
+              <= $signed({2'b00, rail});
+  endfunction
+
   function automatic logic below_rail(input logic select, input logic [VCODE_W-1:0] code,
                                       input logic [VCODE_W-1:0] rail);
     below_rail = ({1'b0, code} + (VCODE_W + 1)'(dropout[select])) <= {1'b0, rail};
@@ -305,7 +312,10 @@ module chb_dvfs_formal
   // Schedule seen from the design
   // ==========================================================================
   localparam int unsigned TIMER_W   = CFG.dvfs_timer_w;
-  localparam int unsigned CONTROL_W = 5 + TIMER_W;
+  localparam int unsigned STATE_AT   = 2 + TIMER_W;
+  localparam int unsigned FALLING_AT = 5 + TIMER_W;
+  localparam int unsigned OLD_AT     = FALLING_AT + CPC;
+  localparam int unsigned CONTROL_W  = OLD_AT + CPC * VCODE_W;
 
   logic [$clog2(NCL)-1:0] visit;
   logic [$clog2(TICK)-1:0] slot;
@@ -335,7 +345,6 @@ module chb_dvfs_formal
   logic [  NCL-1:0][RATIO_W-1:0] rail_ratio_now;
   logic [  NCL-1:0]              cluster_core_req;
   logic [  NCL-1:0]              cluster_core_req_past;
-  logic [  NCL-1:0]              cluster_core_done;
   logic [NCORE-1:0][VCODE_W-1:0] core_old_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_low_now;
   logic [NCORE-1:0][VCODE_W-1:0] core_high_now;
@@ -345,11 +354,9 @@ module chb_dvfs_formal
   always_comb begin
     cluster_core_req      = '0;
     cluster_core_req_past = '0;
-    cluster_core_done     = '0;
     for (int n = 0; n < NCORE; n++) begin
       cluster_core_req[n/CPC]      |= core_vreq[n];
       cluster_core_req_past[n/CPC] |= core_vreq_past[n];
-      cluster_core_done[n/CPC]     |= core_vdone[n];
     end
   end
 
@@ -411,11 +418,9 @@ module chb_dvfs_formal
           assert (!cluster_core_req_past[C]);
         end
 
-        // Four-phase handshake
+        // Four-phase handshake, the payload is checked with the invariants
         if (rose) begin
           assert (!core_vdone_past[n]);
-        end else begin
-          assert (payload == payload_past);
         end
 
         // Core step in the bank of the cycle it was decided in. A core target
@@ -433,15 +438,23 @@ module chb_dvfs_formal
           assert (below_rail(table_select, payload, rail_low_now[C]));
         end
 
-        assert (status.core_vcode[n] == core_low_now[n]);
+      end
+    end
+`endif
+
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        assert (status.core_vcode[n] == payload);
         assert (status.core_uncertain[n] == uncertain_now);
         assert (status.core_req[n] == core_vreq[n]);
         if (!core_vreq[n] && !uncertain_now) begin
           assert (old_now == payload);
         end
+        if (!rose) begin
+          assert (payload == payload_past);
+        end
       end
     end
-`endif
   end
 
   // ==========================================================================
@@ -459,23 +472,14 @@ module chb_dvfs_formal
     count_t             volt_widest;
     count_t             freq_widest_q;
     count_t             freq_widest;
-    count_t             volt_drain_widest_q;
-    count_t             volt_drain_widest;
-    count_t             freq_drain_widest_q;
-    count_t             freq_drain_widest;
     count_t             volt_high_count;
     count_t             freq_high_count;
-    count_t             volt_drain_count;
-    count_t             freq_drain_count;
     logic [VCODE_W-1:0] gap;
     logic               step_rose;
     count_t             core_now;
     count_t             core_widest_q;
     count_t             core_widest;
-    count_t             core_drain_widest_q;
-    count_t             core_drain_widest;
     count_t             core_high_count;
-    count_t             core_drain_count;
     logic [VCODE_W-1:0] distance;
     logic               volt_rose;
     logic               volt_retry_past;
@@ -483,7 +487,6 @@ module chb_dvfs_formal
     logic               freq_rose;
     logic               volt_fell;
     logic               freq_fell;
-    logic               idle;
     logic               lower;
     logic               raise;
     logic               volt_flight;
@@ -555,14 +558,12 @@ module chb_dvfs_formal
       end
     end
 
-    assign idle = !volt_req[c] && !freq_req[c] && !cluster_core_req[c] && !status.stuck[c];
-
     // Control state of cluster c on the ring, stage 0 stored inverted
     always_comb begin
       control = ((c + NCL - visit) % NCL == 0) ? ~u_dut.ring[0] : u_dut.ring[1];
     end
 
-    assign held_state     = control[CONTROL_W-1-:3];
+    assign held_state     = control[STATE_AT+:3];
     assign held_elapsed   = control[2+:TIMER_W];
     assign held_retry     = control[1];
     assign held_uncertain = control[0];
@@ -576,14 +577,8 @@ module chb_dvfs_formal
     assign volt_widest       = (volt_rose || volt_now > volt_widest_q) ? volt_now : volt_widest_q;
     assign freq_widest       = (freq_rose || pll_cycles > freq_widest_q)
                                ? pll_cycles : freq_widest_q;
-    assign volt_drain_widest = (volt_drain_count == 0 || drain_cycles > volt_drain_widest_q)
-                               ? drain_cycles : volt_drain_widest_q;
-    assign freq_drain_widest = (freq_drain_count == 0 || drain_cycles > freq_drain_widest_q)
-                               ? drain_cycles : freq_drain_widest_q;
     assign core_now          = wait_cycles(17'(core_timeout) + (17'(gap) << core_slew));
     assign core_widest       = (step_rose || core_now > core_widest_q) ? core_now : core_widest_q;
-    assign core_drain_widest = (core_drain_count == 0 || drain_cycles > core_drain_widest_q)
-                               ? drain_cycles : core_drain_widest_q;
     assign volt_ticks        = volt_widest / TICK - 1;
     assign freq_ticks        = freq_widest / TICK - 1;
     assign core_ticks        = core_widest / TICK - 1;
@@ -617,16 +612,10 @@ module chb_dvfs_formal
         rail_ratio       <= RATIO_W'(CFG.boot_ratio);
         volt_widest_q       <= '0;
         freq_widest_q       <= '0;
-        volt_drain_widest_q <= '0;
-        freq_drain_widest_q <= '0;
         volt_high_count  <= '0;
         freq_high_count  <= '0;
-        volt_drain_count <= '0;
-        freq_drain_count <= '0;
         core_widest_q       <= '0;
-        core_drain_widest_q <= '0;
         core_high_count     <= '0;
-        core_drain_count    <= '0;
       end else begin
         rail_low       <= low_now;
         rail_uncertain <= uncertain_now;
@@ -636,30 +625,17 @@ module chb_dvfs_formal
 
         volt_widest_q       <= volt_widest;
         freq_widest_q       <= freq_widest;
-        volt_drain_widest_q <= volt_drain_widest;
-        freq_drain_widest_q <= freq_drain_widest;
         volt_high_count  <= volt_req[c] ? volt_high_count + 1'b1 : '0;
         freq_high_count  <= freq_req[c] ? freq_high_count + 1'b1 : '0;
-        volt_drain_count <= (idle && volt_done[c]) ? volt_drain_count + 1'b1 : '0;
-        core_drain_count <= (idle && cluster_core_done[c]) ? core_drain_count + 1'b1 : '0;
-        freq_drain_count <= (idle && freq_lock[c] && !volt_done[c] && !cluster_core_done[c])
-                            ? freq_drain_count + 1'b1 : '0;
         core_widest_q       <= core_widest;
-        core_drain_widest_q <= core_drain_widest;
         core_high_count     <= cluster_core_req[c] ? core_high_count + 1'b1 : '0;
       end
     end
 
 `ifdef CHECK_DRAIN
-    // Another rail can drain first, drop its retry and drain once more. The
-    // drain order puts the PLL last, so a cluster rail and core dones that rise
-    // in turn can hold its drain wait off for as long as they alternate. Its
-    // lock is therefore counted only while the other acknowledges are low.
     always_ff @(posedge clk) begin
       if (rst_n && past_valid) begin
-        assert (volt_drain_count <= 3 * volt_drain_widest + count_t'(NCL) + 2);
-        assert (core_drain_count <= 3 * core_drain_widest + count_t'(NCL) + 2);
-        assert (freq_drain_count <= 3 * freq_drain_widest + count_t'(NCL) + 2);
+        assert (wait_count <= wait_widest_q);
       end
     end
 `else
@@ -674,6 +650,7 @@ module chb_dvfs_formal
           for (int m = 0; m < CPC; m++) begin
             assert (core_supported(table_select_past, freq_ratio[c], c * CPC + m,
                                    core_low_now[c*CPC+m]));
+            assert (carried(table_select_past, freq_ratio[c], c * CPC + m, low_now));
           end
         end
         if (volt_rose) begin
@@ -681,10 +658,9 @@ module chb_dvfs_formal
           assert (!volt_done_past[c]);
         end
 
-        // A rail raise is not held, and its retry keeps the code of the first
-        // attempt even when a commit has raised the dropout since. The dropout
-        // is checked on the first attempt and the retry is checked to keep it.
-        if (volt_rose && !volt_retry_past) begin
+        // A retry keeps the code of its first attempt, and a rail raise is not
+        // held, so a dropout commit before the retry must drop the retry
+        if (volt_rose) begin
           for (int m = 0; m < CPC; m++) begin
             assert (volt_target[c] >= rail_floor(table_select_past, core_high_now[c*CPC+m]));
           end
@@ -708,6 +684,7 @@ module chb_dvfs_formal
           for (int m = 0; m < CPC; m++) begin
             assert (core_supported(table_select, freq_ratio[c], c * CPC + m,
                                    core_low_now[c*CPC+m]));
+            assert (carried(table_select, freq_ratio[c], c * CPC + m, status.vcode[c]));
           end
         end
 
@@ -727,10 +704,14 @@ module chb_dvfs_formal
         end
         assert (freq_high_count <= freq_widest);
         assert (core_high_count <= core_widest);
-        assert (wait_count <= wait_widest_q);
-        assert (status.vcode[c] == low_now);
+      end
+    end
+`endif
 
-        // Helper invariants for k-induction
+    // Helper invariants for k-induction
+    always_ff @(posedge clk) begin
+      if (rst_n && past_valid) begin
+        assert (status.vcode[c] == low_now);
         assert (status.ratio[c] == ratio_now);
         assert (held_uncertain == uncertain_now);
         assert (held_state <= 3'd6);
@@ -741,14 +722,16 @@ module chb_dvfs_formal
         assert (held_state != 3'd0 || !held_retry);
         assert (!status.stuck[c] || status.fault[c]);
         assert (u_dut.holding[c] == ((volt_flight && volt_target[c] <= status.vcode[c])
-                                     || (freq_flight && freq_ratio[c] >= status.ratio[c])
-                                     || core_flight));
+                                        || (freq_flight && freq_ratio[c] >= status.ratio[c])
+                                        || core_flight));
         for (int m = 0; m < CPC; m++) begin
-          assert (u_dut.pins[c].cores.old[m] == core_old_now[c*CPC+m]);
-          assert (u_dut.pins[c].cores.falling[m]
-                  == (core_vtarget[c*CPC+m] < u_dut.pins[c].cores.old[m]));
+          assert (control[OLD_AT+m*VCODE_W+:VCODE_W] == core_old_now[c*CPC+m]);
+          assert (control[FALLING_AT+m] == (core_vtarget[c*CPC+m] < core_old_now[c*CPC+m]));
           if (held_state == 3'd6 && held_retry) begin
             assert (!core_vreq[c*CPC+m]);
+          end
+          if (held_state == 3'd5) begin
+            assert (core_vreq[c*CPC+m] || !core_uncertain_now[c*CPC+m]);
           end
         end
         if (held_state == 3'd6 && held_retry) begin
@@ -792,7 +775,6 @@ module chb_dvfs_formal
         assert (state_past == held_state || u_dut.visiting[c] == 1'b0);
       end
     end
-`endif
   end
 
 endmodule

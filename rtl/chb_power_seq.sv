@@ -60,11 +60,9 @@ module chb_power_seq
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
-  localparam int unsigned NC = CFG.num_cores;
 
   localparam logic [EPOCH_CYCLE_W-1:0] FIRST_FETCH = EPOCH_CYCLE_W'(12);
   localparam logic [EPOCH_CYCLE_W-1:0] WINDOW_LATE_END = EPOCH_CYCLE_W'(3);
-  localparam int unsigned REQUESTS_PER_RUN = 151;
 
   // Store words, per cluster or per die tree node
   localparam logic [4:0] WORD_CLUSTER = 5'd0;
@@ -656,6 +654,9 @@ module chb_power_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  localparam int unsigned NC = CFG.num_cores;
+  localparam int unsigned REQUESTS_PER_RUN = 151;
+
   logic        [   4:0] next_core;
   logic        [NC-1:0] core_written;
   int unsigned          requests;

@@ -13,3 +13,7 @@ lint_off -rule SYNCASYNCNET -file "*/chb_top.sv" -match "*rst_n*"
 
 // The DVFS sequencer reads the held target ratios, so the post pulse has no consumer
 lint_off -rule UNUSEDSIGNAL -file "*/chb_top.sv" -match "*target_valid*"
+
+// Power conversion status that only the power sequencer's assertions read
+lint_off -rule UNUSEDSIGNAL -file "*/chb_power_seq.sv" -match "*volt_busy*"
+lint_off -rule UNUSEDSIGNAL -file "*/chb_power_conv.sv" -match "*log_rsp_tag_i*"

@@ -743,3 +743,99 @@ that covers it.
      - low
      - The read enable is also held off by ``rst_n``.
      - ``make bench-activity`` at seed 29 (fails before the fix), ``a_no_read_during_write``
+
+Review of the per-core voltage domains
+======================================
+
+The per-core voltage domains were first read in the plan, where the power model broke in two
+places, and then in the specification, before the RTL, with only the requirements and the
+specification. The following table gives each finding with the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - Rail at 0.90 V, a dropout of 10 codes and cores at 0.85 V drawing 34 W. The rail carries
+       40 A, but the cluster power divided by the rail voltage gives 37.8 A, so a 39 A limit never
+       clamps, and the averages see 34 W while the die draws 36 W.
+     - high
+     - Each core's term is a current, the cluster sums the core and leakage currents, and the
+       cluster power is that current times the rail voltage. The current test of the limit
+       controller then compares the cluster current.
+     - ``test_core_power.CoreRailPowerTest``, ``CoreClosedLoopStepTest`` and
+       ``CoreCurrentLimitTest`` (``make top-core-power``), ``test_power_seq.test_cores_below_rail``
+       (``make bench-power``)
+   * - DR-21
+     - Core code 200 with a voltage offset of 64. Twice the voltage log overflows Q5.10, so the
+       core's power comes out 2^-32 of its value.
+     - high
+     - No voltage log is doubled. The current form uses the core voltage log once.
+     - ``test_core_power.CoreHighestCodeTest``, ``test_power_seq.test_highest_code_and_offset``
+   * - RV-46
+     - Need 200 at the target ratio and a dropout committed from 55 to 63 during a core step. The
+       rail is at 255, the cores at 200 are above the rail less the dropout, and the frequency
+       raise took no account of the dropout.
+     - high
+     - A frequency raise also needs need + trim + dropout at or below the rail for every core,
+       and so does its retry. Where firmware breaks the range rule, the rail may go to 255 and the
+       cluster stays below its target.
+     - ``test_dvfs.test_raise_under_dropout`` (``make bench-dvfs``), assertion
+       ``a_freq_cores_under_rail``, the DVFS proof
+   * - RV-47
+     - A critical cap arrives during a raising core step. The next ready visit stepped the cores
+       before it lowered the frequency, and only the order of other pending state decided which
+       came first.
+     - medium
+     - A core step needs T not below R, so a lower always lowers the frequency first and the
+       cores then step once.
+     - ``test_dvfs.test_cap_during_core_step``
+   * - RV-48
+     - A dropout commit during a rail raise that times out. The retry raised the old code, below
+       the highest core bound plus the new dropout.
+     - medium
+     - A retried rail request also needs at least the highest core bound plus the dropout, or it
+       is dropped and rule 1 raises afresh. The same holds for a retried frequency raise.
+     - ``test_dvfs.test_volt_retry_under_dropout``, ``test_freq_retry_under_dropout``, assertion
+       ``a_rail_above_core``
+   * - RV-49
+     - Every core of a cluster at code 0 with a voltage offset of 0. The leakage division by a
+       zero voltage saturated the cluster power and set the overflow flag.
+     - medium
+     - A zero divisor presents the zero word as the dividend, so an unpowered cluster draws no
+       leakage current.
+     - ``test_power_seq.test_unpowered_cluster``
+   * - RV-50
+     - The power sequencer had no input or boundary sample for the core codes, so a verifier could
+       not tell which code a core current used or when it was taken.
+     - low
+     - The core codes come in on ``core_vcode_i`` and are sampled on the boundary edge with the
+       rail codes. The present code of a core is its payload.
+     - ``test_power_seq.test_highest_code_per_cluster``, ``test_core_power.CoreSampledCodesTest``
+   * - RV-51
+     - Rule numbers, the scope of the commit hold and the flop inventories did not match the new
+       decision table, so a model built from them let a trim commit land during a core step.
+     - low
+     - The hold covers rail lowers, frequency raises and core steps in every section, and the
+       inventories list the core state.
+     - ``test_dvfs.test_trim_commit_held_by_step``, ``test_core_rails.TrimCommitHeldByCoreStep``,
+       ``test_core_power.CoreStepHoldTest``, ``make synth-units``
+   * - RV-52
+     - Whether the largest code step of a core step was fixed at its start or taken afresh was not
+       stated, and the two readings time out 17 ticks apart.
+     - low
+     - It is taken afresh at every tick visit over the cores still requesting.
+     - ``test_core_rails.CoreDoneAtExpiryVisit``, ``test_dvfs.test_cores_complete_apart``
+   * - RV-53
+     - A core step whose last request fell by a timeout read as a completed step, which cleared
+       the retry, so a dead core regulator never faulted its cluster.
+     - low
+     - A step completes only when its last request falls by a done, and a timeout follows the
+       timeout rules.
+     - ``test_dvfs.test_core_timeout_retry``, ``test_core_fault_safe_ratio``,
+       ``test_core_rails.CoreTimeoutTwiceFaults``

@@ -13,7 +13,7 @@ EVENT_INC_W   = 3
 EPOCH_LAST    = 319
 EPOCH_CYCLES  = 320
 CLOSE_CYCLE   = 288
-RUN_START     = 24
+RUN_START     = power_model.RUN_START
 LNS_LATENCY   = 5
 FIRST_ITEM    = 2
 LAST_ITEM     = 75
@@ -27,13 +27,7 @@ EXCEEDED      = 1 << IRQ_LIMIT_EXCEEDED
 OVERRUN       = 1 << IRQ_LIMIT_OVERRUN
 
 # Power requests, in cycles after the run start
-POWER_REQUESTS = frozenset(
-    [2 * c + i for c in range(NUM_CLUSTERS) for i in range(2)]
-    + [16 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
-    + [40 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
-    + [64 + 3 * c + i for c in range(NUM_CLUSTERS) for i in range(3)]
-    + [90 + c for c in range(NUM_CLUSTERS)] + [100 + c for c in range(NUM_CLUSTERS)]
-    + [110 + c for c in range(NUM_CLUSTERS)] + [127 + j for j in range(4)] + [139, 140, 150])
+POWER_REQUESTS = power_model.request_offsets()
 
 # Limit items that wait before their request
 ITEM_GAPS = {13: 1, 15: 8, 19: 7, 20: 9, 28: 9, 36: 4, 44: 7, 48: 9, 50: 10, 51: 10, 52: 10,

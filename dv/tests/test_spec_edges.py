@@ -27,7 +27,7 @@ from test_spec_dvfs import (DVFS_STATUS, commit_field, expiry_visit, finish, fix
                             rail_steps, read_bytes, set_manual_ratios, start_checkers, table_settings,
                             wait_fall, wait_quiet, wait_request)
 from test_spec_power import (ExactLimit, cluster_counts, die_word, dynamic_cluster, enable,
-                             leakage_word, limit_power_settings, settled_powers)
+                             leakage_word, limit_power_settings, settled_powers, word_of)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_edges.json").read_text())
@@ -348,19 +348,30 @@ def saturated_settings(case) -> PowerSettings:
 
 
 def expected_cluster_word(settings: PowerSettings, window_sum, vcode, temperature):
-    """Cluster power word by the operations of the run, with the flags they raise."""
+    """Cluster power word by the operations of the run, with the flags they raise. Every core
+    sits at the rail code, so the core and rail voltages are one word."""
     activity = Lns.from_log2(float(np.log2(window_sum)) + settings.act_exponent)
     code = vcode + settings.volt_offset
     volts = Lns.from_log2(float(np.log2(code)) + settings.volt_exponent)
-    dynamic = dynamic_cluster([activity] * 4, volts, settings.log_c)
-    phase = {"leak_a": settings.leak_a.log, "b_coef": settings.leak_b_coef,
-             "b_shift": settings.leak_b_shift, "c_coef": settings.leak_c_coef,
-             "c_shift": settings.leak_c_shift}
-    leak, over, under = lns.ZERO, False, False
+    results = []
+
+    def op(function, *words, **options):
+        results.append(function(*words, **options))
+        return results[-1][0]
+
+    factor = op(lns.mul, settings.log_c, volts)
+    core = [op(lns.mul, activity, factor) for _ in range(4)]
+    dynamic = op(lns.add, op(lns.add, core[0], core[1]), op(lns.add, core[2], core[3]))
+    leak = lns.ZERO
     if not settings.leak_a.zero:
-        leak, over, under = leakage_word(phase, temperature, vcode)
-    word, add_over, add_under = lns.add(dynamic, leak)
-    return word, volts, over or add_over, under or add_under
+        t_term = op(lns.scale, word_of(temperature), settings.leak_b_coef, settings.leak_b_shift)
+        v_term = op(lns.scale, word_of(vcode), settings.leak_c_coef, settings.leak_c_shift)
+        power = op(lns.mul, op(lns.mul, settings.leak_a, t_term), v_term)
+        leak = op(lns.div, lns.ZERO if volts.zero else power, volts)
+    word = op(lns.mul, op(lns.add, dynamic, leak), volts)
+    over = any(result[1] for result in results)
+    under = any(result[2] for result in results)
+    return word, volts, over, under
 
 
 @test()

@@ -616,6 +616,12 @@ return the largest word with the overflow flag. Zero words pass through every ot
 the LNS unit defines, so an idle cluster with no leakage publishes a zero cluster power. Overflow
 and underflow are those of the LNS unit, and the sequencer does not act on the flags.
 
+The currents are formed before the multiplication by the rail voltage, so the range of the format
+applies to them. A core or leakage current below 2^-16 underflows to the zero word even where the
+cluster power it would give is in range. With ``V'`` of 64 (a code of 64, ``VOLT_OFFSET`` 0 and
+``VOLT_EXPONENT`` 0), a leakage power below 2^-10 W is therefore lost. Firmware scales the
+voltages with ``VOLT_EXPONENT`` so that ``V'`` stays near 1 in the units of its choice.
+
 Flop inventory
 ~~~~~~~~~~~~~~
 

@@ -312,11 +312,14 @@ RING_EPOCHS      = 12
 RING_SWEEP_FIRST = 1
 RING_SWEEP_LAST  = 10
 COUNTER_UNIT_LOG = -16
+RING_VOLT_EXPONENT = -6
 
 
 def ring_settings(base):
-    """Leakage that makes a counter advance by 2^(base + k) at code 16 k."""
+    """Leakage that makes a counter advance by 2^(base + k) at code 16 k. V' of the boot code
+    is 1, so the leakage current equals the power and stays clear of underflow."""
     return PowerSettings(leak_b_coef=RING_B_COEF, leak_b_shift=0, log_c=lns.ZERO,
+                         volt_exponent=RING_VOLT_EXPONENT,
                          leak_a=Lns(False, 0, (COUNTER_UNIT_LOG + base) * 1024))
 
 
@@ -366,6 +369,7 @@ async def ring_start(tb, base, steps):
     reference = RingReference(tb, settings, codes)
     await tb.write("POWER_LEAK_A", settings.leak_a.pack())
     await tb.write("POWER_LEAK", settings.leak_word())
+    await tb.write("POWER_SCALE", settings.scale_word())
     await tb.commit_and_wait()
 
     # The run of the commit epoch publishes at its end, and the next epoch adds

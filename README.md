@@ -12,9 +12,12 @@ Release 1.0 held every array in flops. This tree keeps the serially accessed arr
 (droop log, energy counters, activity partial sums, the power model's log activities and stores,
 the limit controller's banks, and the settings that the power model and the limit controller read
 one word at a time) in one-write one-read register files, which the ASAP7 build maps to the
-platform's `fakeregfile_32x46` macro. Every feature below is built and tested. The layout of this
-tree has not yet run to the end, so it is not a release. That, the area figures against the plan
-and the other known weaknesses are listed at the end.
+platform's `fakeregfile_32x46` macro. It also adds the first of the later features, per-core
+voltage domains: each core has its own linear regulator fed from its cluster's rail, so a core runs
+at its own trim below the rail, and the power model forms each core's term as the current it draws
+from the rail. Every feature below is built and tested. The block misses its cell limit with the
+per-core domains, and the layout has run only on the tree before them, so it is not a release.
+That and the other known weaknesses are listed at the end.
 
 ## Block diagram
 
@@ -30,7 +33,8 @@ and the other known weaknesses are listed at the end.
  droop records --> [telemetry] <--- [antilog conv] <--> [limit controller] --------------+
                         ^                                      | frequency targets
                         v                                      v
- APB4 <--> [register block]                             [DVFS sequencer] --> voltage, PLL requests
+ APB4 <--> [register block]                             [DVFS sequencer] --> rail, core rail and
+                                                                             PLL requests
 ```
 
 ## Features
@@ -44,14 +48,21 @@ and the other known weaknesses are listed at the end.
 - One weighting engine for 256 event counters, with shift-and-add event weights.
 - One shared, pipelined LNS arithmetic unit (MUL, DIV, ADD, SUB, SCALE, with an extended fraction for
   the running averages), log and antilog converters, all table-interpolated.
-- Power model, two running-average limits, current limit, weighted budget split with a returned and
+- Power model in current form (each core's current from its own voltage, leakage at the highest
+  core voltage, cluster power as the cluster current times the rail voltage), two running-average
+  limits, a current limit on the cluster current, weighted budget split with a returned and
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state. A
   law step beyond the log range takes the cluster to its clamp in the step's direction, and the
   status flags firmware reads are those of the last completed run.
-- DVFS sequencing with voltage before frequency on the way up and frequency before voltage on the way
-  down, four-phase handshakes, timeouts on a shared timebase, one retry, fault and stuck-acknowledge
-  detection, rails that follow the running ratio down, and an operating-point table that never
-  changes under a voltage lower or a frequency raise.
+- DVFS sequencing with the cluster rail, then the core rails, then the frequency on the way up and
+  the reverse on the way down, four-phase handshakes, timeouts on a shared timebase, one retry,
+  fault and stuck-acknowledge detection, rails that follow the running ratio down, and a table bank
+  (operating points, core trims and dropout) that never changes under a rail lower, a frequency
+  raise or a core step.
+- Per-core voltage domains: 32 core regulator requests with done acknowledges, a signed trim per
+  core and one dropout, core rails of a cluster moved as one group step under one timer with its
+  own timeout, retry and fault, exact voltage bounds after a timeout, and per-core status and cause
+  bits for firmware.
 - Telemetry: a 64-bit energy counter per cluster with an atomic two-word read, a 32-entry droop log
   read through a pop register, a saturating lost-record counter that accounts for every ended droop
   event, and log-level and lost-record interrupts.
@@ -85,7 +96,12 @@ early where a responder moves them just after a clock edge. The checker now take
 rising edge, and `make top-soak`, `make top-control` and `make top-commit` pass with it; the whole
 command was not run again on the final tree. The top-level tests run at simulator seed 1, and the
 reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
-`make top-spec` checks the rules of the specification that the feature tests leave open, one
+`make top-cores` runs the core rail cases (raises and lowers
+with trims and a dropout, commits held by a core step, timeouts, a stuck core done, an emergency
+during a core step and reset in mid-step), with a plant that fails a test whenever a core runs a
+frequency its need and trim do not support or sits above its rail less the dropout.
+`make top-core-power` compares the current-form model with the plant's rail current and power and
+reruns the activity-step loop with trims and a dropout. `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 600 epochs at two named seeds with every checker on. `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the

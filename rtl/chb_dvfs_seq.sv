@@ -1092,6 +1092,20 @@ module chb_dvfs_seq
     assert property (@(posedge clk) disable iff (!rst_n)
       (pins[c].cores.request != '0) |-> !volt_req_o[c] && !freq_req_o[c]);
 
+    a_stuck_faulted :
+    assert property (@(posedge clk) disable iff (!rst_n) status_o.stuck[c] |-> status_o.fault[c]);
+
+    // A retry pending after a core step lowers every request and keeps the cores it will raise
+    a_core_retry_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_state == ST_CORE_DRAIN) && held_retry
+      |-> (pins[c].cores.request == '0) && (pins[c].cores.uncertain != '0));
+
+    a_core_drain_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && (current.state == ST_CORE_DRAIN) && ack_core && expired
+      |=> status_o.stuck[c]);
+
     for (genvar n = 0; n < CORES; n++) begin : g_assert_core
       localparam int unsigned CORE = c * CORES + n;
 
@@ -1175,6 +1189,21 @@ module chb_dvfs_seq
 
       a_core_rise_in_step :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(core_vreq_o[CORE]) |-> holding[c]);
+
+      // Payloads move only with a rising request, and a step starts from a quiet cluster
+      a_core_payload_on_rise :
+      assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+          core_vtarget_o[CORE]
+      ) |-> $rose(
+          core_vreq_o[CORE]
+      ));
+
+      a_core_rise_from_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          core_vreq_o[CORE]
+      ) |-> !$past(
+          |core_vreq_o[c*CORES+:CORES]
+      ));
     end
 
   end

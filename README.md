@@ -221,15 +221,29 @@ counts as one cell.
 
 Each line below is a missed target or a known weakness.
 
-- The layout of this tree has not been run to the end. A run of `make pnr` on an earlier state of
-  the register-file work, with the droop log as the only macro, went through floorplan, placement,
-  clock tree and global routing with hold repair, and was stopped in detailed routing because it
-  could not finish within the working time. Release 1.0, without macros, routed with no DRC
-  violation and no negative slack. So this tree has no routed result and no routed gate-level run.
-- `make synth` reports a hold slack of -2.0 ps at the fast corner before placement, on the write
+- The block misses its cell limit. `make synth` gives 41,069 cells with macros against 40,000. The
+  release-1.0 features came to 35,782, within the plan's 36,500, and the per-core voltage domains
+  added 5,287 against their bottom-up estimate of 2,500. The DVFS sequencer grew from 2,691 to
+  6,309 cells in `make synth-units` (1,129 flops), the power sequencer from 2,090 to 3,110 (the
+  boundary samples of the 32 core codes are 256 flops), the register block from 4,857 to 5,592 and
+  the top level from 623 to 803. A second round on the DVFS sequencer (status from the payloads,
+  the old codes on the control ring, narrower sums) took the first figure of 41,785 down to
+  41,069. The largest remaining costs are the four parallel core target, bound and compare paths
+  of the engine and the per-core registers, which a one-core-per-cycle engine or trims held in a
+  register file would reduce.
+- The layout misses its sign-off. `make pnr` has now run twice on the register-file tree before
+  the per-core domains. The first run was stopped in detailed routing. The second, on that tree
+  as it was before the per-core domains were added (41,672 cells after hold repair, 7,666 um^2 at
+  45% utilization), completed floorplan, placement, clock tree and global routing with no overflow
+  and a worst setup slack of +29.3 ps at the slow corner after repair, and reached 15,015 router
+  violations after the first pass of detailed routing. It was then killed by the machine's memory
+  limit (14.3 GB peak beside other jobs) after 2 hours 20 minutes. So no tree has a routed result
+  with macros, no DRC-clean route and no routed gate-level run, and the tree with the per-core
+  domains has not been placed at all.
+- `make synth` reports a hold slack of -2.3 ps at the fast corner before placement, on the write
   address of the partial-sum register file. The macro's Liberty hold requirement there (50 ps) is
-  longer than a flop's fastest clock-to-output, and the hold repair of the layout, which pads such
-  paths with a buffer, has not yet run on this tree.
+  longer than a flop's fastest clock-to-output. The second layout run above repaired hold after
+  global routing, but no run has routed the result.
 - The register files save more cells than area. The eleven macros count as 11 cells in
   `make synth` but take 907 um^2, 14% of the 6,551 um^2 of the block.
 - A limit-law ratio `d_c = g_c / P_c` that underflows in its DIV (a positive budget more than 2^16
@@ -255,10 +269,25 @@ Each line below is a missed target or a known weakness.
   delay of the island clock tree at the launching flops, which is an estimate. This block's own
   tree reaches about 465 ps at the activity counters, so the hold repair pads about 1,000 input
   paths.
-- The DVFS proofs run at two clusters, a tick of two visits and a 2-bit timer, with each
-  operating-point table reduced to two steps, timeouts of 0 to 3 visits and a slew of 0 or 1. The
-  k-induction leans on helper invariants that read the ring and the schedule inside the
-  sequencer. The proof lets the timeouts change in any cycle, more often than a commit can.
+- The DVFS proofs run at two clusters of two cores, a tick of two visits and a 2-bit timer, with
+  each operating-point table reduced to two steps, free trims and dropouts in two alternating table
+  banks, timeouts of 0 to 3 visits and a slew of 0 or 1. The k-induction leans on helper
+  invariants that read the ring and the schedule inside the sequencer. The proof lets the timeouts
+  change in any cycle, more often than a commit can. The bound on how long an acknowledge can stay
+  high at a pin while its cluster has no request, which PDR proved at one core per cluster, did
+  not close within 15 minutes at this size and is no longer proved. The drain task proves the
+  bound of every drain wait instead, which is the rule the specification states. The cause bits
+  and the stuck rule after a core drain expires are checked by assertions and tests only.
+- The power stage finishes its run in cycle 198 and the limit stage posts in cycle 303, so each
+  has 2 and 15 cycles of margin to its target. The power requests go first, from cycle 14, because
+  no order of the 151 requests found by search gives the limit stage more room with the power
+  stage by cycle 200.
+- A core or leakage current below 2^-16 underflows to zero, because the currents are formed before
+  the multiplication by the rail voltage. Firmware must scale `VOLT_EXPONENT` so that `V'` stays
+  near 1.
+- The plant's supply check accepts the old table bank for a cluster until its ports have been
+  quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
+  has switched the DVFS scoreboard off.
 - Mutants M11, M19, M28 and M40 are not caught by any test. Each changes a constant-folded function
   or a loop bound with no effect on the product configuration (M40 breaks the fraction of the boot
   log frequency, which is zero for the product's boot ratio of 16), and eqy proves each equivalent

@@ -12,7 +12,8 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
-from model.dvfs import UNCERTAIN_STEP, need
+from model.dvfs import (BOOT_CORE_VCODE, BOOT_RATIO, CODE_MAX, UNCERTAIN_STEP, core_target, cores_of,
+                        dvfs_settings_from, need)
 from model.limit import LimitModel, LimitSettings, LimitState
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
@@ -480,10 +481,13 @@ class TableEndsLargestBounds(ChbTest):
         await program_dvfs(tb, [0] * NUM_CLUSTERS, table=table, volt_timeout=0xFFFF,
                            pll_timeout=0xFFFF, drain=0xFFFF, slew=7)
         await wait_quiet(tb, errors)
+        # Trims and dropout stay at 0, so every core steps to the table need
+        first = [("freq", 0), ("core", need(settings, 0)), ("volt", need(settings, 0))]
         for cluster in range(NUM_CLUSTERS):
             steps = rail_steps(tb, cluster, since)
-            if steps != [("freq", 0), ("volt", 0)]:
-                errors.append(f"cluster {cluster} to the first point: requests {steps}")
+            if steps != first:
+                errors.append(f"cluster {cluster} to the first point: requests {steps}, "
+                              f"expected {first}")
         vcodes = await read_bytes(tb, "DVFS_VCODE")
         if vcodes != [0] * NUM_CLUSTERS:
             errors.append(f"codes {vcodes} at ratio 0, expected {need(settings, 0)}")
@@ -493,10 +497,12 @@ class TableEndsLargestBounds(ChbTest):
             tb.regulators.set_mode(cluster, LATE, late)
             tb.plls.set_mode(cluster + NUM_CLUSTERS // 2, LATE, late)
         since = await move_all(tb, errors, [255] * NUM_CLUSTERS, "last point", 6 * late)
+        last = [("volt", need(settings, 255)), ("core", need(settings, 255)), ("freq", 255)]
         for cluster in range(NUM_CLUSTERS):
             steps = rail_steps(tb, cluster, since)
-            if steps != [("volt", 255), ("freq", 255)]:
-                errors.append(f"cluster {cluster} to the last point: requests {steps}")
+            if steps != last:
+                errors.append(f"cluster {cluster} to the last point: requests {steps}, "
+                              f"expected {last}")
         vcodes = await read_bytes(tb, "DVFS_VCODE")
         if vcodes != [255] * NUM_CLUSTERS:
             errors.append(f"codes {vcodes} at ratio 255, expected {need(settings, 255)}")
@@ -1270,6 +1276,27 @@ async def margin_traffic(tb, rng, codes, changes):
         await tb.cycles(rng.randrange(1, 64))
 
 
+def out_of_range_point(settings):
+    """Ratios, rail codes and core codes reached from boot at the manual ratios.
+
+    A bank that breaks the range rule (255 - 1 + 63 > 255) takes the rail to 255, fits no
+    core step under 255 - 63 and leaves the frequency at the boot ratio.
+    """
+    ratios, vcodes, cores = [], [], []
+    for cluster in range(NUM_CLUSTERS):
+        ratio = settings["manual_ratio"][cluster]
+        targets = [core_target(settings, ratio, core) for core in cores_of(cluster)]
+        rail = min(CODE_MAX, max(need(settings, ratio),
+                                 max(targets + [BOOT_CORE_VCODE]) + settings["dropout"]))
+        stepped = all(code <= rail - settings["dropout"] for code in targets)
+        held = targets if stepped else [BOOT_CORE_VCODE] * len(targets)
+        raised = stepped and all(code + settings["dropout"] <= rail for code in targets)
+        ratios.append(ratio if raised else BOOT_RATIO)
+        vcodes.append(rail)
+        cores.extend(held)
+    return ratios, vcodes, cores
+
+
 @test()
 class EverySettingAllOnes(ChbTest):
     """Every writable field at its largest code, so LNS words are zero and manual ratios 255."""
@@ -1283,11 +1310,14 @@ class EverySettingAllOnes(ChbTest):
         await write_every_setting(tb, 0xFFFF_FFFF, {"IRQ_ENABLE": IRQ_ALL})
         await margin_traffic(tb, rng, [0, 40, MARGIN_CLEAN], case["margin_changes"])
         await wait_quiet(tb, errors, limit=case["settle_cycles"])
-        table = table_settings([(255, 255)] * 16)
         ratios = await read_bytes(tb, "DVFS_RATIO")
         vcodes = await read_bytes(tb, "DVFS_VCODE")
-        if ratios != [255] * NUM_CLUSTERS or vcodes != [need(table, 255)] * NUM_CLUSTERS:
-            errors.append(f"ratios {ratios} on codes {vcodes}, expected 255 on 255")
+        cores = [await tb.read(f"DVFS_CORE_VCODE{n}") for n in range(NUM_CLUSTERS)]
+        cores = [word >> (8 * i) & 0xFF for word in cores for i in range(4)]
+        want_ratios, want_vcodes, want_cores = out_of_range_point(dvfs_settings_from(tb.regs))
+        if ratios != want_ratios or vcodes != want_vcodes or cores != want_cores:
+            errors.append(f"ratios {ratios} on codes {vcodes} with cores {cores}, expected "
+                          f"{want_ratios} on {want_vcodes} with cores {want_cores}")
 
         # Zero power, zero limits and manual mode clamp every cluster at a LOG_F_MAX of -1
         settings = WordLimitSettings().changed(**{name: tb.regs.program[tb.regs.lookup(name).address]

@@ -115,14 +115,25 @@ class ApbAgent(uvm_component):
             await self._complete(count)
             return int.from_bytes(raw, "little"), error
 
-    async def write_accepted_in(self, cycle, addr, data, strb=0xF):
+    async def write_accepted_in(self, cycle, addr, data, strb=0xF, hold_from=None):
         """Write so that the access phase falls in `cycle`.
 
         The master starts the setup phase at the rising edge after it is
-        handed a transfer, so the transfer is queued two cycles ahead.
+        handed a transfer, so the transfer is queued two cycles ahead. With
+        `hold_from` the bus is taken in that cycle and kept idle up to the
+        write, so transfers queued in between wait behind it.
         """
-        await self.clock.until(cycle - 2)
-        error = await self.write(addr, data, strb)
+        if hold_from is None:
+            await self.clock.until(cycle - 2)
+            error = await self.write(addr, data, strb)
+        else:
+            await self.clock.until(hold_from)
+            async with self._lock:
+                await self.clock.until(cycle - 2)
+                count = len(self.transfers)
+                await self.master.write(addr, data & 0xFFFF_FFFF, strb=strb, prot=DEFAULT_PROT)
+                error = bool(int(self.dut.pslverr.value))
+                await self._complete(count)
         assert self.last.cycle == cycle and self.last.addr == addr, (
             f"APB write to 0x{addr:03x} completed in cycle {self.last.cycle}, wanted {cycle}")
         return error

@@ -8,6 +8,7 @@ from contextlib import contextmanager
 from dataclasses import dataclass, field
 from pathlib import Path
 
+import cocotb
 import numpy as np
 
 from model import lns
@@ -763,9 +764,9 @@ async def ctrl_expect(tb, errors, expected, what):
         errors.append(f"CTRL {what}: read 0x{value:x}, specified 0x{expected:x}, model 0x{model:x}")
 
 
-async def write_in(tb, cycle, name, value):
+async def write_in(tb, cycle, name, value, hold_from=None):
     register = tb.regs.lookup(name)
-    await tb.apb.write_accepted_in(cycle, register.address, value)
+    await tb.apb.write_accepted_in(cycle, register.address, value, hold_from=hold_from)
     tb.regs.apb_write(register.address, value, 0xF, cycle)
 
 
@@ -994,17 +995,26 @@ class ManualCommitInBoundaryCycle(ChbTest):
         for step in case["steps"]:
             staged = step["commit"]
 
-            async def stage(staged=staged):
+            # The status read from cycle 305 runs past cycle 319, so a boundary commit takes the
+            # bus before it and the read waits behind the write
+            boundary_commit = None
+
+            async def stage(staged=staged, epoch=epoch):
+                nonlocal boundary_commit
                 await tb.write_field("DVFS_CTRL", "MANUAL_ENABLE", int(staged["manual"]))
                 if not staged["in_boundary_cycle"]:
                     await tb.commit()
+                    return
+                hold = tb.clock.cycle_of(epoch, spec_power.STATUS_READ_CYCLE - 1)
+                boundary_commit = cocotb.start_soon(
+                    write_in(tb, tb.boundary_cycle(epoch), "CTRL", 1, hold_from=hold))
 
             manual = sampled.get(epoch, manual)
             _, readout = await checker.run(epoch, settings, manual=manual,
                                            before_status=stage if staged else None)
             modes.append((epoch, manual, readout.log_f[0], readout.clamped))
-            if staged and staged["in_boundary_cycle"]:
-                await write_in(tb, tb.boundary_cycle(epoch), "CTRL", 1)
+            if boundary_commit is not None:
+                await boundary_commit
             if staged:
                 delay = 2 if staged["in_boundary_cycle"] else 1
                 sampled[epoch + delay] = staged["manual"]

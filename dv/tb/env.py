@@ -98,6 +98,7 @@ class SupplyChecker(Scoreboard):
         self.tb = tb
         self.plant = tb.plant
         self.in_reset = True
+        self.check_need = True
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -123,7 +124,7 @@ class SupplyChecker(Scoreboard):
             return
         # The register model follows the held table commits only with the DVFS scoreboard on,
         # so without it the active bank is not known and the need is not checked
-        for line in self.plant.check_supplies(cycle, check_need=tb.dvfs.enabled):
+        for line in self.plant.check_supplies(cycle, check_need=tb.dvfs.enabled and self.check_need):
             if len(self.errors) < 40:
                 self.errors.append(f"cycle {cycle}: {line}")
             else:

@@ -1317,6 +1317,10 @@ class EverySettingAllOnes(ChbTest):
         case = CASES["all_ones"]
         errors = []
         rng = random.Random(SEED_ALL_ONES)
+
+        # Trim -1 with dropout 63 leaves every core below its need at any ratio, so only the
+        # dropout side of the supply check can hold
+        tb.supply.check_need = False
         await write_every_setting(tb, 0xFFFF_FFFF, {"IRQ_ENABLE": IRQ_ALL})
         await margin_traffic(tb, rng, [0, 40, MARGIN_CLEAN], case["margin_changes"])
         await wait_quiet(tb, errors, limit=case["settle_cycles"])

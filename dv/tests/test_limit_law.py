@@ -244,10 +244,12 @@ class PublishedFlags:
 
     def compare(self, epoch, epoch_cycle, state):
         tb = self.tb
-        end = tb.epoch_cycle()
-        assert tb.epoch() == epoch and (epoch_cycle >= POSTING_CYCLE or end < POSTING_CYCLE - 4), (
-            f"LIMIT_STATE read from epoch cycle {epoch_cycle} ended in cycle {end} of epoch "
-            f"{tb.epoch()}")
+
+        # The flags hold from one posting cycle to the cycle before the next
+        change = tb.clock.cycle_of(epoch + (epoch_cycle >= POSTING_CYCLE), POSTING_CYCLE)
+        assert tb.cycle < change - 4, (
+            f"LIMIT_STATE read from epoch cycle {epoch_cycle} of epoch {epoch} ended in cycle "
+            f"{tb.epoch_cycle()} of epoch {tb.epoch()}, past the posting in cycle {POSTING_CYCLE}")
         seen, want = state_flags(state), self.expected(epoch, epoch_cycle)
         self.reads += 1
         self.log.info(f"epoch {epoch} cycle {epoch_cycle}: clamped 0x{seen[0]:02x}, "

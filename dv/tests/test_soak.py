@@ -32,9 +32,12 @@ EMERGENCY_TARGET = 2
 FIRST_LIMIT_RUN  = 2
 REPORT_LINES     = 20
 
-# Bus plan of an epoch, in epoch cycles
-POWER_READ_CYCLE  = 40
-LIMIT_READ_CYCLE  = 277
+# Bus plan of an epoch, in epoch cycles. A run posts in cycle 304, too late
+# for its status to be read ahead of the boundary access, so the status is
+# read at the start of the next epoch, before the averages move in cycle 75.
+LIMIT_READ_CYCLE  = 1
+POWER_READ_CYCLE  = 50
+TRAFFIC_END_CYCLE = 300
 BOUNDARY_CYCLE    = 319
 BOUNDARY_QUEUE    = 317
 TRANSFER_CYCLES   = 3
@@ -858,12 +861,12 @@ class EpochChecker:
         tb = self.tb
         start = tb.cycle
         readout = await read_limit(tb)
-        self.late_reads += start > tb.clock.cycle_of(epoch, LIMIT_READ_CYCLE)
+        self.late_reads += start > tb.clock.cycle_of(epoch + 1, LIMIT_READ_CYCLE)
         self.read_end = max(self.read_end, tb.epoch_cycle())
         self.finish.append(readout.finish_cycle)
         settings = self.record.limit.get(epoch)
         previous = self.previous
-        follows = (previous is not None and previous.epoch == epoch - 1 and self.powers is not None
+        follows = (previous is not None and previous.epoch == epoch and self.powers is not None
                    and self.powers[0] == epoch and epoch - 1 in self.record.vcode)
         self.previous = readout
         if settings is None:
@@ -886,9 +889,9 @@ class EpochChecker:
 
         if readout.overrun:
             self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
-        if readout.finish_cycle >= start - tb.clock.cycle_of(epoch, 0):
-            self.errors.append(f"epoch {epoch}: limit run posted in cycle {readout.finish_cycle}, "
-                               f"after the status read began")
+        if readout.epoch != epoch + 1:
+            self.errors.append(f"epoch {epoch}: limit status read in epoch {readout.epoch}, not "
+                               f"in the epoch after the run")
             return
         state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
                            loaded=loaded)
@@ -966,17 +969,21 @@ async def soak(test, tb, profile):
     tasks = [cocotb.start_soon(platform.margins()), cocotb.start_soon(platform.sensors()),
              cocotb.start_soon(platform.external())]
 
-    # Epoch loop: powers at cycle 40, limit status after the post, boundary access
+    # Epoch loop: limit status of the previous run, powers, traffic and boundary access
     end = tb.epoch() + profile.epochs
+    posted = None
     while tb.epoch() < end:
         epoch = tb.epoch()
         platform.epoch(epoch)
         cycle_of = tb.clock.cycle_of
-        if tb.epoch_cycle() < POWER_READ_CYCLE:
+        if posted is not None:
+            await checker.limit_phase(posted)
+            posted = None
+        if tb.epoch() == epoch and tb.epoch_cycle() < POWER_READ_CYCLE:
             await firmware.until(cycle_of(epoch, POWER_READ_CYCLE), platform)
             await checker.power_phase(epoch)
-        await firmware.until(cycle_of(epoch, LIMIT_READ_CYCLE), platform)
-        await checker.limit_phase(epoch)
+        await firmware.until(cycle_of(epoch, TRAFFIC_END_CYCLE), platform)
+        posted = epoch
         if tb.epoch() == epoch and tb.cycle < cycle_of(epoch, BOUNDARY_QUEUE - 2):
             await firmware.boundary()
         if tb.epoch() == epoch:
@@ -984,6 +991,8 @@ async def soak(test, tb, profile):
         if epoch % 50 == 0:
             test.logger.info(f"epoch {epoch}: ratios {list(tb.plls.ratio)}, codes "
                              f"{list(tb.regulators.vcode)}, {time.time() - began:.0f} s")
+    if posted is not None:
+        await checker.limit_phase(posted)
 
     platform.running = False
     for task in tasks:

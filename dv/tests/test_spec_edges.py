@@ -878,18 +878,24 @@ class LimitPostsRatioZero(ChbTest):
         if ratios != [0] * NUM_CLUSTERS or vcodes != [table[0][1]] * NUM_CLUSTERS:
             errors.append(f"ratios {ratios} on codes {vcodes}, expected 0 on {table[0][1]}")
         die, cluster = await spec_power.read_powers(tb)
-        leak = power.leak_a
-        expected_die, _ = die_word([leak] * NUM_CLUSTERS)
-        if cluster != [leak] * NUM_CLUSTERS or die != expected_die:
+        expected = zero_code_run(power, cluster_counts([case["count"]] * NUM_CLUSTERS), vcodes)
+        if cluster != expected.cluster or die != expected.die:
             errors.append(f"powers on code 0: clusters {[hex(w.pack()) for w in cluster]}, die "
-                          f"0x{die.pack():05x}, expected 0x{leak.pack():05x} and "
-                          f"0x{expected_die.pack():05x}")
+                          f"0x{die.pack():05x}, model {[hex(w.pack()) for w in expected.cluster]} "
+                          f"and 0x{expected.die.pack():05x}")
         _, readout = seen["ratio 0"][-1]
         if readout.current_limited != 0xFF or readout.log_f != [lns.LOG_MIN] * NUM_CLUSTERS:
             errors.append(f"last run: current_limited 0x{readout.current_limited:02x}, log f "
                           f"{readout.log_f}, expected 0xff under a zero cap and {lns.LOG_MIN}")
         await keeps_publishing(tb, errors)
         report(self, errors)
+
+
+def zero_code_run(settings: PowerSettings, counts, vcodes):
+    """Power run with every core at its rail code. B_COEF is 0 in every caller, so the
+    temperature term is 1 and the sensor codes are left at 0."""
+    sums = power_model.activity(counts, settings)
+    return power_model.run(sums, vcodes, [0] * NUM_CLUSTERS, settings)
 
 
 # ============================================================================
@@ -1332,14 +1338,17 @@ class EverySettingAllZeros(ChbTest):
         if ratios != [0] * NUM_CLUSTERS or vcodes != [0] * NUM_CLUSTERS:
             errors.append(f"ratios {ratios} on codes {vcodes}, expected the only point 0 on 0")
 
-        # No activity and a zero V', so each cluster draws LEAK_A x 2^0 x 2^0 = 1 W
+        # No activity and a zero V' on every rail and core, so every power is the zero word
         await tb.epochs(2)
         await tb.until_epoch_cycle(spec_power.POWER_READ_CYCLE)
         die, cluster = await spec_power.read_powers(tb)
-        expected_die, _ = die_word([lns.ONE] * NUM_CLUSTERS)
-        if cluster != [lns.ONE] * NUM_CLUSTERS or die != expected_die:
+        settings = power_model.power_settings_from(tb.regs)
+        expected = zero_code_run(settings, np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64),
+                                 vcodes)
+        if cluster != expected.cluster or die != expected.die:
             errors.append(f"clusters {[hex(word.pack()) for word in cluster]}, die "
-                          f"0x{die.pack():05x}, expected 0x00000 and 0x{expected_die.pack():05x}")
+                          f"0x{die.pack():05x}, model {[hex(w.pack()) for w in expected.cluster]} "
+                          f"and 0x{expected.die.pack():05x}")
         errors.extend(await tb.compare_status(DVFS_STATUS + DROOP_STATUS + THERMAL_STATUS))
         await keeps_publishing(tb, errors)
         tb.dvfs.check()

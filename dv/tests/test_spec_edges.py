@@ -883,10 +883,12 @@ class LimitPostsRatioZero(ChbTest):
             errors.append(f"powers on code 0: clusters {[hex(w.pack()) for w in cluster]}, die "
                           f"0x{die.pack():05x}, model {[hex(w.pack()) for w in expected.cluster]} "
                           f"and 0x{expected.die.pack():05x}")
-        _, readout = seen["ratio 0"][-1]
-        if readout.current_limited != 0xFF or readout.log_f != [lns.LOG_MIN] * NUM_CLUSTERS:
+        # A zero cluster power is not over a zero cap, so the last run limits no cluster
+        result, readout = seen["ratio 0"][-1]
+        limited = sum(int(bit) << c for c, bit in enumerate(result.current_limited))
+        if readout.current_limited != limited or readout.log_f != [lns.LOG_MIN] * NUM_CLUSTERS:
             errors.append(f"last run: current_limited 0x{readout.current_limited:02x}, log f "
-                          f"{readout.log_f}, expected 0xff under a zero cap and {lns.LOG_MIN}")
+                          f"{readout.log_f}, model 0x{limited:02x} and {lns.LOG_MIN}")
         await keeps_publishing(tb, errors)
         report(self, errors)
 

@@ -13,6 +13,7 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
+from model.dvfs import BOOT_CORE_VCODE
 from model.limit import LimitModel, LimitState, limit_settings_from
 from model.lns import Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
@@ -121,6 +122,7 @@ class EpochRecord:
         self.power = {}
         self.limit = {}
         self.vcode = {}
+        self.core_vcode = {}
         self.temperature = {}
         self.flags = {}
         self.rises = []
@@ -129,6 +131,7 @@ class EpochRecord:
         self.ext_changes = 0
         self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
+        self.previous_cores = [BOOT_CORE_VCODE] * NUM_CORES
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -150,6 +153,8 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
+        # Core codes of cycle 319, which the boundary edge samples
+        cores, self.previous_cores = self.previous_cores, list(tb.core_regulators.vcode)
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)
@@ -160,10 +165,12 @@ class EpochRecord:
         # Codes sampled on the boundary edge are those of cycle 319
         if epoch == 0:
             self.vcode[epoch] = [64] * NUM_CLUSTERS
+            self.core_vcode[epoch] = [BOOT_CORE_VCODE] * NUM_CORES
             self.temperature[epoch] = [0] * NUM_CLUSTERS
         else:
             dvfs = tb.dvfs.status_at(cycle - 1)
             self.vcode[epoch] = split_words(dvfs["DVFS_VCODE_LO"], dvfs["DVFS_VCODE_HI"])
+            self.core_vcode[epoch] = cores
             self.temperature[epoch] = list(tb.fast_path.status_at(cycle - 1)["temperature"])
 
         # Limit run inputs sampled in cycle 0
@@ -846,7 +853,7 @@ class EpochChecker:
             return
         sums = power_model.activity(self.activity.counts[window], record.power[window])
         model = power_model.power(sums, record.vcode[run], record.temperature[run], record.power[run],
-                                  record.power[window])
+                                  record.power[window], core_vcode=record.core_vcode[run])
         checks = [(f"CLUSTER_POWER{c}", words[c], model.cluster[c], model.cluster_bound[c])
                   for c in range(NUM_CLUSTERS)] + [("DIE_POWER", die, model.die, model.die_bound)]
         for name, word, value, bound in checks:

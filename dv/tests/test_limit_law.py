@@ -294,6 +294,11 @@ class LawFlagsAcrossAbort(ChbTest):
                               readout.clamped << 8 | readout.current_limited << 16)
             return result, readout
 
+        # The status read of the last complete run ends after the boundary, so the
+        # interrupt model learns of the starved run before the runs start
+        aborted = first + case["runs_before"]
+        tb.irq.stages.starve(aborted, case["starve_cycle"])
+
         # Complete runs, the last one staging a current cap under every cluster
         epoch = first
         for run in range(case["runs_before"]):
@@ -302,8 +307,7 @@ class LawFlagsAcrossAbort(ChbTest):
             epoch += 1
 
         # The starved run and the skipped start after it
-        aborted = epoch
-        tb.irq.stages.starve(aborted, case["starve_cycle"])
+        assert epoch == aborted
         starving = cocotb.start_soon(starve_limit(tb, ctrl, aborted, case["starve_cycle"]))
         await published.check(aborted, early)
         await tb.until(tb.clock.cycle_of(aborted, POWER_READ_CYCLE))

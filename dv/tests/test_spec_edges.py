@@ -1085,7 +1085,7 @@ class EdgesMeetInOneRun(ChbTest):
         words = {name: int(word, 16) for name, word in case["limit_words"].items()}
         await program(tb, WordLimitSettings().changed(**words).registers())
         await tb.commit_and_wait()
-        tb.dvfs.start(compare_model=False)
+        tb.dvfs.start(compare_model=True, follow=True)
         tb.fast_path.start()
         tb.release.start()
         tb.irq.start()

@@ -131,7 +131,7 @@ class EpochRecord:
         self.ext_changes = 0
         self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
-        self.previous_cores = [BOOT_CORE_VCODE] * NUM_CORES
+        self.previous_cores = [[BOOT_CORE_VCODE] * NUM_CORES] * 2
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -153,8 +153,11 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
-        # Core codes of cycle 319, which the boundary edge samples
-        cores, self.previous_cores = self.previous_cores, list(tb.core_regulators.vcode)
+        # Present core codes of cycle 319, which the boundary edge samples. The DVFS model
+        # has already stepped in this cycle, so its codes are those of the next one and
+        # the codes of cycle 319 were taken in cycle 318.
+        self.previous_cores.append([core.payload for core in tb.dvfs.model.all_cores()])
+        cores = self.previous_cores.pop(0)
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)

@@ -743,11 +743,19 @@ class LimitSampledFlagsTest(ChbTest):
         state = await tb.read("THERMAL_STATE")
         assert state & 0xFF == 0xFF, f"THERMAL_STATE 0x{state:08x}, not every sensor hot"
 
+        # Faults only rise here, so equal reads on either side of cycle 0 give its sample.
+        # The status read ends after the boundary, so the earlier read is taken before it.
+        faults = {}
+
+        async def faults_before_boundary():
+            faults["before"] = await fault_bits(tb)
+
         # PLLs stop locking in mid-run
         async def stop_plls():
             await tb.until(tb.clock.cycle_of(epoch, case["flag_cycle"]))
             for c in range(NUM_CLUSTERS):
                 tb.plls.set_mode(c, NEVER)
+            await faults_before_boundary()
 
         _, capped = await checker.run(epoch, settings, before_status=stop_plls, hot=hot)
         epoch += 1
@@ -756,18 +764,19 @@ class LimitSampledFlagsTest(ChbTest):
         # Runs whose cycle 0 may have seen part of the faults are not predicted
         faulted_runs = 0
         readout = capped
-        before = await fault_bits(tb)
         for _ in range(case["fault_epochs"]):
             await tb.until(tb.clock.cycle_of(epoch, 1))
             after = await fault_bits(tb)
-            if before != after:
+            if faults["before"] != after:
+                await tb.until(tb.clock.cycle_of(epoch, STATUS_READ_CYCLE - 8))
+                await faults_before_boundary()
                 await tb.until(tb.clock.cycle_of(epoch, STATUS_READ_CYCLE))
                 checker.resync(await read_limit(tb))
             else:
                 fault = [bool(after >> c & 1) for c in range(NUM_CLUSTERS)]
-                _, readout = await checker.run(epoch, settings, hot=hot, fault=fault)
+                _, readout = await checker.run(epoch, settings, before_status=faults_before_boundary,
+                                               hot=hot, fault=fault)
                 faulted_runs += all(fault)
-            before = await fault_bits(tb)
             epoch += 1
             if faulted_runs >= case["faulted_runs"]:
                 break

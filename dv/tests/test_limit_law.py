@@ -244,10 +244,12 @@ class PublishedFlags:
 
     def compare(self, epoch, epoch_cycle, state):
         tb = self.tb
-        end = tb.epoch_cycle()
-        assert tb.epoch() == epoch and (epoch_cycle >= POSTING_CYCLE or end < POSTING_CYCLE - 4), (
-            f"LIMIT_STATE read from epoch cycle {epoch_cycle} ended in cycle {end} of epoch "
-            f"{tb.epoch()}")
+
+        # The flags hold from one posting cycle to the cycle before the next
+        change = tb.clock.cycle_of(epoch + (epoch_cycle >= POSTING_CYCLE), POSTING_CYCLE)
+        assert tb.cycle < change - 4, (
+            f"LIMIT_STATE read from epoch cycle {epoch_cycle} of epoch {epoch} ended in cycle "
+            f"{tb.epoch_cycle()} of epoch {tb.epoch()}, past the posting in cycle {POSTING_CYCLE}")
         seen, want = state_flags(state), self.expected(epoch, epoch_cycle)
         self.reads += 1
         self.log.info(f"epoch {epoch} cycle {epoch_cycle}: clamped 0x{seen[0]:02x}, "
@@ -292,6 +294,11 @@ class LawFlagsAcrossAbort(ChbTest):
                               readout.clamped << 8 | readout.current_limited << 16)
             return result, readout
 
+        # The status read of the last complete run ends after the boundary, so the
+        # interrupt model learns of the starved run before the runs start
+        aborted = first + case["runs_before"]
+        tb.irq.stages.starve(aborted, case["starve_cycle"])
+
         # Complete runs, the last one staging a current cap under every cluster
         epoch = first
         for run in range(case["runs_before"]):
@@ -300,8 +307,7 @@ class LawFlagsAcrossAbort(ChbTest):
             epoch += 1
 
         # The starved run and the skipped start after it
-        aborted = epoch
-        tb.irq.stages.starve(aborted, case["starve_cycle"])
+        assert epoch == aborted
         starving = cocotb.start_soon(starve_limit(tb, ctrl, aborted, case["starve_cycle"]))
         await published.check(aborted, early)
         await tb.until(tb.clock.cycle_of(aborted, POWER_READ_CYCLE))

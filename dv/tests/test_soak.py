@@ -13,6 +13,7 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
+from model.dvfs import BOOT_CORE_VCODE
 from model.limit import LimitModel, LimitState, limit_settings_from
 from model.lns import Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
@@ -32,9 +33,12 @@ EMERGENCY_TARGET = 2
 FIRST_LIMIT_RUN  = 2
 REPORT_LINES     = 20
 
-# Bus plan of an epoch, in epoch cycles
-POWER_READ_CYCLE  = 40
-LIMIT_READ_CYCLE  = 277
+# Bus plan of an epoch, in epoch cycles. A run posts in cycle 304, too late
+# for its status to be read ahead of the boundary access, so the status is
+# read at the start of the next epoch, before the averages move in cycle 75.
+LIMIT_READ_CYCLE  = 1
+POWER_READ_CYCLE  = 50
+TRAFFIC_END_CYCLE = 300
 BOUNDARY_CYCLE    = 319
 BOUNDARY_QUEUE    = 317
 TRANSFER_CYCLES   = 3
@@ -118,6 +122,7 @@ class EpochRecord:
         self.power = {}
         self.limit = {}
         self.vcode = {}
+        self.core_vcode = {}
         self.temperature = {}
         self.flags = {}
         self.rises = []
@@ -126,6 +131,7 @@ class EpochRecord:
         self.ext_changes = 0
         self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
+        self.previous_cores = [[BOOT_CORE_VCODE] * NUM_CORES] * 2
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -147,6 +153,11 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
+        # Present core codes of cycle 319, which the boundary edge samples. The DVFS model
+        # has already stepped in this cycle, so its codes are those of the next one and
+        # the codes of cycle 319 were taken in cycle 318.
+        self.previous_cores.append([core.payload for core in tb.dvfs.model.all_cores()])
+        cores = self.previous_cores.pop(0)
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)
@@ -157,10 +168,12 @@ class EpochRecord:
         # Codes sampled on the boundary edge are those of cycle 319
         if epoch == 0:
             self.vcode[epoch] = [64] * NUM_CLUSTERS
+            self.core_vcode[epoch] = [BOOT_CORE_VCODE] * NUM_CORES
             self.temperature[epoch] = [0] * NUM_CLUSTERS
         else:
             dvfs = tb.dvfs.status_at(cycle - 1)
             self.vcode[epoch] = split_words(dvfs["DVFS_VCODE_LO"], dvfs["DVFS_VCODE_HI"])
+            self.core_vcode[epoch] = cores
             self.temperature[epoch] = list(tb.fast_path.status_at(cycle - 1)["temperature"])
 
         # Limit run inputs sampled in cycle 0
@@ -843,7 +856,7 @@ class EpochChecker:
             return
         sums = power_model.activity(self.activity.counts[window], record.power[window])
         model = power_model.power(sums, record.vcode[run], record.temperature[run], record.power[run],
-                                  record.power[window])
+                                  record.power[window], core_vcode=record.core_vcode[run])
         checks = [(f"CLUSTER_POWER{c}", words[c], model.cluster[c], model.cluster_bound[c])
                   for c in range(NUM_CLUSTERS)] + [("DIE_POWER", die, model.die, model.die_bound)]
         for name, word, value, bound in checks:
@@ -858,12 +871,12 @@ class EpochChecker:
         tb = self.tb
         start = tb.cycle
         readout = await read_limit(tb)
-        self.late_reads += start > tb.clock.cycle_of(epoch, LIMIT_READ_CYCLE)
+        self.late_reads += start > tb.clock.cycle_of(epoch + 1, LIMIT_READ_CYCLE)
         self.read_end = max(self.read_end, tb.epoch_cycle())
         self.finish.append(readout.finish_cycle)
         settings = self.record.limit.get(epoch)
         previous = self.previous
-        follows = (previous is not None and previous.epoch == epoch - 1 and self.powers is not None
+        follows = (previous is not None and previous.epoch == epoch and self.powers is not None
                    and self.powers[0] == epoch and epoch - 1 in self.record.vcode)
         self.previous = readout
         if settings is None:
@@ -886,9 +899,9 @@ class EpochChecker:
 
         if readout.overrun:
             self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
-        if readout.finish_cycle >= start - tb.clock.cycle_of(epoch, 0):
-            self.errors.append(f"epoch {epoch}: limit run posted in cycle {readout.finish_cycle}, "
-                               f"after the status read began")
+        if readout.epoch != epoch + 1:
+            self.errors.append(f"epoch {epoch}: limit status read in epoch {readout.epoch}, not "
+                               f"in the epoch after the run")
             return
         state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
                            loaded=loaded)
@@ -966,17 +979,21 @@ async def soak(test, tb, profile):
     tasks = [cocotb.start_soon(platform.margins()), cocotb.start_soon(platform.sensors()),
              cocotb.start_soon(platform.external())]
 
-    # Epoch loop: powers at cycle 40, limit status after the post, boundary access
+    # Epoch loop: limit status of the previous run, powers, traffic and boundary access
     end = tb.epoch() + profile.epochs
+    posted = None
     while tb.epoch() < end:
         epoch = tb.epoch()
         platform.epoch(epoch)
         cycle_of = tb.clock.cycle_of
-        if tb.epoch_cycle() < POWER_READ_CYCLE:
+        if posted is not None:
+            await checker.limit_phase(posted)
+            posted = None
+        if tb.epoch() == epoch and tb.epoch_cycle() < POWER_READ_CYCLE:
             await firmware.until(cycle_of(epoch, POWER_READ_CYCLE), platform)
             await checker.power_phase(epoch)
-        await firmware.until(cycle_of(epoch, LIMIT_READ_CYCLE), platform)
-        await checker.limit_phase(epoch)
+        await firmware.until(cycle_of(epoch, TRAFFIC_END_CYCLE), platform)
+        posted = epoch
         if tb.epoch() == epoch and tb.cycle < cycle_of(epoch, BOUNDARY_QUEUE - 2):
             await firmware.boundary()
         if tb.epoch() == epoch:
@@ -984,6 +1001,8 @@ async def soak(test, tb, profile):
         if epoch % 50 == 0:
             test.logger.info(f"epoch {epoch}: ratios {list(tb.plls.ratio)}, codes "
                              f"{list(tb.regulators.vcode)}, {time.time() - began:.0f} s")
+    if posted is not None:
+        await checker.limit_phase(posted)
 
     platform.running = False
     for task in tasks:

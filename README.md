@@ -169,24 +169,25 @@ The figures below were measured on this tree. Each names the make target that pr
 | Log converter, all 2^24 inputs: maximum error, share correctly rounded | 1 ulp, 85% | 0.661 ulp, 96.21% | `make bench-conv` |
 | Antilog converter, every LNS input: maximum error, share correctly rounded | 1 ulp, 85% | 0.771 ulp, 93.92% | `make bench-conv` |
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
-| Power stage finish cycle | 200 | 179 | `make top-control` |
-| Limit stage finish cycle | before 319 | 273 | `make top-epoch` |
+| Power stage finish cycle | 200 | 198 | `make bench-epoch` |
+| Limit stage finish cycle | before 319 | 303 | `make bench-epoch` |
 | Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
 | Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
-| DVFS ordering, request bounds across timeout changes and the table hold during a lower or a frequency raise, two clusters, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
-| DVFS drain-wait bounds, same size | unbounded | pass (PDR) | `make formal` |
+| DVFS ordering with core rails, request and core-step bounds across timeout changes, and the table-bank hold (table, trims, dropout) during a rail lower, a frequency raise or a core step, two clusters of two cores, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
+| DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 11 of 11 | `make coverage` |
 | Deliberate one-line faults of the mutant table (46 rows) killed, proved equivalent or waived | at most 2 waived | 40 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Whole block, standard cells (flops) and register-file macros | | 35,771 (7,141) and 11 | `make synth` |
-| Whole block, cells with macros | 40,000, and 36,500 for the release-1.0 features | 35,782 | `make synth` |
-| Whole block, area of standard cells and macros | | 6,551 um^2 | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 715.6 ps, 989.7 ps | `make synth` |
-| Worst hold slack, slow and fast corner, before placement | 0 ps | 47.7 ps, -2.0 ps | `make synth` |
+| Whole block, standard cells (flops) and register-file macros | | 41,058 (8,450) and 11 | `make synth` |
+| Whole block, cells with macros | 40,000 | 41,069 (missed, known issues) | `make synth` |
+| Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,287 | `make synth` |
+| Whole block, area of standard cells and macros | | 7,417 um^2 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 131.6 ps, 964.1 ps | `make synth` |
+| Worst hold slack, slow and fast corner, before placement | 0 ps | 47.3 ps, -2.3 ps | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
@@ -197,25 +198,26 @@ figures come from the netlist of `make synth` with the project's model of the re
 This tree has no layout result (known issues).
 
 The cells and flops per unit from the hierarchical run of `make synth-units` on this tree are
-listed below against the unit guidance of the register-file plan. This run keeps the unit
-boundaries, so it counts about 4,100 cells more than the flat run of record. A register-file macro
+listed below against the unit guidance of the register-file plan, which does not yet include the
+per-core voltage domains. This run keeps the unit boundaries, so it counts about 4,100 cells more
+than the flat run of record. A register-file macro
 counts as one cell.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|
-| Register block, APB4 slave | 4,857 | 1,675 | 3,000 |
+| Register block, APB4 slave | 5,592 | 1,981 | 3,000 |
 | Margin aggregator | 2,474 | 417 | 2,400 |
-| Droop response sequencer | 927 | 168 | 950 |
-| Activity accumulator | 11,636 | 2,225 | 11,600 |
+| Droop response sequencer | 946 | 168 | 950 |
+| Activity accumulator | 11,614 | 2,225 | 11,600 |
 | Log and antilog converters | 2,312 | 147 | 2,300 |
-| LNS arithmetic unit | 4,795 | 271 | 4,800 |
-| Power model sequencer | 2,090 | 718 | 2,600 |
+| LNS arithmetic unit | 4,527 | 271 | 4,800 |
+| Power model sequencer | 3,110 | 1,017 | 2,600 |
 | Limit controller | 4,085 | 501 | 4,500 |
-| DVFS sequencer | 2,691 | 489 | 2,900 |
+| DVFS sequencer | 6,309 | 1,129 | 2,900 |
 | Thermal and external throttle | 1,668 | 252 | 1,500 |
-| Telemetry | 1,748 | 169 | 2,100 |
-| Top and glue | 623 | 123 | 600 |
-| Total | 39,906 | 7,155 | 39,250 |
+| Telemetry | 1,734 | 169 | 2,100 |
+| Top and glue | 803 | 187 | 600 |
+| Total | 45,174 | 8,464 | 39,250 |
 
 ## Known issues
 

@@ -43,6 +43,24 @@ SEED_HIGHEST     = 0x5EED_070D
 SEED_CODE_NOISE  = 0x5EED_070E
 SEED_UNPOWERED   = 0x5EED_070F
 
+# Fetch cycles (two before the request) in which a store may be read: those of the requests
+# whose operand in that position is a result of the run. Operand A of the Source and Factor
+# rounds and of the odd core currents comes from a code, a setting or the activity store, and
+# operand B of the SCALEs is the zero word or comes from a setting or the activity store.
+def fetch_offsets(names, lanes=None):
+    cycles = set()
+    for name in names:
+        for index, cycle in enumerate(SPEC_CYCLES[name]):
+            if lanes is None or index % LANES in lanes:
+                cycles.add(cycle - 2)
+    return cycles
+
+
+STORE_A_READS = (fetch_offsets("uGxyhzIPde") | fetch_offsets(["die"])
+                 | fetch_offsets(["i"], lanes=(0, 2)))
+STORE_B_READS = (fetch_offsets("GxyzIPde") | fetch_offsets(["die"])
+                 | fetch_offsets(["i"], lanes=(1, 3)))
+
 ACTIVITY_MAX = (1 << 24) - 1
 SETTING_WORDS = {SET_LOG_C: "log_c", SET_LEAK_A: "leak_a"}
 
@@ -84,6 +102,7 @@ class PowerBench:
         self.filler = random.Random(SEED_FILLER)
         self.set_reply = None
         self.set_reads = []
+        self.stray_reads = []
 
     def random_cfg(self):
         rng = self.rng
@@ -232,6 +251,10 @@ class PowerBench:
                     # Slot bits above the LNS word are left as filler
                     high = self.filler.getrandbits(SET_SLOT_W - 17) << 17
                     self.set_reply = self.cfg_at(epoch)[SETTING_WORDS[address]] | high
+            for store, allowed in (("a", STORE_A_READS), ("b", STORE_B_READS)):
+                ram = getattr(dut.u_store, f"u_store_{store}")
+                if int(ram.read_en_i.value) and offset not in allowed:
+                    self.stray_reads.append((self.cycle, store))
             if int(dut.result_valid_o.value):
                 self.result_valid_cycles.append(self.cycle)
             status = unpack(STATUS_FIELDS, int(dut.status_o.value))
@@ -329,6 +352,7 @@ def check_publication(bench, window, results):
     assert seen["log_v"] == results["log_v"], f"window {window}: voltage logs differ"
     assert seen["status_cluster"] == results["cluster"]
     assert seen["status_die"] == results["die"]
+    assert not bench.stray_reads, f"store reads outside their fetch cycles: {bench.stray_reads[:8]}"
 
 
 # ============================================================================

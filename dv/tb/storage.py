@@ -2,6 +2,8 @@
 # storage.py : helpers for the register-file storage tests
 # ============================================================================
 
+from dataclasses import dataclass
+
 import cocotb
 import numpy as np
 
@@ -11,6 +13,8 @@ from model.limit import LimitModel, LimitState, limit_settings_from
 from model.lns import EXT_BITS, Lns
 from model.power import NUM_CORES, power_settings_from
 from model.telemetry import TIMESTAMP_MASK, pack_record
+
+from .stages import LAST_ITEM, LNS_LATENCY, item_cycles
 
 NUM_CLUSTERS    = 8
 EMERG_THRESHOLD = 10
@@ -145,7 +149,13 @@ class PowerHistory:
 # ============================================================================
 # Limit controller reference
 # ============================================================================
-LIMIT_STATUS_CYCLE = 276
+# The published status of a run holds from its post to the averages of the
+# next run. Both edges are taken for an epoch with a power run, the case in
+# every test that checks limit runs.
+ALOG_LATENCY        = 2
+LIMIT_ITEMS         = item_cycles(True)
+LIMIT_POST_CYCLE    = LIMIT_ITEMS[LAST_ITEM] + LNS_LATENCY + ALOG_LATENCY + 2
+LIMIT_AVERAGE_CYCLE = LIMIT_ITEMS[13] + LNS_LATENCY
 
 
 def rounded_log_v(settings, vcode):
@@ -212,12 +222,23 @@ def limit_differences(result, readout):
     return errors
 
 
+@dataclass
+class LimitRun:
+    epoch: int
+    settings: object
+    die: int
+    cluster: list
+    vcode: list
+
+
 class LimitRuns:
     """Predicts every limit run from the status before it and the powers it used.
 
-    The powers are read early in the epoch of the run, and the status late
-    in it, after the run has posted. Observation must start while the
-    controller is off or has not yet run, so the load of the first run is known.
+    The powers are read early in the epoch of the run. The run posts too late
+    for its status to be read ahead of the boundary, so the status is read
+    early in the next epoch, before that run moves the averages. Observation
+    must start while the controller is off or has not yet run, so the load
+    of the first run is known.
     """
 
     def __init__(self, tb):
@@ -227,6 +248,8 @@ class LimitRuns:
         self.exact = 0
         self.loose = 0
         self.powers = None
+        self.begun = []
+        self.last = None
         tb.dvfs.start(compare_model=False)
 
     async def begin(self):
@@ -235,24 +258,31 @@ class LimitRuns:
         With `powers` set the powers are known to hold, and the bus is left free.
         """
         tb = self.tb
-        self.run_epoch = tb.epoch()
-        self.settings = limit_settings_from(tb.regs)
+        epoch = tb.epoch()
+        settings = limit_settings_from(tb.regs)
         if self.powers is not None:
-            self.die, self.cluster = self.powers
+            die, cluster = self.powers
         else:
-            self.die = await tb.read("DIE_POWER")
-            self.cluster = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
-        self.vcode = list(tb.regulators.vcode)
-        assert tb.epoch() == self.run_epoch, "power read crossed a boundary"
+            die = await tb.read("DIE_POWER")
+            cluster = [await tb.read(f"CLUSTER_POWER{c}") for c in range(NUM_CLUSTERS)]
+        self.begun.append(LimitRun(epoch, settings, die, cluster, list(tb.regulators.vcode)))
+        assert tb.epoch() == epoch, "power read crossed a boundary"
 
     async def finish(self, power_settings):
-        """Read the status after the run and compare. Returns (errors, model result or None)."""
+        """Read the status of the oldest run begun and compare. Returns (errors, model result or None)."""
         tb = self.tb
-        epoch, settings = self.run_epoch, self.settings
-        assert tb.cycle <= tb.clock.cycle_of(epoch, LIMIT_STATUS_CYCLE), "status read too late"
-        await tb.until(tb.clock.cycle_of(epoch, LIMIT_STATUS_CYCLE))
+        run = self.begun.pop(0)
+        epoch, settings = run.epoch, run.settings
+        opens = tb.clock.cycle_of(epoch, LIMIT_POST_CYCLE)
+        closes = tb.clock.cycle_of(epoch + 1, LIMIT_AVERAGE_CYCLE)
+        await tb.until(opens)
+        start = tb.cycle
         readout = await read_limit_status(tb)
-        assert tb.epoch() == epoch, "limit status read crossed a boundary"
+        assert tb.cycle < closes, (
+            f"status of the limit run of epoch {epoch} read from cycle {tb.epoch_cycle(start)} of "
+            f"epoch {tb.epoch(start)} to cycle {tb.epoch_cycle()} of epoch {tb.epoch()}, past the "
+            f"averages of the next run in cycle {LIMIT_AVERAGE_CYCLE}")
+        self.last = run
 
         errors = []
         result = None
@@ -262,9 +292,9 @@ class LimitRuns:
             state = LimitState(average=list(self.previous.average), log_f=list(self.previous.log_f),
                                loaded=self.loaded)
             result = LimitModel(settings, state).step(
-                Lns.unpack(self.die), [Lns.unpack(word) for word in self.cluster],
-                rounded_log_v(power_settings, self.vcode))
-            if readout.finish >= LIMIT_STATUS_CYCLE:
+                Lns.unpack(run.die), [Lns.unpack(word) for word in run.cluster],
+                rounded_log_v(power_settings, run.vcode))
+            if readout.finish >= LIMIT_POST_CYCLE:
                 errors.append(f"limit run posted in cycle {readout.finish}")
             errors += limit_differences(result, readout)
             if result.inexact:

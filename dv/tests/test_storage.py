@@ -6,7 +6,6 @@ import cocotb
 import numpy as np
 
 from model import power as power_model
-from model.limit import limit_settings_from
 from model.lns import LOG_MASK, ZERO_BIT, Lns
 from model.power import power_settings_from
 from model.regs import RegisterMap
@@ -481,7 +480,13 @@ class LimitSettingsFromFiles(ChbTest):
         def reads(name, setup_in_boundary=False):
             return lambda: boundary_reads(tb, errors, name, setup_in_boundary)
 
-        # Early actions run before the status read, late ones after it
+        async def check_run():
+            run_errors, result = await runs.finish(power_settings)
+            errors.extend(run_errors)
+            if result is not None:
+                changes.append(runs.last.settings.registers())
+
+        # Status of the run before, then early actions, then late ones on the boundary
         early = {0: enable, 3: limits, 6: weights, 9: short_window, 12: long_window, 15: tb.commit,
                  17: early_write, 19: tb.commit, 22: current_limit}
         late = {3: reads("LIMIT_GAIN"), 6: reads("WEIGHT3", True), 9: reads("KEEP_SHORT"),
@@ -492,15 +497,15 @@ class LimitSettingsFromFiles(ChbTest):
         for index in range(26):
             await tb.until(tb.clock.cycle_of(first + index, 0))
             await runs.begin()
+            if index:
+                await check_run()
             if index in early:
                 await tb.until(tb.clock.cycle_of(first + index, ACTION_CYCLE))
                 await early[index]()
-            run_errors, result = await runs.finish(power_settings)
-            errors += run_errors
-            if result is not None:
-                changes.append(limit_settings_from(tb.regs).registers())
             if index in late:
                 await late[index]()
+        await tb.until(tb.clock.cycle_of(first + 26, 0))
+        await check_run()
 
         # Every group of words made a difference to the runs
         distinct = {tuple(sorted(words.items())) for words in changes}
@@ -520,6 +525,10 @@ LIMIT_SWEEP_STEP   = 8
 LIMIT_SWEEP_LAST   = 264
 LIMIT_COMMIT_CYCLE = 306
 SWEEP_GAINS        = (1 | (6 << 8), 1 | (7 << 8))
+
+# A burst from this cycle on leaves room for the status read of the run
+# before it, and an earlier burst goes first and the status read after it
+STATUS_AHEAD_START = 32
 
 
 @test()
@@ -567,13 +576,21 @@ class LimitWritesMeetReads(ChbTest):
         runs = LimitRuns(tb)
         runs.powers = (die, cluster)
 
+        async def check_run():
+            run_errors, _ = await runs.finish(power_settings)
+            errors.extend(run_errors)
+
         # The first epoch commits the base words, and every later one a burst
         first = tb.epoch() + 1
         starts = list(range(0, LIMIT_SWEEP_LAST + 1, LIMIT_SWEEP_STEP))
-        for index, start in enumerate([None] + starts + [None] * 2):
+        plan = [None] + starts + [None] * 2
+        for index, start in enumerate(plan):
             epoch = first + index
             await tb.until(tb.clock.cycle_of(epoch, 0))
             await runs.begin()
+            ahead = start is None or start >= STATUS_AHEAD_START
+            if index and ahead:
+                await check_run()
             if index == 0:
                 for name, value in base.items():
                     await tb.write(name, value)
@@ -587,14 +604,15 @@ class LimitWritesMeetReads(ChbTest):
                 await write_in(tb, burst[0][0], burst[0][1], tb.clock.cycle_of(epoch, start) + 2)
                 for name, value in burst[1:]:
                     await tb.write(name, value)
-            run_errors, _ = await runs.finish(power_settings)
-            errors += run_errors
+            if index and not ahead:
+                await check_run()
             if index == 0 or start is not None:
                 await tb.until(tb.clock.cycle_of(epoch, LIMIT_COMMIT_CYCLE))
                 await tb.commit()
+        await tb.until(tb.clock.cycle_of(first + len(plan), 0))
+        await check_run()
 
         # The powers held through the sweep
-        await tb.until(tb.clock.cycle_of(tb.epoch() + 1, 0))
         if await expectation.check(errors) != (cluster, die):
             errors.append("published powers moved during the sweep")
         self.logger.info(f"{len(starts)} bursts from cycle 2 to {LIMIT_SWEEP_LAST + 2}, limit runs "
@@ -736,13 +754,17 @@ class ResetFirstAccessEveryFile(ChbTest):
         for epoch in range(1, FIRST_EPOCHS):
             await tb.until(tb.clock.cycle_of(epoch, 0))
             await runs.begin()
+            if epoch > 1:
+                run_errors, _ = await runs.finish(expectation.settings(epoch - 1))
+                errors += run_errors
             _, die = await expectation.check(errors)
             published += not die & ZERO_BIT
-            run_errors, _ = await runs.finish(expectation.settings(epoch))
-            errors += run_errors
             for cluster in range(NUM_CLUSTERS):
                 await tb.read(f"ENERGY_LO{cluster}")
                 await tb.read(f"ENERGY_HI{cluster}")
+        await tb.until(tb.clock.cycle_of(FIRST_EPOCHS, 0))
+        run_errors, _ = await runs.finish(expectation.settings(FIRST_EPOCHS - 1))
+        errors += run_errors
         if published < 3 or runs.exact + runs.loose < 3:
             errors.append(f"{published} epochs published non-zero powers and "
                           f"{runs.exact + runs.loose} limit runs were checked after reset")

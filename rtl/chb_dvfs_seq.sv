@@ -1092,6 +1092,22 @@ module chb_dvfs_seq
     assert property (@(posedge clk) disable iff (!rst_n)
       (pins[c].cores.request != '0) |-> !volt_req_o[c] && !freq_req_o[c]);
 
+    // Corner cases of the core rails
+    c_core_retry :
+    cover property (@(posedge clk) disable iff (!rst_n) engine_on && visiting[c] && core_again);
+
+    c_core_done_stuck :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && stuck_event && (current.state == ST_CORE_DRAIN));
+
+    c_commit_held_by_core_step :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_i && holding[c] && (held_state == ST_CORE_REQ));
+
+    c_cap_during_core_step :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (held_state == ST_CORE_REQ) && (critical_i[c] || hot_i[c]));
+
     a_stuck_faulted :
     assert property (@(posedge clk) disable iff (!rst_n) status_o.stuck[c] |-> status_o.fault[c]);
 

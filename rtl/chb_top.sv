@@ -683,6 +683,17 @@ module chb_top
   c_emergency_during_volt_request :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
     |(emergency & volt_req & ~volt_done_sync));
+
+  logic [NCL-1:0] core_step_open;
+
+  always_comb begin
+    for (int c = 0; c < NCL; c++) begin
+      core_step_open[c] = |core_vreq[c*(NC/NCL)+:(NC/NCL)];
+    end
+  end
+
+  c_emergency_during_core_step :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) |(emergency & core_step_open));
 `endif
 
 endmodule

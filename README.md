@@ -156,6 +156,11 @@ The cover points below are written as `cover property` in the assertion section 
 | `c_table_held_main_committed` | `chb_regs_settings` | Main bank committed while the table commit is held |
 | `c_store_while_read` | `chb_regs_setfile` | Settings write stored while its unit reads the other slot of the word |
 | `c_write_on_flip` | `chb_regs_setfile` | Settings write in the cycle its word flips, while its unit reads the word |
+| `c_emergency_during_core_step` | `chb_top` | Emergency in a cluster while one of its core requests is high |
+| `c_core_retry` | `chb_dvfs_seq` | Core step raised again after its first timeout and drain |
+| `c_core_done_stuck` | `chb_dvfs_seq` | Core done still high when the drain after a core step expires |
+| `c_commit_held_by_core_step` | `chb_dvfs_seq` | Table-bank commit pending while a core step holds it |
+| `c_cap_during_core_step` | `chb_dvfs_seq` | Hot or critical cap on a cluster during its core step |
 
 ## Measured results
 

@@ -139,6 +139,7 @@ class DvfsModel:
     def reset(self):
         self.clusters = [ClusterState() for _ in range(NUM_CLUSTERS)]
         self.ready_visit = [None] * NUM_CLUSTERS
+        self.lower_visit = [None] * NUM_CLUSTERS
         self.commit_pending = False
         self.tick = False
         self.timeouts = []
@@ -242,7 +243,14 @@ class DvfsModel:
 
     def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack, core_acks):
         # A stuck cluster lowers its PLL past a regulator or core done stuck high
-        lower_past_done = state.stuck and not freq_ack and target < state.ratio
+        past_done = state.stuck and not freq_ack and (volt_ack or core_acks)
+        if self.follow and past_done:
+            # A follower does not know T, so it starts the drain and lets a frequency lower seen
+            # on the ports for this visit replace it
+            self._start_drain(state, VOLT if volt_ack else CORE)
+            self.lower_visit[cluster] = time
+            return
+        lower_past_done = past_done and target < state.ratio
         if volt_ack and not lower_past_done:
             self._start_drain(state, VOLT)
             return
@@ -311,9 +319,16 @@ class DvfsModel:
         Returns False when the cluster was not ready at that visit, or when no
         target could give the request: a voltage request of a faulted cluster,
         or one for the code the rail already holds, or a ratio already applied.
+        A stuck cluster that started a drain at that visit past a done stuck
+        high takes a frequency lower in place of the drain.
         """
         state = self.clusters[cluster]
-        if self.ready_visit[cluster] != time:
+        lower_past_done = (rail == FREQ and self.lower_visit[cluster] == time
+                           and payload[0] < state.ratio)
+        if lower_past_done:
+            self.lower_visit[cluster] = None
+            state.drain = None
+        elif self.ready_visit[cluster] != time:
             return False
         if rail == VOLT and (state.fault or (payload[0] == state.vlow and not state.uncertain)):
             return False

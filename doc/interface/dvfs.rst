@@ -371,7 +371,11 @@ timeout, drain, retry, second timeout) and one epoch. Rule 1 then raises the rai
 cores, at the first visits after the commit if the new bank needs it, before any frequency raise.
 A trim or dropout commit therefore never meets a core step in flight. Its outcome is the same as
 that of a table commit, and a trim that raises the need of one core at the present ratio raises
-that core (with the rail first where it is short) at the first visit after the commit.
+that core (with the rail first where it is short) at the first visit after the commit at which no
+further table commit is pending. A commit written again before that visit therefore keeps the core
+below its new need at the running ratio until the boundary that makes the second commit, which can
+be as long as one held transaction and one epoch. Firmware must not write a table-bank commit while
+one that raises a need is still being followed.
 
 For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
 table in which ratio 30 needs 110 while the request is high. The table commit waits until the lower

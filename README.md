@@ -194,7 +194,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 131.6 ps, 964.1 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 47.3 ps, -2.3 ps | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
-| Synthesized netlist started from X, programmed settings (231 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,448 reads) | none | none | `make gate` |
+| Synthesized netlist started from X, programmed settings (243 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,436 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
 
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal

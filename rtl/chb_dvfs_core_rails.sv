@@ -26,6 +26,7 @@ module chb_dvfs_core_rails
   output logic [CFG.num_cores/CFG.num_clusters-1:0] unsettled_o,
   output logic                                      fits_o,
   output logic                                      supported_o,
+  output logic                                      raising_o,
   output logic                                      rail_covers_o,
   output logic [                       VCODE_W-1:0] spread_o,
   output logic [CFG.num_cores/CFG.num_clusters-1:0] remaining_o,
@@ -146,6 +147,7 @@ module chb_dvfs_core_rails
   assign unsettled_o = ~settled;
   assign fits_o = &(settled | fits);
   assign supported_o = &within_low && (sum_top <= headroom);
+  assign raising_o = !(&within_low);
   assign rail_covers_o = (!headroom[SUM_W-1] && (high_top <= headroom[VCODE_W-1:0]))
                          || (rail_code_i == CODE_MAX);
   assign remaining_o = request_i & ~done_i;

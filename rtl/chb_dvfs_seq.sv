@@ -12,6 +12,7 @@ module chb_dvfs_seq
   input  chb_dvfs_cfg_t                                        cfg_i,
   input  logic             [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
   input  logic                                                 commit_pending_i,
+  input  logic                                                 epoch_last_i,
   output logic                                                 commit_hold_o,
   input  logic             [CFG.num_clusters-1:0]              hot_i,
   input  logic             [CFG.num_clusters-1:0]              critical_i,
@@ -365,6 +366,7 @@ module chb_dvfs_seq
   logic [  CORES-1:0]              unsettled;
   logic                            cores_fit;
   logic                            cores_supported;
+  logic                            cores_raising;
   logic                            rail_covers;
   logic [VCODE_W-1:0]              spread;
   logic [  CORES-1:0]              remaining;
@@ -394,6 +396,7 @@ module chb_dvfs_seq
     .unsettled_o  (unsettled),
     .fits_o       (cores_fit),
     .supported_o  (cores_supported),
+    .raising_o    (cores_raising),
     .rail_covers_o(rail_covers),
     .spread_o     (spread),
     .remaining_o  (remaining),
@@ -465,14 +468,20 @@ module chb_dvfs_seq
   logic rule_cores;
   logic rule_freq;
   logic rule_lower;
+  logic restore;
 
   // A frequency lower only adds margin, so it needs no check of the rails. A
   // faulted cluster then reaches the safe ratio under any committed table.
   assign freq_up = target > current.ratio;
   assign freq_down = target < current.ratio;
+
+  // A core step that restores a need at the running ratio may start under a
+  // pending commit, but never in the last cycle of an epoch. The hold it sets
+  // is registered and would come too late for a commit on that edge.
+  assign restore = (target == current.ratio) && cores_raising && !epoch_last_i;
   assign rule_raise = !fault_now && (current.vcode < rail_target);
-  assign rule_cores = !fault_now && !commit_pending_i && !freq_down && (unsettled != '0)
-                    && cores_fit;
+  assign rule_cores = !fault_now && !freq_down && (unsettled != '0) && cores_fit
+                    && (!commit_pending_i || restore);
   assign rule_freq  = freq_down || (freq_up && (need <= current.vcode) && cores_supported
                                     && !commit_pending_i);
   assign rule_lower = !fault_now && !commit_pending_i && !freq_up && !freq_down && (unsettled == '0)
@@ -1076,12 +1085,27 @@ module chb_dvfs_seq
       (held_state != ST_IDLE)
       |-> wait_cycles <= WAIT_W'(NCL * (2 ** TICK_SHIFT)) * (WAIT_W'(widest) + 1'b1));
 
+    // Record of a core step decided at the running ratio with a core below its target
+    logic restore_started;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restore_started <= 1'b0;
+      end else begin
+        restore_started <= engine_on && visiting[c] && core_step
+                           && (target == current.ratio) && cores_raising;
+      end
+    end
+
+    // Only a restoring core step starts under a pending commit, and never on a commit edge
     a_no_hold_start_while_pending :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         holding[c]
     ) |-> !$past(
         commit_pending_i
-    ));
+    ) || (restore_started && (held_state == ST_CORE_REQ) && !$past(
+        epoch_last_i
+    )));
 
     // Core rails of the cluster
     a_step_covers_uncertain :

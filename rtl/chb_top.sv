@@ -567,6 +567,7 @@ module chb_top
     .cfg_i           (dvfs_cfg),
     .target_ratio_i  (target_ratio),
     .commit_pending_i(commit_pending),
+    .epoch_last_i    (epoch_last),
     .commit_hold_o   (commit_hold),
     .hot_i           (hot),
     .critical_i      (critical),

@@ -141,6 +141,7 @@ class DvfsModel:
         self.ready_visit = [None] * NUM_CLUSTERS
         self.lower_visit = [None] * NUM_CLUSTERS
         self.commit_pending = False
+        self.epoch_last = False
         self.tick = False
         self.timeouts = []
         self.faults = []
@@ -161,11 +162,12 @@ class DvfsModel:
 
     def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
              fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False,
-             core_done=None):
+             core_done=None, epoch_last=False):
         """`core_done` holds the synchronized core dones, bit n for core n, by default the
         `core_done` attribute, which a scoreboard that knows nothing of cores leaves to its owner."""
         core_done = self.core_done if core_done is None else core_done
         self.commit_pending = commit_pending
+        self.epoch_last = epoch_last
         self.tick = (time // NUM_CLUSTERS) % (1 << TICK_SHIFT) == 0
         self.timeout_pulse = 0
         self.fault_rise = 0
@@ -275,12 +277,16 @@ class DvfsModel:
             elif core.payload != core_code:
                 payloads[index] = core_code
         step_fits = all(code <= state.vlow - settings["dropout"] for code in payloads.values())
+        # A step that restores a need at the running ratio may start under a pending commit,
+        # except on the edge that can make the commit
+        restore = (target == state.ratio and not self.epoch_last
+                   and any(code > core.low for code, core in zip(targets, state.cores)))
         raise_fits = self._cores_carry(settings, cluster, state, target)
 
         if not state.fault and state.vlow < rail:
             self._volt_request(time, cluster, state, settings, rail)
-        elif (not state.fault and target >= state.ratio and not self.commit_pending and payloads
-              and step_fits):
+        elif (not state.fault and target >= state.ratio and (not self.commit_pending or restore)
+              and payloads and step_fits):
             for index, code in payloads.items():
                 core = state.cores[index]
                 core.old = core.low

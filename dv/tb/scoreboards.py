@@ -9,6 +9,7 @@ from model.fast_path import NUM_CLUSTERS, FastPathModel, SlotTimer, fast_path_se
 from model.regs import (IRQ_ALL, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LOG_DROP, IRQ_LOG_LEVEL,
                         IRQ_SOURCES)
 
+from .clocking import EPOCH_CYCLES
 from .monitors import Scoreboard
 from .stages import EpochStages
 
@@ -361,7 +362,8 @@ class DvfsScoreboard(Scoreboard):
             self.commit_hold = self.ordering.hold_in_flight()
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
                         critical, hot, ext_active, fault_clear=self.clear_next,
-                        commit_pending=tb.regs.table_pending_in(cycle))
+                        commit_pending=tb.regs.table_pending_in(cycle),
+                        epoch_last=tb.clock.epoch_cycle(cycle) == EPOCH_CYCLES - 1)
         self.ack_history.append((volt_done, freq_lock))
         self.ack_history.pop(0)
         self.previous_settings = settings

@@ -220,6 +220,7 @@ module chb_dvfs_formal
     .cfg_i           (cfg),
     .target_ratio_i  (target_ratio),
     .commit_pending_i(commit_pending),
+    .epoch_last_i    (boundary),
     .commit_hold_o   (commit_hold),
     .hot_i           (hot),
     .critical_i      (critical),

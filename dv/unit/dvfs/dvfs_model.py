@@ -41,6 +41,7 @@ class DvfsConfig:
 class DvfsInputs:
     target_ratio: list = field(default_factory=lambda: [16] * 8)
     commit_pending: int = 0
+    epoch_last: int = 0
     hot: int = 0
     critical: int = 0
     ext_active: int = 0
@@ -315,6 +316,9 @@ class DvfsModel:
                                                for core, want in zip(now.cores, wants)]))
             fit = all(done or payload <= now.vcode_low - cfg.dropout
                       for done, payload in zip(settled, payloads))
+            # A restoring step may start under a pending commit, except on the commit edge
+            restore = (target == now.ratio and not inputs.epoch_last
+                       and any(want > core.low for core, want in zip(now.cores, wants)))
             # A stuck cluster lowers its PLL past a regulator or core done stuck high, by rule 3
             lower_past_done = nxt.stuck and not ack_freq and target < now.ratio
             if ack_volt and not lower_past_done:
@@ -329,7 +333,7 @@ class DvfsModel:
             elif not fault and now.vcode_low < rail:
                 self._volt_request(cfg, nxt, rail)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and not inputs.commit_pending and target >= now.ratio
+            elif (not fault and (not inputs.commit_pending or restore) and target >= now.ratio
                   and not all(settled) and fit):
                 for core, done, payload in zip(cores, settled, payloads):
                     if not done:

@@ -27,6 +27,7 @@ module chb_dvfs_harness
 
   // Targets, caps and commit
   input  logic                                 commit_pending,
+  input  logic                                 epoch_last,
   output logic                                 commit_hold,
   input  logic [NUM_CLUSTERS-1:0][RATIO_W-1:0] target_ratio,
   input  logic [NUM_CLUSTERS-1:0]              hot,
@@ -152,6 +153,7 @@ module chb_dvfs_harness
     .cfg_i           (cfg),
     .target_ratio_i  (target_ratio[NCL-1:0]),
     .commit_pending_i(commit_pending),
+    .epoch_last_i    (epoch_last),
     .commit_hold_o   (commit_hold),
     .hot_i           (hot[NCL-1:0]),
     .critical_i      (critical[NCL-1:0]),

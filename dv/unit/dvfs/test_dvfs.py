@@ -174,6 +174,7 @@ class Bench:
         dut.core_slew.value = cfg.core_slew
         dut.core_timeout.value = cfg.core_timeout
         dut.commit_pending.value = inputs.commit_pending
+        dut.epoch_last.value = inputs.epoch_last
         dut.target_ratio.value = pack(inputs.target_ratio, 8)
         dut.hot.value = inputs.hot
         dut.critical.value = inputs.critical
@@ -225,6 +226,7 @@ class Bench:
             self.inputs.freq_lock = lock
             self.inputs.volt_done = done
             self.inputs.core_vdone = core_done
+            self.inputs.epoch_last = int(self.cycle % EPOCH_CYCLES == EPOCH_CYCLES - 1)
             self.drive()
             self.model.step(self.cfg, self.inputs, self.cycle)
             self.cycle += 1

@@ -1319,6 +1319,50 @@ async def test_trim_commit_held_by_step(dut):
 
 
 @cocotb.test()
+async def test_restore_under_second_commit(dut):
+    """A trim commit that raises a core at the running ratio raises the rail and then the core
+    while a second commit is pending, and the second commit lands after the step."""
+    bench = Bench(dut)
+    bench.cfg.core_timeout = 400
+    await bench.start()
+    await bench.run(300)
+    for n in cores_of(3):
+        bench.core[n] = Responder(rise_delay=300)
+
+    def raise_trim(cfg):
+        cfg.core_trim[13] = 6
+
+    def lower_trim(cfg):
+        cfg.core_trim[30] = -2
+    changes = [raise_trim, lower_trim]
+    firmware = BankCommit(lambda cfg: changes.pop(0)(cfg))
+    firmware.request_cycle = bench.cycle + 10
+    pending = {}
+
+    def stimulus(b, cycle):
+        firmware(b, cycle)
+        if len(firmware.commits) == 1 and firmware.request_cycle < firmware.commits[0]:
+            firmware.request_cycle = cycle + 1
+        pending[cycle] = b.inputs.commit_pending
+    await bench.run(1600, stimulus)
+
+    assert len(firmware.commits) == 2, firmware.commits
+    first, second = firmware.commits
+    kinds = [(cycle, name) for cycle, name in events_of(bench, 3)
+             if cycle >= first and not name.startswith("core_done")]
+    assert [name for _, name in kinds] == ["volt_raise", "done", "core_step", "core_end"], kinds
+    step, end = kinds[2][0], kinds[3][0]
+
+    # The step starts under the second commit, which then waits for it
+    assert pending[step] and firmware.held >= 1
+    assert all(firmware.hold[cycle] for cycle in range(step + 1, end + 1))
+    boundary = end + 1 + (EPOCH_CYCLES - 2 - end) % EPOCH_CYCLES
+    assert second == boundary + 1, (second, end)
+    assert bench.read()["status_core_vcode"][12:16] == [48, 54, 48, 48]
+    assert at_point(bench, 3, BOOT_RATIO)
+
+
+@cocotb.test()
 async def test_uncertain_core_after_clear(dut):
     """A core left uncertain by a fault steps to its higher bound first after the clear, and
     only then down to its target."""

@@ -190,8 +190,8 @@ rule of the following table that holds.
      - F is clear and VL < V
      - Voltage request to V, a raise
    * - 2
-     - F is clear, T is not below R, ``commit_pending_i`` is low, some core is not settled, and
-       every payload of the step is at most VL - D
+     - F is clear, T is not below R, some core is not settled, every payload of the step is at
+       most VL - D, and either ``commit_pending_i`` is low or the step restores a need
      - Core step
    * - 3
      - T is below R, or T is above R with need(T) <= VL, need(T) + t\ :sub:`n` <= lo\ :sub:`n` and
@@ -204,6 +204,10 @@ rule of the following table that holds.
    * - 5
      - none of the above
      - No request
+
+A core step restores a need when T equals R, some core of the cluster has c\ :sub:`n` above
+lo\ :sub:`n` and ``epoch_last_i`` is low. It can start while a table commit is pending because it
+only follows a bank that is already active (see table commit during a request).
 
 A voltage request drives ``volt_target_o[c]`` with its code and ``volt_slew_o[c]`` with
 ``VOLT_SLEW``, raises ``volt_req_o[c]`` and clears E. A core step is described under core rails,
@@ -359,23 +363,28 @@ which it completes by acknowledge (for a core step, the visit at which its last 
 or on which its second timeout faults the cluster, or on which a pending retry is dropped or its
 drain wait expires. The first timeout does not clear L, because the retry belongs to the same
 transaction. While ``commit_pending_i`` is high no cluster starts a rail lower, a frequency raise
-or a core step, and a retry of one already in flight is still raised. ``commit_hold_o`` is high
-in every cycle in which any cluster has L set.
+or a core step, except a core step that restores a need, and a retry of one already in flight is
+still raised. ``commit_hold_o`` is high in every cycle in which any cluster has L set.
 
 ``commit_pending_i`` is the pending commit of the operating-point table in the register block, and
 ``commit_hold_o`` holds back that commit only (see the settings commit of the register block). The
 table commit is made on the edge that ends cycle 319 only when ``commit_hold_o`` is low in that
-cycle, and otherwise it stays pending to a later boundary. Because no new held transaction starts
-while it is pending, the wait is bounded by the lifetime of the longest one in flight (request,
-timeout, drain, retry, second timeout) and one epoch. Rule 1 then raises the rail, and rule 2 the
-cores, at the first visits after the commit if the new bank needs it, before any frequency raise.
-A trim or dropout commit therefore never meets a core step in flight. Its outcome is the same as
-that of a table commit, and a trim that raises the need of one core at the present ratio raises
-that core (with the rail first where it is short) at the first visit after the commit at which no
-further table commit is pending. A commit written again before that visit therefore keeps the core
-below its new need at the running ratio until the boundary that makes the second commit, which can
-be as long as one held transaction and one epoch. Firmware must not write a table-bank commit while
-one that raises a need is still being followed.
+cycle, and otherwise it stays pending to a later boundary. ``epoch_last_i`` is high in cycle 319.
+L is registered and cannot hold back a commit on the edge that sets it, so no step that restores a
+need starts in that cycle.
+
+A step that restores a need is held like every core step, so a pending commit waits for it. After
+it the cores are at their targets at the running ratio, and the cluster starts no further such
+step until the bank changes or its fault is cleared. Every other held transaction waits while a
+commit is pending. The wait is therefore bounded by the lifetime (request, timeout, drain, retry,
+second timeout) of the held transactions in flight when ``COMMIT`` is written and of at most one
+restoring step per cluster, and one epoch.
+
+Rule 1 raises the rail, and rule 2 the cores, at the first visits after the commit if the new bank
+needs it, before any frequency raise, whether or not a further commit is pending. A trim or
+dropout commit therefore never meets a core step in flight, and its outcome is the same as that of
+a table commit. A trim or table commit that raises a need at the running ratio raises the rail and
+then the cores at the first visits after the commit.
 
 For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
 table in which ratio 30 needs 110 while the request is high. The table commit waits until the lower
@@ -442,6 +451,10 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
      - 1
      - in
      - A commit of the operating-point table is pending in the register block
+   * - ``epoch_last_i``
+     - 1
+     - in
+     - Cycle 319 of the epoch, in which a table commit can be made
    * - ``commit_hold_o``
      - 1
      - out

@@ -252,10 +252,11 @@ from cycle 0 of the next epoch. A table commit takes place at the first boundary
 pending, and the main commit is made as usual.
 
 ``commit_pending_o`` is ``CTRL.TABLE`` and ``commit_hold_i`` comes from the DVFS sequencer, which
-starts no rail lower, frequency raise or core step while a table commit is pending and holds the
-table commit while one is in flight (see the table commit during a request in the DVFS sequencer). A
-table commit is therefore made at most one DVFS request lifetime and one epoch after ``COMMIT`` is
-set, and a main commit at most one epoch after. The following rules apply to writes in the boundary
+starts no rail lower, frequency raise or core step while a table commit is pending, apart from a
+core step that restores a need at the running ratio, and holds the table commit while one is in
+flight (see the table commit during a request in the DVFS sequencer). A table commit is therefore
+made at most one epoch after the held requests in flight when ``COMMIT`` is set and at most one
+restoring core step per cluster have ended, and a main commit at most one epoch after. The following rules apply to writes in the boundary
 cycle (cycle 319):
 
 * A write of 1 to ``COMMIT`` accepted in cycle 319 takes effect at the following boundary, 320

@@ -491,6 +491,7 @@ class OrderingMonitor:
         self.requests += 1
 
         tables = {bank.table for bank in self.banks}
+        highs = {index: state.core_high[index] for index in payloads}
         for index, code in payloads.items():
             core = CORES * cluster + index
             ranges = [(min(CODE_MAX, core_need(table, state.ratio, core)),
@@ -503,8 +504,24 @@ class OrderingMonitor:
                           f"dropout)")
             state.core_low[index] = min(state.core_low[index], code)
             state.core_high[index] = max(state.core_high[index], code)
-        if retry is None and all(bank.table_pending for bank in self.banks):
-            self.fail(cycle, cluster, PENDING_START, "core step started while a table commit was pending")
+        if retry is None and all(bank.table_pending for bank in self.banks) and not any(
+                self._restores(bank.table, cluster, state.ratio, payloads, old, highs)
+                for bank in self.banks):
+            self.fail(cycle, cluster, PENDING_START,
+                      "core step started while a table commit was pending, and it restores no need "
+                      "at the running ratio")
+
+    @staticmethod
+    def _restores(table, cluster, ratio, payloads, lows, highs):
+        """A step to the targets at the running ratio that raises some core above its lower
+        bound, which may start while a table commit is pending."""
+        raising = False
+        for index, code in payloads.items():
+            target = min(CODE_MAX, core_need(table, ratio, CORES * cluster + index))
+            if code not in (target, max(target, highs[index])):
+                return False
+            raising = raising or target > lows[index]
+        return raising
 
     def _core_fall(self, cluster, state, edge, falling, dones):
         request = state.request

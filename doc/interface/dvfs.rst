@@ -381,10 +381,16 @@ second timeout) of the held transactions in flight when ``COMMIT`` is written an
 restoring step per cluster, and one epoch.
 
 Rule 1 raises the rail, and rule 2 the cores, at the first visits after the commit if the new bank
-needs it, before any frequency raise, whether or not a further commit is pending. A trim or
-dropout commit therefore never meets a core step in flight, and its outcome is the same as that of
-a table commit. A trim or table commit that raises a need at the running ratio raises the rail and
-then the cores at the first visits after the commit.
+needs it, before any frequency raise. A trim or dropout commit therefore never meets a core step in
+flight, and its outcome is the same as that of a table commit. A trim or table commit that raises a
+need at the running ratio of a cluster with T equal to R raises the rail and then the cores at the
+first visits after the commit, whether or not a further commit is pending.
+
+A cluster with T above R steps its cores to need(T) + t\ :sub:`n` instead, and that step does not
+restore a need. A further commit written before the step starts therefore keeps the cores below
+need(R) + t\ :sub:`n` until the boundary that makes it, which can be as long as one held
+transaction and one epoch. Firmware must not write a table-bank commit while one that raises a
+need is still being followed.
 
 For example, cluster 2 lowers its rail from code 120 to 100 for ratio 30, and firmware commits a
 table in which ratio 30 needs 110 while the request is high. The table commit waits until the lower

@@ -292,13 +292,13 @@ Each line below is a missed target or a known weakness.
 - A core or leakage current below 2^-16 underflows to zero, because the currents are formed before
   the multiplication by the rail voltage. Firmware must scale `VOLT_EXPONENT` so that `V'` stays
   near 1.
-- A core can run below its need at the running ratio for up to one held transaction and one epoch.
-  A table-bank commit that raises a need is followed by a rail raise and then a core step, and a
-  core step does not start while a further table commit is pending, so a second commit written
-  before the core step starts holds the core back until the boundary that makes it. Firmware must
-  not commit the table bank again until the cores have followed. `test_soak.SoakStorm` fails on it
-  in the plant's supply check (`dv/known_failures.txt`). Letting a core step that only restores the
-  need at the running ratio start while a commit is pending would remove it.
+- A core can run below its need at the running ratio for up to one held transaction and one epoch
+  when the frequency target of its cluster is above the running ratio. A table-bank commit that
+  raises the need at the running ratio is followed by a rail raise and a core step to the need of
+  the target, and only a step at the running ratio may start while a further table commit is
+  pending, so a second commit written before that step holds the cores back until the boundary
+  that makes it. Firmware must not commit the table bank again until the cores have followed.
+  `test_soak.SoakStorm` fails on it in the plant's supply check (`dv/known_failures.txt`).
 - The plant's supply check accepts the old table bank for a cluster until its ports have been
   quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
   has switched the DVFS scoreboard off.

@@ -187,11 +187,11 @@ The figures below were measured on this tree. Each names the make target that pr
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 11 of 11 | `make coverage` |
 | Deliberate one-line faults of the mutant table (46 rows) killed, proved equivalent or waived | at most 2 waived | 40 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Whole block, standard cells (flops) and register-file macros | | 41,058 (8,450) and 11 | `make synth` |
-| Whole block, cells with macros | 40,000 | 41,069 (missed, known issues) | `make synth` |
-| Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,287 | `make synth` |
-| Whole block, area of standard cells and macros | | 7,417 um^2 | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 131.6 ps, 964.1 ps | `make synth` |
+| Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
+| Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |
+| Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,014 | `make synth` |
+| Whole block, area of standard cells and macros | | 7,411 um^2 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 102.2 ps, 926.5 ps | `make synth` |
 | Worst hold slack, slow and fast corner, before placement | 0 ps | 47.3 ps, -2.3 ps | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (243 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,436 reads) | none | none | `make gate` |
@@ -228,14 +228,14 @@ counts as one cell.
 
 Each line below is a missed target or a known weakness.
 
-- The block misses its cell limit. `make synth` gives 41,069 cells with macros against 40,000. The
+- The block misses its cell limit. `make synth` gives 40,796 cells with macros against 40,000. The
   release-1.0 features came to 35,782, within the plan's 36,500, and the per-core voltage domains
-  added 5,287 against their bottom-up estimate of 2,500. The DVFS sequencer grew from 2,691 to
+  added 5,014 against their bottom-up estimate of 2,500. The DVFS sequencer grew from 2,691 to
   6,309 cells in `make synth-units` (1,129 flops), the power sequencer from 2,090 to 3,110 (the
   boundary samples of the 32 core codes are 256 flops), the register block from 4,857 to 5,592 and
   the top level from 623 to 803. A second round on the DVFS sequencer (status from the payloads,
   the old codes on the control ring, narrower sums) took the first figure of 41,785 down to
-  41,069. The largest remaining costs are the four parallel core target, bound and compare paths
+  41,069, and the final tree, with the restoring core step, synthesizes to 40,796. The largest remaining costs are the four parallel core target, bound and compare paths
   of the engine and the per-core registers, which a one-core-per-cycle engine or trims held in a
   register file would reduce.
 - The layout misses its sign-off. `make pnr` has now run twice on the register-file tree before

@@ -210,19 +210,19 @@ counts as one cell.
 
 | Unit | Cells | Flops | Guidance |
 |---|---|---|---|
-| Register block, APB4 slave | 5,592 | 1,981 | 3,000 |
+| Register block, APB4 slave | 5,589 | 1,981 | 3,000 |
 | Margin aggregator | 2,474 | 417 | 2,400 |
 | Droop response sequencer | 946 | 168 | 950 |
 | Activity accumulator | 11,614 | 2,225 | 11,600 |
 | Log and antilog converters | 2,312 | 147 | 2,300 |
-| LNS arithmetic unit | 4,527 | 271 | 4,800 |
+| LNS arithmetic unit | 4,551 | 271 | 4,800 |
 | Power model sequencer | 3,110 | 1,017 | 2,600 |
 | Limit controller | 4,085 | 501 | 4,500 |
-| DVFS sequencer | 6,309 | 1,129 | 2,900 |
+| DVFS sequencer | 6,362 | 1,129 | 2,900 |
 | Thermal and external throttle | 1,668 | 252 | 1,500 |
 | Telemetry | 1,734 | 169 | 2,100 |
 | Top and glue | 803 | 187 | 600 |
-| Total | 45,174 | 8,464 | 39,250 |
+| Total | 45,248 | 8,464 | 39,250 |
 
 ## Known issues
 
@@ -231,8 +231,8 @@ Each line below is a missed target or a known weakness.
 - The block misses its cell limit. `make synth` gives 40,796 cells with macros against 40,000. The
   release-1.0 features came to 35,782, within the plan's 36,500, and the per-core voltage domains
   added 5,014 against their bottom-up estimate of 2,500. The DVFS sequencer grew from 2,691 to
-  6,309 cells in `make synth-units` (1,129 flops), the power sequencer from 2,090 to 3,110 (the
-  boundary samples of the 32 core codes are 256 flops), the register block from 4,857 to 5,592 and
+  6,362 cells in `make synth-units` (1,129 flops), the power sequencer from 2,090 to 3,110 (the
+  boundary samples of the 32 core codes are 256 flops), the register block from 4,857 to 5,589 and
   the top level from 623 to 803. A second round on the DVFS sequencer (status from the payloads,
   the old codes on the control ring, narrower sums) took the first figure of 41,785 down to
   41,069, and the final tree, with the restoring core step, synthesizes to 40,796. The largest remaining costs are the four parallel core target, bound and compare paths

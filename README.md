@@ -88,13 +88,12 @@ That and the other known weaknesses are listed at the end.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. The last run on a clean clone with an empty home folder took 31 minutes on an 8-core
-machine that was also running synthesis and other simulations (lint 14 s, test 1,116 s, elab 5 s,
-coverage 1 s, formal 276 s, mutants 450 s, the rest installing the Python packages). It passed 340
-tests and failed `test_soak.SoakStorm`, whose port ordering checker read the acknowledges one cycle
-early where a responder moves them just after a clock edge. The checker now takes them on the
-rising edge, and `make top-soak`, `make top-control` and `make top-commit` pass with it; the whole
-command was not run again on the final tree. The top-level tests run at simulator seed 1, and the
+target. The last complete run on a clean clone with an empty home folder, on the tree before the
+per-core domains, took 31 minutes on an 8-core machine that was also running synthesis and other
+simulations. On this tree the targets that each change touched were run as it was made (lint,
+elab, formal, the DVFS, power, limit, register, telemetry and register-file benches, and the
+top-level targets of the changed tests), and the whole command was started on a clean clone but
+had not finished when this README was written. The top-level tests run at simulator seed 1, and the
 reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-cores` runs the core rail cases (raises and lowers
 with trims and a dropout, commits held by a core step, timeouts, a stuck core done, an emergency
@@ -184,9 +183,9 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering with core rails, request and core-step bounds across timeout changes, and the table-bank hold (table, trims, dropout) during a rail lower, a frequency raise or a core step, two clusters of two cores, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.8%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
-| Cover points hit | all | 11 of 11 | `make coverage` |
-| Deliberate one-line faults of the mutant table (46 rows) killed, proved equivalent or waived | at most 2 waived | 40 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | not yet measured on this tree (99.8%, 99.1%, lowest file 90.9%, 96.0%, on the tree before the per-core domains) | `make coverage` |
+| Cover points hit | all | the 5 new core rail points in `make bench-dvfs` and `make top-cores`; the whole set not yet measured on this tree | `make coverage` |
+| Deliberate one-line faults of the mutant table (54 rows) killed, proved equivalent or waived | at most 2 waived | new rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
 | Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
 | Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |
 | Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,014 | `make synth` |

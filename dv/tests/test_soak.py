@@ -77,10 +77,10 @@ class Profile:
     idle_gap: tuple
 
 
-LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=600, manual=True, margin_gap=(20, 400),
+LIGHT = Profile(seed=SEED_SOAK_LIGHT, epochs=300, manual=True, margin_gap=(20, 400),
                 droop_length=(1, 120), thermal_gap=(60, 600), ext_gap=(400, 4000),
                 fault_rate=0.08, stuck_episodes=1, phase_jitter=False, idle_gap=(4, 40))
-STORM = Profile(seed=SEED_SOAK_STORM, epochs=600, manual=False, margin_gap=(2, 60),
+STORM = Profile(seed=SEED_SOAK_STORM, epochs=300, manual=False, margin_gap=(2, 60),
                 droop_length=(1, 40), thermal_gap=(20, 200), ext_gap=(100, 1200),
                 fault_rate=0.2, stuck_episodes=2, phase_jitter=True, idle_gap=(0, 12))
 

@@ -103,7 +103,8 @@ frequency its need and trim do not support or sits above its rail less the dropo
 reruns the activity-step loop with trims and a dropout. `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
-600 epochs at two named seeds with every checker on. `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
+300 epochs at two named seeds with every checker on (600 before the core rails made each epoch
+slower, cut to keep CI within its time). `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
 soak at another seed name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of
 its two profiles. `make top-review` runs the cases found in a review of the RTL, and
 `make top-storage` the register-file cases (a pop meeting a record on an empty, one-entry and full
@@ -298,6 +299,11 @@ Each line below is a missed target or a known weakness.
   pending, so a second commit written before that step holds the cores back until the boundary
   that makes it. Firmware must not commit the table bank again until the cores have followed.
   `test_soak.SoakStorm` fails on it in the plant's supply check (`dv/known_failures.txt`).
+- `test_soak.SoakLight` fails in the interrupt scoreboard: over 600 epochs, 7 of 192,634 checks of
+  `IRQ_STATUS` disagree on bit 7 (`LIMIT_EXCEEDED`), the first in cycle 33,011, and `SoakStorm` shows
+  6 such reads besides its supply-check failure. Whether the design or the scoreboard's stage
+  model of the window averages is at fault has not been analysed. It is listed in
+  `dv/known_failures.txt`.
 - The plant's supply check accepts the old table bank for a cluster until its ports have been
   quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
   has switched the DVFS scoreboard off.

@@ -184,8 +184,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering with core rails, request and core-step bounds across timeout changes, and the table-bank hold (table, trims, dropout) during a rail lower, a frequency raise or a core step, two clusters of two cores, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | not yet measured on this tree (99.8%, 99.1%, lowest file 90.9%, 96.0%, on the tree before the per-core domains) | `make coverage` |
-| Cover points hit | all | the 5 new core rail points in `make bench-dvfs` and `make top-cores`; the whole set not yet measured on this tree | `make coverage` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
+| Cover points hit | all | 16 of 16 | `make coverage` |
 | Deliberate one-line faults of the mutant table (54 rows) killed, proved equivalent or waived | at most 2 waived | new rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
 | Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
 | Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |

@@ -143,7 +143,8 @@ def main():
 
     # A mutant blocks its worker until its bench's baseline ends. The baselines are queued first,
     # so each one already has a worker by then.
-    with concurrent.futures.ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "4"))) as pool:
+    workers = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 4)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         baselines = {test: pool.submit(baseline, test) for test in tests}
         outcomes = list(pool.map(lambda row: run(row, baselines), rows))
 

@@ -181,8 +181,9 @@ Asynchronous inputs
 
 ``ext_throttle_in`` and every ``freq_lock``, ``volt_done`` and ``core_vdone`` bit pass through their own
 two-flop synchronizer, so the logic behind them sees a change two or three cycles after it occurs
-at the port. The platform must drive each acknowledge glitch-free and hold it high until the request
-falls. The synchronizer delay is part of every latency given below for these inputs.
+at the port. A level of ``ext_throttle_in`` held for two periods of ``clk`` or longer is always seen,
+and a shorter one can be missed. The platform must drive each acknowledge glitch-free and hold it
+high until the request falls. The synchronizer delay is part of every latency given below for these inputs.
 
 Regulator and PLL handshake
 ---------------------------

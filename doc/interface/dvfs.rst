@@ -343,7 +343,9 @@ cycle t + 1 when the fault flag of any cluster rises on edge t.
 A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster, or applied at once when
 it comes in a visit cycle. The visit clears fault, stuck and the cause bits of the cluster before
 anything else, and events of the same visit can set them again, so a stuck acknowledge that is
-still high sets stuck again when the next drain wait expires. VL, U, R and every u\ :sub:`n` keep
+still high sets stuck again when the next drain wait expires. When a clear and a new fault meet in
+one visit, the fault flag stays high and ``fault_rise`` does not pulse, so firmware reads
+``DVFS_FAULT`` after its clear to see whether the cluster is still faulted. VL, U, R and every u\ :sub:`n` keep
 the uncertainty of a timeout until a later acknowledge completes a request on that rail.
 
 Table commit during a request

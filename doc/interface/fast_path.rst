@@ -352,8 +352,8 @@ latch of the sensor is set and the count stops. The latch stays set until firmwa
 code that goes invalid at the critical threshold never releases critical.
 
 A sample taken in cycle k updates the filter value, ``temperature_o[s]``, ``hot_o[s]``, the critical
-state, the invalid count and the invalid latch on edge k + 1, so the new values are seen in cycle k
-+ 2. A change at ``code_i`` is therefore seen within 2 to 9 cycles. Before the first valid sample of
+state, the invalid count and the invalid latch on edge k + 1, with the settings present in cycle k + 1,
+so the new values are seen in cycle k + 2. A change at ``code_i`` is therefore seen within 2 to 9 cycles. Before the first valid sample of
 a sensor its temperature is 0 and hot and critical are low, while the invalid count and latch
 already work.
 

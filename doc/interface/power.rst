@@ -540,14 +540,16 @@ Publication
 ~~~~~~~~~~~
 
 A run completes in the cycle after its die power result arrives. ``status_o.finish_cycle`` takes
-the epoch cycle in which that result arrived and holds it until the next run completes. The cluster
+the epoch cycle in which that result arrived on the edge that completes the run, so it changes in
+the completion cycle (``POWER_STATE.FINISH_CYCLE`` reads 198 from cycle 199 of the run's epoch),
+and holds it until the next run completes. The cluster
 powers wait for publication in a queue of eight entries of flops, which they enter in cluster
 order, and the die power waits in the result register. No later result reaches that register before the publication, because the next run
 presents its first request in cycle 14 of the epoch after the boundary that publishes.
 
 ``result_valid_o`` is high in cycle 319 of an epoch in which a run completed, and on the boundary
-that follows, ``cluster_power_o``, ``die_power_o`` and the power fields of ``status_o`` take the
-results of that run. ``result_valid_o`` is low in every other cycle.
+that follows, ``cluster_power_o``, ``die_power_o`` and the cluster and die powers of ``status_o``
+take the results of that run. ``result_valid_o`` is low in every other cycle.
 
 The published cluster and die powers change only on a boundary edge, all on the same edge, and
 hold for the whole epoch that follows. The limit stage therefore reads one consistent set of

@@ -341,7 +341,7 @@ Bit   Field                    Source
 5     ``POWER_OVERRUN``        The power stage overruns
 6     ``LIMIT_OVERRUN``        The limit stage overruns
 7     ``LIMIT_EXCEEDED``       A window average rises above its limit
-8     ``DVFS_FAULT``           A cluster is faulted by the DVFS sequencer
+8     ``DVFS_FAULT``           The fault flag of a cluster rises
 9     ``DVFS_TIMEOUT``         A DVFS request times out
 10    ``LNS_OVERFLOW``         An LNS unit result overflows
 11    ``LNS_UNDERFLOW``        An LNS unit result underflows

@@ -50,15 +50,18 @@ set_false_path -from $async_inputs
 # ============================================================================
 # Outputs
 # ============================================================================
-# Every output except pslverr leaves a flop. The receivers (core issue
-# logic, clock generators, regulator and PLL controllers, the APB
-# interconnect and the interrupt controller) sample on clk, so the maximum
-# leaves 30% of the period for routing and their setup. The receivers hang
-# from the same clock tree, so their clock arrives later than the edge at the
-# clk port. The minimum of 5% lets an output change up to that much before
-# the port edge, which a flop of this block never does.
+# The receivers (core issue logic, clock generators, regulator and PLL
+# controllers, the APB interconnect and the interrupt controller) sample on
+# clk, so the maximum leaves 30% of the period for routing and their setup.
+# Their flops hang from the island's clock tree, whose insertion delay is
+# taken as 10% of the period as on the input side, and they need a hold time
+# of about 2%. An output must therefore stay stable until 12% of the period
+# after the edge at the clk port, which is a minimum delay of -12%.
+# Every output leaves a flop except pslverr, which the access phase decodes
+# from psel and penable, and prdata, which passes the late-read multiplexer
+# after the read-data flop.
 set output_max [expr {$clk_period * 0.30}]
-set output_min [expr {$clk_period * 0.05}]
+set output_min [expr {-$clk_period * 0.12}]
 
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]

@@ -136,8 +136,10 @@ module chb_limit_store
         clamped[result_index] <= 1'b1;
       end
 
+      // The flag follows the budget as stored, so a zero or negative cap empties it too
       if (hit(LIMIT_DST_GRANT)) begin
-        budget_empty[result_index] <= result.zero || result.sign;
+        budget_empty[result_index] <= capped ? (result_cap.zero || result_cap.sign)
+                                             : (result.zero || result.sign);
       end
     end
   end

@@ -451,7 +451,8 @@ table are stored or acted on as given, in the cycle their response arrives.
    * - ratio ``d_c``
      - The zero word, with no flag, when ``P_c`` is the zero word. Operand A of item 60 + c is then
        the zero word, chosen from the zero flag of ``P_c`` when the item is formed, and ``k_c`` is
-       the zero word as well.
+       the zero word as well. The underflow and overflow flags of the response are kept for the
+       frequency law of cluster c.
    * - step ``k_c``
      - Updates ``log_f_c`` by the frequency law below, which also reads the overflow and
        underflow flags of the response.
@@ -472,6 +473,12 @@ The frequency law applies the first rule that matches, in the order of the follo
      - ``log_f_c`` clamped
    * - ``g_c`` zero or negative
      - ``lo_c`` clamped
+   * - ``d_c`` underflowed, ``GAIN_COEF`` positive, or ``d_c`` overflowed, ``GAIN_COEF`` negative
+     - ``lo_c`` clamped
+   * - ``d_c`` overflowed, ``GAIN_COEF`` positive, or ``d_c`` underflowed, ``GAIN_COEF`` negative
+     - ``hi_c``
+   * - ``d_c`` underflowed or overflowed, ``GAIN_COEF`` zero
+     - ``log_f_c`` clamped
    * - ``k_c`` underflowed (``rsp.underflow`` set)
      - ``lo_c`` clamped
    * - ``k_c`` overflowed (``rsp.overflow`` set)
@@ -495,9 +502,20 @@ units of 2^-10, and its step of 127 x -141 = -17907 units underflows, so the clu
 overflows, so it goes to ``hi_c``. At that gain every log error larger than 129 units in
 magnitude takes the cluster to a clamp.
 
+A ratio ``d_c`` whose log lies outside the Q5.10 range cannot give its step, because DIV flushes
+a quotient below 2^-16 to the zero word with underflow set and saturates a quotient of 2^16 or more
+at ``LNS_LOG_MAX`` with overflow set. Its log error is at least 16 in magnitude, so such a ratio
+acts as the largest step in the direction that ``GAIN_COEF`` gives it, and a zero ``GAIN_COEF``
+takes no step. With a positive ``GAIN_COEF``, a cluster whose budget ``g_c`` lies more than 2^16
+below its power goes to ``lo_c`` in that run, and one whose budget lies 2^16 or more above its
+power goes to ``hi_c``. For example, with ``WEIGHT[c]`` = 2^-16, a die budget of 1 W and
+``P_c`` = 16 W, ``g_c / P_c`` is 2^-20, the DIV underflows, and ``log_f_c`` goes to ``lo_c`` at
+any positive gain.
+
 Both steps set their flag in ``LNS_STATUS`` (``UNDERFLOW`` or ``OVERFLOW``) and raise the
 matching interrupt source, as every LNS result does. The flags then report a gain too large for
-the log error of a cluster, and the law has already acted on the step.
+the log error of a cluster, and the law has already acted on the step. A ratio beyond the range
+sets its flag in the same way, at the DIV result.
 
 Posting
 ~~~~~~~
@@ -611,7 +629,9 @@ The status fields are listed in the following table.
    * - ``exceeded[w]``
      - Average of window w above its limit, reset 0
    * - ``exceeded_rise``
-     - One-cycle pulse in the cycle after an ``exceeded`` bit rises
+     - One-cycle pulse in the second cycle in which an ``exceeded`` bit is high after it rises
+       (cycles 161 and 162 of a run epoch for the short and long windows with L = 5, the bits
+       being high from 160 and 161). The ``LIMIT_EXCEEDED`` source follows this pulse
    * - ``log_f[c]``
      - ``log_f_c``
    * - ``clamped[c]``, ``current_limited[c]``

@@ -180,6 +180,8 @@ class LimitResult:
     lns_flags: list  = field(default_factory=list)
     step_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
     step_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    ratio_over: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    ratio_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
 
 
 # ============================================================================
@@ -204,15 +206,29 @@ def rounded(average: Lns) -> Lns:
     return Lns(False, average.sign, min(log, lns.LOG_MAX))
 
 
-def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int) -> int:
-    """New log_f after the step of ratio d_c. A step beyond the Q5.10 range goes to a clamp."""
+def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int,
+            ratio_over: bool = False, ratio_under: bool = False) -> int:
+    """New log_f after the step of ratio d_c, by the rows of the frequency-law table that
+    follow the manual, zero-power and empty-budget rows, in their order.
+
+    A ratio whose DIV overflowed or underflowed (`ratio_over`, `ratio_under`) acts as the
+    largest step in the direction GAIN_COEF gives it, and as no step at GAIN_COEF 0. A step
+    beyond the Q5.10 range goes to the clamp in its own direction.
+    """
+    clamp = lambda x: min(max(x, low), high)
+    if (ratio_under and coef > 0) or (ratio_over and coef < 0):
+        return clamp(low)
+    if (ratio_over and coef > 0) or (ratio_under and coef < 0):
+        return high
+    if ratio_over or ratio_under:
+        return clamp(log_f)
     step, overflow, underflow = lns.scale(ratio, coef, shift)
     if underflow:
-        return min(low, high)
+        return clamp(low)
     if overflow:
         return high
     moved = log_f + (0 if step.zero else step.log)
-    return min(max(min(max(moved, lns.LOG_MIN), lns.LOG_MAX), low), high)
+    return clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
 
 
 def _sum(words, add=lambda a, b: lns.add(a, b)[0]):
@@ -321,8 +337,9 @@ def log_f_bounds(settings: LimitSettings, log_f: list, averages: list, die_power
             budget = caps[c]
         if not positive(budget):
             return clamp(low)
-        ratio = word(lns.div(budget, cluster_power[c]))
-        return stepped(log_f[c], ratio, settings.gain_coef, settings.gain_shift, low, high[c])
+        ratio, ratio_over, ratio_under = lns.div(budget, cluster_power[c])
+        return stepped(log_f[c], ratio, settings.gain_coef, settings.gain_shift, low, high[c],
+                       ratio_over, ratio_under)
 
     bounds = []
     for c in range(NUM_CLUSTERS):
@@ -481,8 +498,12 @@ class LimitModel:
             budget.append(value)
 
         # Frequency law. Every ratio and step is requested, also where the law ignores it.
+        # The rows of the law table apply in order: manual mode, a zero P_c, a budget that
+        # is zero or negative after the cap, a ratio beyond the range, a step beyond it.
         step_over = [False] * NUM_CLUSTERS
         step_under = [False] * NUM_CLUSTERS
+        ratio_over = [False] * NUM_CLUSTERS
+        ratio_under = [False] * NUM_CLUSTERS
         for c in range(NUM_CLUSTERS):
             clamp = lambda x: min(max(x, low[c]), high[c])
             dividend = lns.ZERO if cluster_power[c].zero else budget[c]
@@ -493,14 +514,16 @@ class LimitModel:
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])
             else:
+                _, ratio_over[c], ratio_under[c] = lns.div(dividend, cluster_power[c])
                 _, step_over[c], step_under[c] = lns.scale(ratio, settings.gain_coef,
                                                            settings.gain_shift)
                 state.log_f[c] = stepped(state.log_f[c], ratio, settings.gain_coef,
-                                         settings.gain_shift, low[c], high[c])
+                                         settings.gain_shift, low[c], high[c],
+                                         ratio_over[c], ratio_under[c])
 
         exact = [2.0 ** (value / 1024.0) for value in state.log_f]
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
                            current_limited, list(state.log_f), list(state.ratio), exact,
                            stages.inexact, cap_tie, per_weight, shifted, flags[0], flags[1],
-                           trace, step_over, step_under)
+                           trace, step_over, step_under, ratio_over, ratio_under)

@@ -9,7 +9,8 @@ import numpy as np
 
 from model import lns
 from model.dvfs import dvfs_settings_from, need
-from model.limit import LimitModel, LimitResult, LimitSettings, LimitState, log_f_bounds
+from model.limit import (LimitModel, LimitResult, LimitSettings, LimitState, log_f_bounds,
+                         positive)
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
 from model.power import CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, PowerSettings
@@ -17,6 +18,9 @@ from model.power import CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, PowerSett
 TARGET_POWER_FINISH  = 200
 TARGET_LIMIT_FINISH  = 319
 TARGET_SETTLE_EPOCHS = 200
+TARGET_SHORT_OVER_EPOCHS = 20
+SETTLE_BAND          = 0.02
+SHORT_OVER_BAND      = 0.05
 LNS_LATENCY          = 5
 ALOG_LATENCY         = 2
 POWER_FINISH_CYCLE   = LAST_REQUEST + LNS_LATENCY
@@ -318,12 +322,21 @@ def voltage_word(vcode) -> Lns:
     return Lns.from_log2(float(np.log2((vcode + VOLT_OFFSET) * 2.0 ** VOLT_EXPONENT)))
 
 
-def settle_epochs(series, limit, band=0.02):
+def settle_epochs(series, limit, band=SETTLE_BAND):
     inside = np.abs(np.asarray(series) / limit - 1.0) <= band
     for index in range(len(inside)):
         if inside[index:].all():
             return index
     return None
+
+
+def longest_over(averages, limit, band=SHORT_OVER_BAND):
+    """Longest run of epochs with the average more than `band` over `limit`."""
+    longest = run = 0
+    for value in averages:
+        run = run + 1 if value > limit * (1.0 + band) else 0
+        longest = max(longest, run)
+    return longest
 
 
 # ============================================================================
@@ -495,7 +508,8 @@ class LimitChecker:
 
         gain = abs(settings.gain_coef) / 2.0 ** settings.gain_shift
         tolerance = 2 + int(np.ceil(16 * gain))
-        log_current_max = Lns.from_value(settings.current_max).log
+        # A zero or negative cap decides P_c > I_c by its sign alone, with no tie
+        cap_word = settings.current_word()
         bounds = None
         for c in range(NUM_CLUSTERS):
             if abs(readout.log_f[c] - model.log_f[c]) > tolerance:
@@ -513,7 +527,8 @@ class LimitChecker:
                 within = "" if bounds is None else f", split {bounds[c][0]} to {bounds[c][1]}"
                 problems.append(f"log_f[{c}] {readout.log_f[c]} against {model.log_f[c]} "
                                 f"(tolerance {tolerance}{within})")
-            tie = abs(cluster[c].log - log_current_max - log_v[c].log) <= 1
+            tie = (positive(cap_word) and not cluster[c].zero
+                   and abs(cluster[c].log - cap_word.log - log_v[c].log) <= 1)
             if not tie and bool(readout.current_limited >> c & 1) != model.current_limited[c]:
                 problems.append(f"current_limited[{c}] {readout.current_limited >> c & 1}")
             settled = not tie and not model.cap_tie[c]

@@ -11,18 +11,16 @@ from model.limit import LimitSettings, log_code
 from model.lns import Lns
 from model.plant import Plant, PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES
-from power_bench import (RATIO_MAX, RATIO_MIN, TARGET_SETTLE_EPOCHS, LimitChecker, PlantDriver,
-                         cluster_activity, commit, loop_settings, op_table_words,
-                         plant_settings, program, settle_epochs, start_plant)
+from power_bench import (RATIO_MAX, RATIO_MIN, SETTLE_BAND, SHORT_OVER_BAND,
+                         TARGET_SETTLE_EPOCHS, TARGET_SHORT_OVER_EPOCHS, LimitChecker,
+                         PlantDriver, cluster_activity, commit, longest_over, loop_settings,
+                         op_table_words, plant_settings, program, settle_epochs, start_plant)
 from tb import ChbTest, test
 
 SEED_CLOSED_LOOP = 0x5EED_7301
 SEED_POOL        = 0x5EED_7302
 SEED_NEGATIVE    = 0x5EED_7303
 
-TARGET_SHORT_OVER_EPOCHS = 20
-SETTLE_BAND              = 0.02
-SHORT_OVER_BAND          = 0.05
 IRQ_LIMIT_EXCEEDED       = 7
 
 # ============================================================================
@@ -67,14 +65,6 @@ def core_spread(seed) -> np.ndarray:
     spread = np.linspace(0.85, 1.15, NUM_CORES)
     np.random.default_rng(seed).shuffle(spread)
     return spread
-
-
-def longest_over(averages, limit, band):
-    longest = run = 0
-    for value in averages:
-        run = run + 1 if value > limit * (1.0 + band) else 0
-        longest = max(longest, run)
-    return longest
 
 
 async def read_averages(tb):

@@ -1,5 +1,5 @@
 # ============================================================================
-# test_limit_law.py : limit law at its gain ends and aborted limit runs
+# test_limit_law.py : limit law at its gain ends, aborted runs, empty budgets and ratio range
 # ============================================================================
 
 import json
@@ -10,10 +10,13 @@ from pathlib import Path
 import cocotb
 from cocotb.handle import Force, Release
 
-from model.limit import LimitModel, LimitSettings
+from model import lns
+from model.limit import LimitModel, LimitSettings, log_code, positive
 from model.power import NUM_CLUSTERS
-from power_bench import (LIMIT_POST_CYCLE, LimitChecker, cluster_activity, commit, loop_settings,
-                         program, read_limit, start_plant)
+from power_bench import (LIMIT_POST_CYCLE, RATIO_MIN, TARGET_SETTLE_EPOCHS,
+                         TARGET_SHORT_OVER_EPOCHS, LimitChecker, cluster_activity, commit,
+                         longest_over, loop_settings, program, read_limit, settle_epochs,
+                         start_plant)
 from test_spec_power import (STATUS_READ_CYCLE, ExactLimit, change, enable, limit_settings,
                              ratio_of, read_powers, start_limit, voltage_word)
 from tb import ChbTest, test
@@ -21,6 +24,11 @@ from tb import ChbTest, test
 CASES = json.loads((Path(__file__).parent / "cases" / "limit_law.json").read_text())
 
 SEED_LARGE_GAIN = 0x5EED_7401
+SEED_FAR_BELOW  = 0x5EED_7402
+
+# Epoch cycle in which a test stages settings for the next run: after the
+# run of the epoch has started and before LimitChecker reads its powers
+STAGE_CYCLE     = 48
 
 LNS_OVERFLOW      = 1
 LNS_UNDERFLOW     = 2
@@ -366,3 +374,327 @@ class LawFlagsAcrossAbort(ChbTest):
         checker.report(case["runs_before"] + case["runs_after"])
         assert tb.irq.stages.aborted_runs == 1, "the interrupt model saw no aborted run"
         assert not errors, f"{len(errors)} checks of the aborted run and the published flags failed"
+
+
+# ============================================================================
+# Shared checks of the directed law cases
+# ============================================================================
+def power_errors(label, die, cluster, cluster_logs, die_log) -> list:
+    """The published powers a case is built on, as words."""
+    errors = []
+    logs = [None if word.zero or word.sign else word.log for word in cluster]
+    if logs != list(cluster_logs):
+        errors.append(f"{label}: cluster power logs {logs}, the case needs {list(cluster_logs)}")
+    if die_log is not None and (die.zero or die.sign or die.log != die_log):
+        errors.append(f"{label}: die power 0x{die.pack():05x}, the case needs log {die_log}")
+    return errors
+
+
+def run_errors(label, readout, log_f, clamped, current_limited) -> list:
+    """LOG_Fn and the published flags of one run against the specified values."""
+    seen = (readout.log_f, readout.clamped, readout.current_limited)
+    want = (list(log_f), clamped, current_limited)
+    if seen == want:
+        return []
+    return [f"{label}: LOG_F {readout.log_f}, CLAMPED 0x{readout.clamped:02x}, CURRENT_LIMITED "
+            f"0x{readout.current_limited:02x}; specified LOG_F {list(log_f)}, CLAMPED "
+            f"0x{clamped:02x}, CURRENT_LIMITED 0x{current_limited:02x}"]
+
+
+def finish(test, checker, runs, errors):
+    for line in errors:
+        test.logger.error(line)
+    checker.report(runs)
+    assert not errors, f"{len(errors)} checks of the specified law failed: {errors[0]}"
+
+
+# ============================================================================
+# Budgets that the current cap leaves at zero or below
+# ============================================================================
+class ResetCapSettings(LimitSettings):
+    """Limit settings that leave CURRENT_MAX at its reset value, the zero word."""
+
+    def registers(self) -> dict:
+        words = super().registers()
+        del words["CURRENT_MAX"]
+        return words
+
+
+def cap_settings(case, **changes) -> LimitSettings:
+    """Every P_c 1 W and the die 8 W under both limits, alpha 1, equal weights of 1/8."""
+    limit = ratio_of(case["limit_log"])
+    base = dict(limit=(limit, limit), current_max=0.0,
+                weight=(ratio_of(case["weight_log"]),) * NUM_CLUSTERS)
+    return limit_settings(case, **{**base, **changes})
+
+
+async def start_cap_case(tb, case):
+    die, cluster = await start_limit(tb, case["counts"])
+    return power_errors("powers", die, cluster, [case["cluster_log"]] * NUM_CLUSTERS,
+                        case["die_log"])
+
+
+ALL_CLUSTERS = (1 << NUM_CLUSTERS) - 1
+
+
+@test()
+class ZeroCurrentCap(ChbTest):
+    """CURRENT_MAX left at the zero word caps every budget at zero, so every cluster goes to
+    LOG_F_MIN in the first run and stays there. A cap of 2^-16 A, which is positive, is then
+    taken as a budget and gives a step, not the lower clamp."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["current_cap"]
+        errors = await start_cap_case(tb, case)
+        base = cap_settings(case)
+        zero = ResetCapSettings(**base.__dict__)
+        tiny_case = case["tiny"]
+        tiny = replace(base, current_max=ratio_of(tiny_case["current_max_log"]),
+                       gain_shift=tiny_case["gain_shift"],
+                       ratio_min=ratio_of(tiny_case["log_f_min"]))
+        first = await enable(tb, zero)
+        checker = ExactLimit(tb, self.logger)
+        word = await tb.read("CURRENT_MAX")
+        if word != lns.ZERO.pack():
+            errors.append(f"CURRENT_MAX reads 0x{word:05x}, its reset value is the zero word")
+
+        epoch = first
+        for run in range(case["zero_runs"]):
+            staged = tiny if run == case["zero_runs"] - 1 else None
+
+            async def stage(staged=staged):
+                if staged is not None:
+                    await change(tb, staged, ["CURRENT_MAX", "LIMIT_GAIN", "LOG_F_MIN"])
+
+            result, readout = await checker.run(epoch, zero, before_status=stage)
+            if not all(word.zero for word in result.budget):
+                errors.append(f"run of epoch {epoch}: model budgets {result.budget} did not all "
+                              f"take the zero cap, so the case checks nothing")
+            errors += run_errors(f"zero cap, run {run + 1} (epoch {epoch})", readout,
+                                 [case["zero_log_f"]] * NUM_CLUSTERS, ALL_CLUSTERS, ALL_CLUSTERS)
+            epoch += 1
+
+        # Contrast: a positive cap is a budget, and the law steps from it
+        result, readout = await checker.run(epoch, tiny)
+        capped = all(positive(word) and word.log == tiny_case["current_max_log"]
+                     for word in result.budget)
+        if not capped or any(result.ratio_under) or any(result.ratio_over):
+            errors.append(f"run of epoch {epoch}: model budgets {result.budget} are not the "
+                          f"2^-16 cap with a ratio in range, so the contrast checks nothing")
+        errors += run_errors(f"cap of 2^-16 A (epoch {epoch})", readout,
+                             [tiny_case["log_f"]] * NUM_CLUSTERS, ALL_CLUSTERS, ALL_CLUSTERS)
+        finish(self, checker, case["zero_runs"] + 1, errors)
+
+
+@test()
+class NegativeCurrentCap(ChbTest):
+    """CURRENT_MAX of -1 A caps every budget at a negative value, so every cluster goes from
+    the boot state to LOG_F_MIN (2500) in the first run."""
+
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        case = CASES["current_cap"]
+        negative_case = case["negative"]
+        errors = await start_cap_case(tb, case)
+        negative = cap_settings(case, current_max=negative_case["current_max"])
+        negative = replace(negative, ratio_min=ratio_of(negative_case["log_f_min"]))
+        first = await enable(tb, negative)
+        checker = ExactLimit(tb, self.logger)
+        word = await tb.read("CURRENT_MAX")
+        if word != negative_case["word"]:
+            errors.append(f"CURRENT_MAX reads 0x{word:05x}, written 0x{negative_case['word']:05x}")
+
+        result, readout = await checker.run(first, negative)
+        if not all(word.sign and not word.zero for word in result.budget):
+            errors.append(f"model budgets {result.budget} did not all take the negative cap, "
+                          f"so the case checks nothing")
+        errors += run_errors(f"cap of -1 A (epoch {first})", readout,
+                             [negative_case["log_f"]] * NUM_CLUSTERS, ALL_CLUSTERS, ALL_CLUSTERS)
+        finish(self, checker, 1, errors)
+
+
+# ============================================================================
+# Budget ratios beyond the Q5.10 range
+# ============================================================================
+def ratio_settings(common, case, gain_coef) -> LimitSettings:
+    limit = ratio_of(case["limit_log"])
+    return limit_settings({**common, "gain_coef": gain_coef}, limit=(limit, limit),
+                          current_max=ratio_of(common["current_max_log"]),
+                          weight=tuple(ratio_of(log) for log in case["weight_logs"]))
+
+
+class RatioRangeCase(ChbTest):
+    """Runs of one setup of the ratio cases with a list of gains, one run each.
+
+    `SETUP` names the setup (a ratio that underflows or one that overflows its
+    DIV) and `PLAN` the gains and the specified LOG_Fn and CLAMPED of each run.
+    Every run is also compared field by field with the model.
+    """
+
+    SETUP = None
+    PLAN = None
+    WATCHDOG_CYCLES = 30 * 320
+
+    async def body(self, tb):
+        common = CASES["ratio_range"]
+        case = common[self.SETUP]
+        plan = case[self.PLAN]
+        die, cluster = await start_limit(tb, case["counts"])
+        errors = power_errors("powers", die, cluster, case["cluster_logs"], case["die_log"])
+        settings = [ratio_settings(common, case, gain) for gain in plan["gains"]]
+        first = await enable(tb, settings[0])
+        checker = ExactLimit(tb, self.logger, split_bounds=True)
+
+        beyond = case["cluster"]
+        for run, want in enumerate(plan["log_f"]):
+            staged = settings[run + 1] if run + 1 < len(settings) else None
+
+            async def stage(staged=staged):
+                if staged is not None:
+                    await change(tb, staged, ["LIMIT_GAIN"])
+
+            epoch = first + run
+            result, readout = await checker.run(epoch, settings[run], before_status=stage)
+
+            # The case must take the ratio it is named for, in its own cluster only
+            flags = result.ratio_under if case["kind"] == "under" else result.ratio_over
+            named = [c for c in range(NUM_CLUSTERS) if flags[c]]
+            if named != [beyond] or any(result.ratio_under[c] and result.ratio_over[c]
+                                        for c in range(NUM_CLUSTERS)):
+                errors.append(f"run of epoch {epoch}: model ratios beyond the range "
+                              f"under {result.ratio_under}, over {result.ratio_over}; the case "
+                              f"wants cluster {beyond} {case['kind']}")
+            errors += run_errors(f"GAIN_COEF {plan['gains'][run]}, run {run + 1} (epoch {epoch})",
+                                 readout, want, plan["clamped"][run], 0)
+            self.logger.info(f"GAIN_COEF {plan['gains'][run]}: log f {readout.log_f}, model "
+                             f"budgets {[round(word.value(), 6) for word in result.budget]}")
+        finish(self, checker, len(plan["log_f"]), errors)
+
+
+@test()
+class RatioBeyondRange(RatioRangeCase):
+    """g_1 / P_1 = 2^-20 underflows its DIV and sends cluster 1 to LOG_F_MIN in the first run
+    at a positive gain, while cluster 0 at 2^-12 steps by -768. In the second run cluster 1 is
+    clamped at LOG_F_MIN over its share, and its term leaves B' negative, so every other budget
+    is negative and every cluster goes to LOG_F_MIN."""
+
+    SETUP = "underflow"
+    PLAN = "positive"
+
+
+@test()
+class RatioBeyondRangeReversed(RatioRangeCase):
+    """The underflowed ratio of cluster 1 at a negative GAIN_COEF sends it to LOG_F_MAX, and at
+    GAIN_COEF 0 it takes no step."""
+
+    SETUP = "underflow"
+    PLAN = "reversed"
+
+
+@test()
+class RatioBeyondRangeOverflow(RatioRangeCase):
+    """g_7 / P_7 = 2^16 overflows its DIV and sends cluster 7 to LOG_F_MAX at a positive
+    gain, while the other clusters step within the range."""
+
+    SETUP = "overflow"
+    PLAN = "positive"
+
+
+@test()
+class RatioBeyondRangeOverflowReversed(RatioRangeCase):
+    """The overflowed ratio of cluster 7 at a negative GAIN_COEF sends it to LOG_F_MIN, and at
+    GAIN_COEF 0 it takes no step."""
+
+    SETUP = "overflow"
+    PLAN = "reversed"
+
+
+# ============================================================================
+# Closed loop with a budget far below a cluster's power
+# ============================================================================
+@test()
+class BudgetFarBelowPowerLoop(ChbTest):
+    """A cluster with WEIGHT 2^-16 runs at the largest ratio, held there by a pinned clamp, and
+    the limits then drop below its power. Its budget lies more than 2^16 below its power, so it
+    goes to LOG_F_MIN in the first run, and the loop brings the long average within 2% of its
+    limit and keeps the short window from running more than 5% over its limit for long."""
+
+    WATCHDOG_CYCLES = (CASES["far_below_loop"]["pinned_epochs"]
+                       + CASES["far_below_loop"]["capped_epochs"] + 30) * 320
+
+    async def body(self, tb):
+        case = CASES["far_below_loop"]
+        far = case["cluster"]
+        small = ratio_of(case["weight_log"])
+        weights = tuple(small if c == far else (1.0 - small) / (NUM_CLUSTERS - 1)
+                        for c in range(NUM_CLUSTERS))
+        pinned = loop_settings(limit=tuple(case["open_limit"]), weight=weights,
+                               ratio_min=case["pinned_ratio"], ratio_max=case["pinned_ratio"])
+        capped = replace(pinned, limit=tuple(case["limit"]), ratio_min=RATIO_MIN)
+        activity = cluster_activity(case["activity"])
+        _, driver, start = await start_plant(tb, activity, SEED_FAR_BELOW, pinned)
+        checker = LimitChecker(tb, pinned, self.logger)
+        before = None
+        while tb.epoch() < start + case["pinned_epochs"]:
+            before, _ = await checker.epoch()
+
+        # Limits under the far cluster's own power, and the lower clamp opened. They are
+        # committed before the checker reads the powers of the epoch, so that every run is
+        # predicted, the first one with the new settings as well.
+        await tb.until_epoch_cycle(STAGE_CYCLE)
+        await program(tb, {"LIMIT_SHORT": capped.limit_word(0).pack(),
+                           "LIMIT_LONG": capped.limit_word(1).pack(),
+                           "LOG_F_MIN": capped.low() & lns.LOG_MASK})
+        await tb.commit()
+        capped_from = tb.epoch() + 1
+        assert tb.epoch_cycle() < LimitChecker.POWER_READ_CYCLE, "the commit came too late"
+        checker.settings.set(capped_from, capped)
+
+        shorts, longs, first = [], [], None
+        while tb.epoch() < capped_from + case["capped_epochs"]:
+            readout, checked = await checker.epoch()
+            if readout.epoch < capped_from:
+                before = readout
+                continue
+            if first is None:
+                first = (before, readout, checked)
+            shorts.append(readout.average[0].value())
+            longs.append(readout.average[1].value())
+            if len(longs) % 20 == 1:
+                plant = driver.results[readout.epoch - 1]["die"]
+                self.logger.info(f"epoch {readout.epoch}: plant {plant:.2f} W, short "
+                                 f"{shorts[-1]:.3f} W, long {longs[-1]:.3f} W, "
+                                 f"log f {readout.log_f}")
+
+        # The first run after the drop
+        previous, readout, checked = first
+        top = log_code(case["pinned_ratio"])
+        assert previous is not None and previous.log_f[far] == top, (
+            f"cluster {far} was not at the pinned ratio before the drop: {previous}")
+        assert checked is not None, "the first run after the drop was not predicted"
+        power, budget = checked.cluster[far], checked.model.budget[far]
+        self.logger.info(f"first run after the drop (epoch {readout.epoch}): cluster {far} power "
+                         f"{power.value():.3f} W, model budget {budget.value():.3g} W, log f "
+                         f"{readout.log_f[far]}")
+        assert checked.model.ratio_under[far], (
+            f"the budget of cluster {far} ({budget.value():.3g} W) is not more than 2^16 below "
+            f"its power ({power.value():.3f} W), so the case checks nothing")
+
+        settle = settle_epochs(longs, capped.limit[1])
+        over = longest_over(shorts, capped.limit[0])
+        self.logger.info(f"long window within 2% of {capped.limit[1]} W after {settle} epochs "
+                         f"(target at most {TARGET_SETTLE_EPOCHS}); short window more than 5% "
+                         f"over {capped.limit[0]} W for at most {over} epochs (target at most "
+                         f"{TARGET_SHORT_OVER_EPOCHS})")
+        assert readout.log_f[far] == capped.low(), (
+            f"run of epoch {readout.epoch}: cluster {far} at log f {readout.log_f[far]} with a "
+            f"budget more than 2^16 below its power, LOG_F_MIN {capped.low()}")
+        await checker.report()
+        assert settle is not None and settle <= TARGET_SETTLE_EPOCHS, (
+            f"long-window average did not settle within 2% of {capped.limit[1]} W in "
+            f"{TARGET_SETTLE_EPOCHS} epochs")
+        assert over <= TARGET_SHORT_OVER_EPOCHS, (
+            f"short window ran over by more than 5% for {over} epochs")

@@ -10,7 +10,7 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
-from model.limit import LimitModel, LimitSettings, LimitState, positive
+from model.limit import LimitModel, LimitSettings, LimitState, log_f_bounds, positive
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
@@ -131,13 +131,19 @@ class ExactLimit:
     """Predicts each limit run from the powers it reads, starting from the boot state.
 
     With alpha 1 each average is the die power word. With no sum between two
-    words on the way, every other status field is exact as well.
+    words on the way, every other status field is exact as well. With
+    `split_bounds` set, a run whose only such sums are those of the pool split
+    (items 36 to 51) is still predicted when no ADD or SUB error of the split
+    can move any log_f or cap test, as `log_f_bounds` finds them.
     """
 
-    def __init__(self, tb, log, average_band=0):
+    SPLIT_STAGES = {"pool", "weight", "shifted"}
+
+    def __init__(self, tb, log, average_band=0, split_bounds=False):
         self.tb = tb
         self.log = log
         self.average_band = average_band
+        self.split_bounds = split_bounds
         self.state = LimitState()
         self.errors = []
         self.runs = 0
@@ -173,8 +179,18 @@ class ExactLimit:
             await before_status()
 
         loading = not self.state.loaded
+        log_f_before = list(self.state.log_f)
         result = LimitModel(settings, self.state).step(die, cluster, volts, **flags)
         inexact = result.inexact - {"headroom"}
+        if self.split_bounds and inexact and inexact <= self.SPLIT_STAGES:
+            bounds = log_f_bounds(settings, log_f_before, result.average, die, cluster, volts,
+                                  **flags)
+            moved = [c for c in range(NUM_CLUSTERS)
+                     if bounds[c] != (result.log_f[c], result.log_f[c]) or result.cap_tie[c]]
+            self.log.info(f"run of epoch {epoch}: split sums between two words, log f bounds "
+                          f"{bounds}, open clusters {moved}")
+            if not moved:
+                inexact = set()
         assert not inexact, (f"run of epoch {epoch}: the scenario leaves a sum between two words "
                              f"in {sorted(inexact)}, so no exact prediction exists")
 

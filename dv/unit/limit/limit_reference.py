@@ -247,11 +247,17 @@ class LimitModel:
         trace["grant"] = list(grant)
 
         # A zero cluster power divides the zero word, and the law then takes no step
-        step = [self.issue(OP_DIV, ZERO_WORD if split(power[c])[0] else grant[c], power[c])[0]
-                for c in range(CLUSTERS)]
+        dividend = [ZERO_WORD if split(power[c])[0] else grant[c] for c in range(CLUSTERS)]
+        step = [self.issue(OP_DIV, dividend[c], power[c])[0] for c in range(CLUSTERS)]
+        ratio_flags = [lns_flags(OP_DIV, dividend[c], power[c]) for c in range(CLUSTERS)]
         trace["ratio"] = list(step)
+        trace["ratio_flags"] = list(ratio_flags)
 
-        # Frequency law, where a step beyond the range goes to the clamp in its direction
+        # Frequency law, by the first matching row of the law table: manual, zero power,
+        # a budget at or below zero, a ratio beyond the range (the largest step in the
+        # direction of GAIN_COEF, none at GAIN_COEF 0), then a step beyond the range, which
+        # goes to the clamp in its own direction
+        coef = cfg.gain_coef - 256 if cfg.gain_coef >= 128 else cfg.gain_coef
         trace["gain"] = []
         trace["gain_flags"] = []
         for c in range(CLUSTERS):
@@ -266,9 +272,18 @@ class LimitModel:
             lower, upper = self.clamps(cfg, inputs, c)
             grant_zero, grant_sign, _ = split(grant[c])
             gain_zero, _, gain_log = split(gain)
+            ratio_over, ratio_under = ratio_flags[c]
             if inputs.manual or split(power[c])[0]:
                 target = self.log_f[c]
-            elif grant_zero or grant_sign or underflow:
+            elif grant_zero or grant_sign:
+                target = lower
+            elif (ratio_under and coef > 0) or (ratio_over and coef < 0):
+                target = lower
+            elif (ratio_over and coef > 0) or (ratio_under and coef < 0):
+                target = upper
+            elif ratio_over or ratio_under:
+                target = self.log_f[c]
+            elif underflow:
                 target = lower
             elif overflow:
                 target = upper

@@ -253,10 +253,12 @@ Each line below is a missed target or a known weakness.
   global routing, but no run has routed the result.
 - The register files save more cells than area. The eleven macros count as 11 cells in
   `make synth` but take 907 um^2, 14% of the 6,551 um^2 of the block.
-- A limit-law ratio `d_c = g_c / P_c` that underflows in its DIV (a positive budget more than 2^16
-  times below the cluster's power) reaches SCALE as the zero word, which sets no flag, so
-  `log_f_c` stays where it is. The rule for a step beyond the log range does not cover it, and the
-  model and the checkers follow the RTL here.
+- The RTL does not yet apply the law-table rows for a ratio `d_c = g_c / P_c` beyond the log
+  range. A ratio that underflows in its DIV (a positive budget more than 2^16 times below the
+  cluster's power) reaches SCALE as the zero word, which sets no flag, so `log_f_c` stays where it
+  is, and a ratio that overflows is scaled from `LNS_LOG_MAX` as an ordinary step. The model and
+  the checkers follow the specification, so `test_limit_law.RatioBeyondRange`, its three
+  variants and `BudgetFarBelowPowerLoop` (`make top-epoch`) fail on this RTL.
 - The power sequencer cannot be stalled. Its schedule assumes the high-priority port of the LNS
   arbiter is always ready, which an assertion checks.
 - The limit controller forms the read addresses of its banks and of its settings from its next

@@ -24,4 +24,11 @@ report_worst_slack -min -digits 1
 report_tns -digits 1
 report_checks -path_delay max -group_path_count 1 -format end
 report_checks -path_delay min -group_path_count 1 -format end
+
+# Hold to the outputs and to the flops and macros apart, because before the
+# clock tree is built only the layout's hold repair can meet the outputs
+puts "hold to outputs"
+report_checks -path_delay min -to [all_outputs] -group_path_count 1 -format end
+puts "hold to registers"
+report_checks -path_delay min -to [all_registers -data_pins] -group_path_count 1 -format end
 exit

@@ -473,12 +473,10 @@ The frequency law applies the first rule that matches, in the order of the follo
      - ``log_f_c`` clamped
    * - ``g_c`` zero or negative
      - ``lo_c`` clamped
-   * - ``d_c`` underflowed, ``GAIN_COEF`` positive, or ``d_c`` overflowed, ``GAIN_COEF`` negative
+   * - ``d_c`` underflowed (``rsp.underflow`` of item 60 + c set)
      - ``lo_c`` clamped
-   * - ``d_c`` overflowed, ``GAIN_COEF`` positive, or ``d_c`` underflowed, ``GAIN_COEF`` negative
+   * - ``d_c`` overflowed (``rsp.overflow`` of item 60 + c set)
      - ``hi_c``
-   * - ``d_c`` underflowed or overflowed, ``GAIN_COEF`` zero
-     - ``log_f_c`` clamped
    * - ``k_c`` underflowed (``rsp.underflow`` set)
      - ``lo_c`` clamped
    * - ``k_c`` overflowed (``rsp.overflow`` set)
@@ -504,13 +502,13 @@ magnitude takes the cluster to a clamp.
 
 A ratio ``d_c`` whose log lies outside the Q5.10 range cannot give its step, because DIV flushes
 a quotient below 2^-16 to the zero word with underflow set and saturates a quotient of 2^16 or more
-at ``LNS_LOG_MAX`` with overflow set. Its log error is at least 16 in magnitude, so such a ratio
-acts as the largest step in the direction that ``GAIN_COEF`` gives it, and a zero ``GAIN_COEF``
-takes no step. With a positive ``GAIN_COEF``, a cluster whose budget ``g_c`` lies more than 2^16
-below its power goes to ``lo_c`` in that run, and one whose budget lies 2^16 or more above its
-power goes to ``hi_c``. For example, with ``WEIGHT[c]`` = 2^-16, a die budget of 1 W and
-``P_c`` = 16 W, ``g_c / P_c`` is 2^-20, the DIV underflows, and ``log_f_c`` goes to ``lo_c`` at
-any positive gain.
+at ``LNS_LOG_MAX`` with overflow set. A budget smaller than the cluster's power by a factor of more
+than 2^16 is treated as no budget, so the cluster goes to ``lo_c`` in that run as for a zero
+budget. A budget larger than the power by a factor of 2^16 or more acts as the largest upward
+step, so the cluster goes to ``hi_c``. Neither rule depends on ``GAIN_COEF``. For example, with
+``WEIGHT[c]`` = 2^-16, a die budget of 1 W and ``P_c`` = 16 W, ``g_c / P_c`` is 2^-20, the DIV
+underflows, and ``log_f_c`` goes to ``lo_c`` whatever the gain, where the law at a gain of 1/16
+would have stepped by only -1.25.
 
 Both steps set their flag in ``LNS_STATUS`` (``UNDERFLOW`` or ``OVERFLOW``) and raise the
 matching interrupt source, as every LNS result does. The flags then report a gain too large for
@@ -757,7 +755,8 @@ The testbench must cover the runs with a zero divisor listed in the following ta
    * - Light load. ``ENABLE`` set, both limits 100 W, ``CURRENT_MAX`` 100 A so that no cluster is
        current-limited, every ``WEIGHTn`` 1/8, ``LOG_F_MAX`` 8.0, and the die drawing 40 W, 5 W
        in each cluster. Every ``log_f_c`` is first raised to 8.0 by several runs at this load
-       with a positive ``LIMIT_GAIN``, because each budget of 12.5 W is above the cluster power.
+       with ``GAIN_COEF`` 64 and ``GAIN_SHIFT`` 7, because each budget of 12.5 W is above the
+       cluster power.
      - ``LNS_STATUS`` 0 and ``irq`` low in every run. Once every ``log_f_c`` is at 8.0, every
        cluster is clamped, ``r`` is the zero word and ``B'`` equals ``B`` in every run.
    * - Manual mode. ``MANUAL_ENABLE`` and ``ENABLE`` both set, at the light load above

@@ -132,6 +132,7 @@ module chb_limit_ctrl
   logic                                                  step_valid;
   chb_lns_t                                              step;
   logic                                                  budget_empty;
+  logic                                                  ratio_overflow;
   logic                                                  manual_q;
   logic                                                  at_upper;
   logic                                                  at_lower;
@@ -202,7 +203,8 @@ module chb_limit_ctrl
     .current_limited_o(current_limited),
     .step_valid_o     (step_valid),
     .step_o           (step),
-    .budget_empty_o   (budget_empty)
+    .budget_empty_o   (budget_empty),
+    .ratio_overflow_o (ratio_overflow)
   );
 
   // ==========================================================================
@@ -233,6 +235,7 @@ module chb_limit_ctrl
     .step_overflow_i (lns_rsp_i.overflow),
     .power_zero_i    (power_read.zero),
     .budget_empty_i  (budget_empty),
+    .ratio_overflow_i(ratio_overflow),
     .manual_o        (manual_q),
     .at_upper_o      (at_upper),
     .at_lower_o      (at_lower),

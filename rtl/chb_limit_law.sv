@@ -37,6 +37,7 @@ module chb_limit_law
   input  logic           step_overflow_i,
   input  logic           power_zero_i,
   input  logic           budget_empty_i,
+  input  logic           ratio_overflow_i,
   output logic           manual_o,
   output logic           at_upper_o,
   output logic           at_lower_o,
@@ -169,13 +170,18 @@ module chb_limit_law
   assign law_lower = {lower[LNS_LOG_W-1], lower};
   assign law_upper = {upper[LNS_LOG_W-1], upper};
 
-  // A step beyond the Q5.10 range goes to the clamp in its direction, because SCALE returns a
-  // zero word for an underflowed step and the sum alone would leave log_f where it was.
+  // A ratio or a step beyond the Q5.10 range goes to a clamp, because DIV and SCALE return a
+  // zero word for an underflow and the sum alone would leave log_f where it was. The ratio
+  // flags come first, so an overflowed ratio goes up whatever the sign of the gain.
   // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it.
   always_comb begin
     law_target = law_sum;
     if (!power_zero_i && !manual_q) begin
-      if (budget_empty_i || step_underflow_i) begin
+      if (budget_empty_i) begin
+        law_target = law_lower;
+      end else if (ratio_overflow_i) begin
+        law_target = law_upper;
+      end else if (step_underflow_i) begin
         law_target = law_lower;
       end else if (step_overflow_i) begin
         law_target = law_upper;
@@ -314,13 +320,25 @@ module chb_limit_law
 
   a_underflow_to_lower :
   assert property (@(posedge clk) disable iff (!rst_n)
-    step_valid_i && step_underflow_i && !power_zero_i && !manual_q |-> log_f_next == min_log(
+    step_valid_i && step_underflow_i && !ratio_overflow_i && !power_zero_i && !manual_q
+    |-> log_f_next == min_log(
       lower, upper
   ));
 
   a_overflow_to_upper :
   assert property (@(posedge clk) disable iff (!rst_n)
     step_valid_i && step_overflow_i && !budget_empty_i && !power_zero_i && !manual_q
+    |-> log_f_next == upper);
+
+  a_empty_budget_to_lower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid_i && budget_empty_i && !power_zero_i && !manual_q |-> log_f_next == min_log(
+      lower, upper
+  ));
+
+  a_ratio_overflow_to_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid_i && ratio_overflow_i && !budget_empty_i && !power_zero_i && !manual_q
     |-> log_f_next == upper);
 
   a_manual_within_clamps :

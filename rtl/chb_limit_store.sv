@@ -19,10 +19,7 @@ module chb_limit_store
   input chb_lns_t             power_read_i,
 
   input  logic                 lns_rsp_valid_i,
-  // Overflow and underflow are counted by the register block
-  /* verilator lint_off UNUSEDSIGNAL */
   input  chb_lns_rsp_t         lns_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                 result_hit_o,
   output chb_limit_dst_e       result_dest_o,
   output logic           [2:0] result_index_o,
@@ -48,7 +45,8 @@ module chb_limit_store
 
   output logic     step_valid_o,
   output chb_lns_t step_o,
-  output logic     budget_empty_o
+  output logic     budget_empty_o,
+  output logic     ratio_overflow_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
@@ -79,6 +77,7 @@ module chb_limit_store
   chb_lns_t             result;
   chb_lns_t             result_cap;
   logic                 capped;
+  logic                 ratio_hit;
 
   // Responses of an aborted run drain in the skipped epoch and are dropped
   assign result_hit_o   = lns_rsp_valid_i && (lns_rsp_i.src == LNS_SRC_LIMIT) && active_i;
@@ -104,6 +103,7 @@ module chb_limit_store
   logic [NCL-1:0] clamped;
   logic [NCL-1:0] current_limited;
   logic [NCL-1:0] budget_empty;
+  logic [NCL-1:0] ratio_overflow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,6 +112,7 @@ module chb_limit_store
       clamped         <= '0;
       current_limited <= '0;
       budget_empty    <= '0;
+      ratio_overflow  <= '0;
     end else begin
       if (!enable_i) begin
         loaded <= 1'b0;
@@ -136,10 +137,17 @@ module chb_limit_store
         clamped[result_index] <= 1'b1;
       end
 
-      // The flag follows the budget as stored, so a zero or negative cap empties it too
+      // The flag follows the budget as stored, so a zero or negative cap empties it too.
+      // A ratio below the log range counts as no budget as well.
       if (hit(LIMIT_DST_GRANT)) begin
         budget_empty[result_index] <= capped ? (result_cap.zero || result_cap.sign)
                                              : (result.zero || result.sign);
+      end else if (ratio_hit && lns_rsp_i.underflow) begin
+        budget_empty[result_index] <= 1'b1;
+      end
+
+      if (ratio_hit) begin
+        ratio_overflow[result_index] <= lns_rsp_i.overflow;
       end
     end
   end
@@ -320,6 +328,9 @@ module chb_limit_store
     end
   end
 
+  // The ratios are the only bank results after the last budget
+  assign ratio_hit = hit(LIMIT_DST_TEMP) && grant_count[3];
+
   chb_ram_1r1w #(
     .WIDTH (LNS_W),
     .DEPTH (BANK_DEPTH),
@@ -338,9 +349,10 @@ module chb_limit_store
   // ==========================================================================
   // Law step
   // ==========================================================================
-  assign step_valid_o   = hit(LIMIT_DST_GAIN);
-  assign step_o         = result;
-  assign budget_empty_o = budget_empty[result_index];
+  assign step_valid_o     = hit(LIMIT_DST_GAIN);
+  assign step_o           = result;
+  assign budget_empty_o   = budget_empty[result_index];
+  assign ratio_overflow_o = ratio_overflow[result_index];
 
   // ==========================================================================
   // Assertions
@@ -349,6 +361,7 @@ module chb_limit_store
   logic                  cap_read_last;
   logic [BANK_DEPTH-1:0] written_x;
   logic [BANK_DEPTH-1:0] written_y;
+  logic [       NCL-1:0] ratio_seen;
 
   // Words written by the run in progress
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,6 +389,17 @@ module chb_limit_store
     end
   end
 
+  // Ratios of the run in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ratio_seen <= '0;
+    end else if (!active_i) begin
+      ratio_seen <= '0;
+    end else if (ratio_hit) begin
+      ratio_seen[result_index] <= 1'b1;
+    end
+  end
+
   a_known_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
     result_hit_o |-> result_dest <= LIMIT_DST_GAIN);
@@ -400,6 +424,22 @@ module chb_limit_store
   assert property (@(posedge clk) disable iff (!rst_n) hit(
       LIMIT_DST_GRANT
   ) |-> cap_read_last && result_index == grant_count[2:0]);
+
+  a_ratio_underflow_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ratio_hit && lns_rsp_i.underflow |=> budget_empty[$past(
+      result_index
+  )]);
+
+  a_ratio_overflow_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ratio_hit |=> ratio_overflow[$past(
+      result_index
+  )] == $past(
+      lns_rsp_i.overflow
+  ));
+
+  a_step_after_ratio :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> ratio_seen[result_index]);
 `endif
 
 endmodule

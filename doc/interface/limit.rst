@@ -657,9 +657,11 @@ and the ratios, which the status shows), or when an item reads it together with 
 (``B`` with ``r`` and with ``B'``), because a third register file would replace only one word. A value that one
 setting and one held word already give is recomputed on the LNS unit where it is needed, so the
 shares are recomputed as ``WEIGHT[c] x B`` for the budgets. The binding error and the die budget
-share one register, because the error is last used when the budget result arrives. Registers
-marked as gated are clocked through one clock gate per word instead of a hold multiplexer per bit.
-The flops are listed in the following table.
+share one register, because the error is last used when the budget result arrives. A ratio that
+underflows sets the budget-empty flag of its cluster, because the law treats it as no budget, so
+only an overflowed ratio needs a flag of its own. Registers marked as gated are clocked through
+one clock gate per word instead of a hold multiplexer per bit. The flops are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -706,8 +708,8 @@ The flops are listed in the following table.
      - 4
      - no
      - Address of the next cap read
-   * - ``loaded``, over-limit, ``clamped``, ``current_limited``, budget empty
-     - 26
+   * - ``loaded``, over-limit, ``clamped``, ``current_limited``, budget empty, ratio overflow
+     - 34
      - no
      - Decisions taken at one result and used at a later one, and status
    * - Manual, external, hot and safe conditions
@@ -735,7 +737,7 @@ The flops are listed in the following table.
      - no
      - Posting and status
 
-The RTL holds 496 flop bits, 16 of them the published status flags, and two register files. The
+The RTL holds 504 flop bits, 16 of them the published status flags, and two register files. The
 banks replace 272 gated flops with their 16 clock gates and the read multiplexers of the working
 bank and the caps. The register block holds the settings, so the controller has no multiplexers
 over the weights either.
@@ -775,4 +777,7 @@ dividends in ``test_limit_ctrl.test_every_cluster_clamped`` and
 
 The unit testbench also checks the steps at ``GAIN_COEF`` 127 and -128 with ``GAIN_SHIFT`` 0
 and 15 and at small gains in ``test_limit_ctrl.test_gain_extremes``, and the published flags
-around an aborted run in ``test_limit_ctrl.test_flags_after_abort``.
+around an aborted run in ``test_limit_ctrl.test_flags_after_abort``. A zero, a negative and a tiny
+positive current cap are checked in ``test_limit_ctrl.test_cap_to_minimum``, and a ratio below and
+a ratio above the log range at a positive, a negative, a zero and the minimum ``GAIN_COEF`` in
+``test_limit_ctrl.test_ratio_beyond_range``.

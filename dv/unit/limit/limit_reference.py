@@ -247,11 +247,16 @@ class LimitModel:
         trace["grant"] = list(grant)
 
         # A zero cluster power divides the zero word, and the law then takes no step
-        step = [self.issue(OP_DIV, ZERO_WORD if split(power[c])[0] else grant[c], power[c])[0]
-                for c in range(CLUSTERS)]
+        step = []
+        trace["ratio_flags"] = []
+        for c in range(CLUSTERS):
+            dividend = ZERO_WORD if split(power[c])[0] else grant[c]
+            step.append(self.issue(OP_DIV, dividend, power[c])[0])
+            trace["ratio_flags"].append(lns_flags(OP_DIV, dividend, power[c]))
         trace["ratio"] = list(step)
 
-        # Frequency law, where a step beyond the range goes to the clamp in its direction
+        # Frequency law. A ratio below the range is no budget, one above it the largest upward
+        # step, and a step beyond the range goes to the clamp in its direction.
         trace["gain"] = []
         trace["gain_flags"] = []
         for c in range(CLUSTERS):
@@ -266,9 +271,14 @@ class LimitModel:
             lower, upper = self.clamps(cfg, inputs, c)
             grant_zero, grant_sign, _ = split(grant[c])
             gain_zero, _, gain_log = split(gain)
+            ratio_overflow, ratio_underflow = trace["ratio_flags"][c]
             if inputs.manual or split(power[c])[0]:
                 target = self.log_f[c]
-            elif grant_zero or grant_sign or underflow:
+            elif grant_zero or grant_sign or ratio_underflow:
+                target = lower
+            elif ratio_overflow:
+                target = upper
+            elif underflow:
                 target = lower
             elif overflow:
                 target = upper

@@ -618,6 +618,49 @@ async def test_zero_budget_to_minimum(dut):
     assert status["log_f"][7] == 4 * 1024, "cluster 7 with a zero budget kept up"
 
 
+# Rail voltage of cluster 3 that makes its cap I_3 = CURRENT_MAX x V_3 zero, negative or tiny
+CAP_VOLTAGES = {"zero": ZERO_WORD, "negative": from_float(-16.0), "tiny": from_float(2.0 ** -16)}
+
+
+@cocotb.test()
+@cocotb.parametrize(cap=list(CAP_VOLTAGES))
+async def test_cap_to_minimum(dut, cap):
+    """A zero, a negative and a tiny positive current cap send the cluster to its minimum.
+
+    The tiny cap leaves a budget below 2^-16 of the cluster power, so its ratio underflows.
+    """
+    cfg = split_config(100.0, [from_float(1 / CLUSTERS)] * CLUSTERS)
+    cfg.current_max = from_float(1.0)
+    cfg.log_f_min = 2 * 1024
+    inputs = LimitInputs(
+        die_power=from_float(40.0),
+        cluster_power=[from_float(5.0)] * CLUSTERS,
+        cluster_log_v=[from_float(16.0)] * 3 + [CAP_VOLTAGES[cap]] + [from_float(16.0)] * 4,
+    )
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(3)}
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label=f"{cap} cap")
+
+    # The budget of cluster 3 is its cap, as the design hands it to the ratio item
+    ratio = [request for request in bench.lns.accepted
+             if EPOCH <= request["cycle"] < 2 * EPOCH][RATIO_ITEM - 1 + 3]
+    zero, sign, log = split(ratio["a"])
+    if cap == "zero":
+        assert zero, f"budget {ratio['a']:#x}"
+    elif cap == "negative":
+        assert sign and not zero and log == 4 * 1024, f"budget {ratio['a']:#x}"
+    else:
+        assert not zero and not sign and log == -(1 << 14), f"budget {ratio['a']:#x}"
+        assert ratio["flags"] == (0, 1), f"ratio flags {ratio['flags']}"
+    assert model.current_limited == [0] * 3 + [1] + [0] * 4
+    log_f = bench.status()["log_f"]
+    assert log_f[3] == cfg.log_f_min, f"{cap} cap: cluster 3 at {log_f[3]}"
+    assert all(value > 4 * 1024 for c, value in enumerate(log_f) if c != 3), log_f
+
+
 @cocotb.test()
 async def test_caps_zero_power_and_manual(dut):
     """Hot, external and safe caps, a zero cluster power, a zero budget and manual mode."""
@@ -796,6 +839,72 @@ async def test_gain_extremes(dut):
             assert any(outcome[0] == positive and outcome[2] == flags for outcome in outcomes), (
                 f"flags {flags} never reached with a {'positive' if positive else 'negative'} gain")
     assert (True, False, (0, 1)) in outcomes and (True, True, (1, 0)) in outcomes
+
+
+# Weight and power of the cluster whose ratio leaves the log range, and of its neighbour whose
+# ratio lies just inside, against a die budget of 1 W
+RANGE_CASES = {
+    "underflow": {1: (2.0 ** -16, 16.0), 3: (2.0 ** -16, 0.5)},
+    "overflow": {2: (4.0, 2.0 ** -16), 4: (1.0, 2.0 ** -15)},
+}
+
+# (GAIN_COEF, GAIN_SHIFT) of the range tests. At the minimum gain the step of an overflowed
+# ratio underflows as well, and the ratio rule comes first.
+RANGE_GAINS = {"positive": (3, 7), "negative": (-3, 7), "zero": (0, 0), "minimum": (-128, 0)}
+
+
+@cocotb.test()
+@cocotb.parametrize(direction=list(RANGE_CASES), gain=list(RANGE_GAINS))
+async def test_ratio_beyond_range(dut, direction, gain):
+    """A ratio below 2^-16 takes the cluster to its minimum and one of 2^16 or more to its
+    maximum, at any gain, while a ratio just inside the range takes its step."""
+    coef, shift = RANGE_GAINS[gain]
+    cfg = split_config(1.0, [from_float(1 / CLUSTERS)] * CLUSTERS)
+    cfg.log_f_min = 2 * 1024
+    cfg.gain_coef, cfg.gain_shift = coef, shift
+    power = [8.0] * CLUSTERS
+    for c, (weight, value) in RANGE_CASES[direction].items():
+        cfg.weight[c] = from_float(weight)
+        power[c] = value
+    inputs = LimitInputs(
+        die_power=from_float(sum(power)),
+        cluster_power=[from_float(value) for value in power],
+        cluster_log_v=[from_float(1.0)] * CLUSTERS,
+    )
+    bench = LimitBench(dut, cfg)
+    model = LimitModel()
+    bench.inputs = {epoch: inputs for epoch in range(3)}
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 1, label=f"ratio {direction}, gain {coef} / 2^{shift}")
+
+    # No cluster is clamped, so the pool is empty and every budget is WEIGHT[c] x 1 W
+    assert model.clamped == [0] * CLUSTERS
+    assert model.trace["budget"] == from_float(1.0)
+    requests = [request for request in bench.lns.accepted
+                if EPOCH <= request["cycle"] < 2 * EPOCH]
+    log_f = bench.status()["log_f"]
+    beyond, inside = RANGE_CASES[direction]
+    flags = (0, 1) if direction == "underflow" else (1, 0)
+    clamp = cfg.log_f_min if direction == "underflow" else cfg.log_f_max
+    assert requests[RATIO_ITEM - 1 + beyond]["flags"] == flags
+    assert log_f[beyond] == clamp, f"cluster {beyond} at {log_f[beyond]}, not {clamp}"
+
+    ratio = requests[RATIO_ITEM - 1 + inside]
+    assert ratio["flags"] == (0, 0)
+    error = split(ratio["a"])[2] - split(ratio["b"])[2]
+    expected, flags = expected_step(4 * 1024, error, coef, shift, cfg.log_f_min,
+                                    cfg.log_f_max)
+    assert requests[STEP_ITEM - 1 + inside]["flags"] == flags
+    assert log_f[inside] == expected, f"cluster {inside} at {log_f[inside]}, not {expected}"
+
+    # At the minimum gain the neighbour's step leaves the range the other way
+    if gain == "minimum":
+        assert expected != clamp
+        if direction == "overflow":
+            assert requests[STEP_ITEM - 1 + beyond]["flags"] == (0, 1)
+    else:
+        assert cfg.log_f_min < expected < cfg.log_f_max
 
 
 @cocotb.test()

@@ -29,6 +29,8 @@ SEED_IDLE        = 0x5EED_0807
 SEED_FLAGS       = 0x5EED_0808
 SEED_SETTINGS    = 0x5EED_0809
 SEED_UNREAD_SLOT = 0x5EED_080A
+SEED_NOISE       = 0x5EED_080B
+SEED_RSP_JUNK    = 0x5EED_080C
 
 # Item numbers of the pool per weight, the first ratio and the first step result
 POOL_ITEM  = 50
@@ -45,6 +47,8 @@ STATUS_FIELDS = [("average", 46), ("headroom", 34), ("exceeded", 2), ("log_f", 1
                  ("clamped", 8), ("current_limited", 8), ("finish_cycle", 9), ("overrun", 1),
                  ("exceeded_rise", 1)]
 
+LNS_RSP_WIDTH = sum(width for _, width in LNS_RSP_FIELDS)
+
 
 def bits(flags):
     return sum(int(flag) << index for index, flag in enumerate(flags))
@@ -57,7 +61,9 @@ class TimedLnsResponder(LnsResponder):
     """LNS unit that can answer a chosen item of a run late or never.
 
     late maps (epoch, item number) to the absolute arrival cycle, or to None for a lost
-    response.
+    response. With noise set, a cycle without a limit response carries a random response of the
+    power stage where the power stage gets its results, and a random word with valid low
+    elsewhere.
     """
 
     def __init__(self, dut, ready):
@@ -65,6 +71,19 @@ class TimedLnsResponder(LnsResponder):
         self.late = {}
         self.items = {}
         self.refused = []
+        self.noise = None
+        self.junk = []
+
+    def filler(self, cycle):
+        """Response word and valid of a cycle without a limit response."""
+        if self.noise is None:
+            return 0, False
+        word = self.noise.getrandbits(LNS_RSP_WIDTH)
+        valid = (cycle - self.latency) % EPOCH in POWER_BUSY
+        if valid:
+            word &= ~(1 << (LNS_RSP_WIDTH - 1))
+        self.junk.append((cycle, valid, unpack(LNS_RSP_FIELDS, word)))
+        return word, valid
 
     def step(self, cycle):
         dut = self.dut
@@ -95,8 +114,11 @@ class TimedLnsResponder(LnsResponder):
                                                               "overflow": overflow,
                                                               "underflow": underflow})
         response = self.pending.pop(cycle, None)
-        dut.lns_rsp_valid_i.value = int(response is not None)
-        dut.lns_rsp_i.value = response or 0
+        valid = response is not None
+        if not valid:
+            response, valid = self.filler(cycle)
+        dut.lns_rsp_valid_i.value = int(valid)
+        dut.lns_rsp_i.value = response
 
 
 class LossyConverterResponder(ConverterResponder):
@@ -905,6 +927,39 @@ async def test_ratio_beyond_range(dut, direction, gain):
             assert requests[STEP_ITEM - 1 + beyond]["flags"] == (0, 1)
     else:
         assert cfg.log_f_min < expected < cfg.log_f_max
+
+
+@cocotb.test()
+async def test_response_noise(dut):
+    """Junk on the response bus while valid is low and power-stage responses with random tags
+    and flags change nothing, also between the ratio and the step of a cluster."""
+    rng = random.Random(SEED_NOISE)
+    cfg = base_config(rng)
+    bench = LimitBench(dut, cfg)
+    bench.lns.noise = random.Random(SEED_RSP_JUNK)
+    model = LimitModel()
+    for epoch in range(10):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(EPOCH)
+    await run_epochs(bench, model, 8, label="noise")
+
+    # Every run met power-stage responses, and flagged junk between its ratios and steps
+    accepted, last_alog = item_cycles(bench.ready, 0)
+    window = range(accepted[RATIO_ITEM - 1] + bench.lns.latency,
+                   accepted[-1] + bench.lns.latency)
+    flagged = []
+    for epoch in range(1, 9):
+        filler = [(cycle - epoch * EPOCH, valid, response)
+                  for cycle, valid, response in bench.lns.junk
+                  if epoch * EPOCH <= cycle < (epoch + 1) * EPOCH]
+        assert sum(valid for _, valid, _ in filler) > 100, f"epoch {epoch}: power responses"
+        flagged += [(epoch, offset) for offset, valid, response in filler
+                    if not valid and offset in window
+                    and (response["overflow"] or response["underflow"])]
+    dut._log.info("flagged junk between ratios and steps: %s", flagged)
+    assert len(flagged) >= 8, f"flagged junk in {flagged}"
+    assert bench.target_valid_cycles == [epoch * EPOCH + last_alog + 1 for epoch in range(1, 9)]
 
 
 @cocotb.test()

@@ -780,4 +780,6 @@ and 15 and at small gains in ``test_limit_ctrl.test_gain_extremes``, and the pub
 around an aborted run in ``test_limit_ctrl.test_flags_after_abort``. A zero, a negative and a tiny
 positive current cap are checked in ``test_limit_ctrl.test_cap_to_minimum``, and a ratio below and
 a ratio above the log range at a positive, a negative, a zero and the minimum ``GAIN_COEF`` in
-``test_limit_ctrl.test_ratio_beyond_range``.
+``test_limit_ctrl.test_ratio_beyond_range``. ``test_limit_ctrl.test_response_noise`` drives
+random words on the LNS response port while its valid is low, and responses of the power stage
+with random tags and flags, and checks that no result changes.

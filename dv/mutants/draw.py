@@ -2,13 +2,17 @@
 # ============================================================================
 # draw.py : draw one-line RTL faults for the mutant table
 # ============================================================================
-"""Usage: draw.py COUNT TABLE [FILE ...]
+"""Usage: draw.py [--changed-since REV] COUNT TABLE [FILE ...]
        draw.py --relocate TABLE
 
 Draws COUNT new lines with shuf from a fixed random source, half from control
 logic and half from datapath logic, picks each one's fault from a fixed list of
-operators and appends the rows to TABLE. Earlier rows are kept as they are.
+operators and appends the rows to TABLE. When one kind has too few lines, the
+other kind makes up the count. Earlier rows are kept as they are.
 Given FILEs, lines are drawn from those RTL files only.
+
+--changed-since draws only from the lines that git diff -U0 REV shows as added
+or changed in the working tree.
 
 --relocate follows rows whose line has moved: a row whose line no longer
 reads its old text, and whose old text appears exactly once in its file
@@ -62,13 +66,31 @@ DATA_HINT = re.compile(r"(?<![<=!>])[-+^](?!=)|<<|>>")
 STATEMENT = re.compile(r"(<=|=)\s*.*;|\bif \(")
 
 
-def candidate_lines(only=()):
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(revision, path):
+    """Line numbers that git diff -U0 shows as added or changed since revision."""
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", revision, "--",
+                             str(path.relative_to(ROOT))],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for line in result.stdout.splitlines():
+        match = HUNK.match(line)
+        if match:
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(only=(), since=None):
     control, data = [], []
     for path in sorted((ROOT / "rtl").glob("chb_*.sv")):
         if path.name in SKIP_FILES or "table" in path.name:
             continue
         if only and path.name not in only:
             continue
+        changed = changed_lines(since, path) if since else None
         in_assertions = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
@@ -77,6 +99,8 @@ def candidate_lines(only=()):
             if in_assertions:
                 if stripped.startswith("`endif"):
                     in_assertions = False
+                continue
+            if changed is not None and number not in changed:
                 continue
             if stripped.startswith("//") or not STATEMENT.search(stripped):
                 continue
@@ -151,21 +175,30 @@ def relocate(table):
 
 
 def main():
-    if sys.argv[1] == "--relocate":
-        relocate(Path(sys.argv[2]))
+    arguments = sys.argv[1:]
+    if arguments[0] == "--relocate":
+        relocate(Path(arguments[1]))
         return
-    count, table = int(sys.argv[1]), Path(sys.argv[2])
-    only = {Path(name).name for name in sys.argv[3:]}
+    since = None
+    if arguments[0] == "--changed-since":
+        since, arguments = arguments[1], arguments[2:]
+    count, table = int(arguments[0]), Path(arguments[1])
+    only = {Path(name).name for name in arguments[2:]}
     rows = [line for line in table.read_text().splitlines()] if table.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in rows if line and not line.startswith("#")}
     next_id = 1 + max((int(line.split("\t")[0][1:]) for line in rows
                        if line and not line.startswith("#")), default=0)
 
-    control, data = candidate_lines(only)
+    control, data = candidate_lines(only, since)
+    picks = {}
+    for kind, pool in (("control", control), ("data", data)):
+        picks[kind] = [key for key in shuffle(pool, kind) if tuple(key.split(":")) not in taken]
+    wanted = {"control": count // 2, "data": count // 2}
+    for kind, other in (("control", "data"), ("data", "control")):
+        wanted[other] += max(0, wanted[kind] - len(picks[kind]))
     drawn = []
-    for kind, pool, faults in (("control", control, CONTROL_FAULTS), ("data", data, DATA_FAULTS)):
-        picks = [key for key in shuffle(pool, kind) if tuple(key.split(":")) not in taken]
-        drawn += [(kind, key, faults) for key in picks[:count // 2]]
+    for kind, faults in (("control", CONTROL_FAULTS), ("data", DATA_FAULTS)):
+        drawn += [(kind, key, faults) for key in picks[kind][:wanted[kind]]]
 
     if not rows:
         rows = ["# Deliberate test bugs: one-line RTL faults applied to a copy of rtl/, never to",

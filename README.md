@@ -139,7 +139,8 @@ in `dv/coverage_waivers.txt`.
 `make mutants` first runs each catching bench of the mutant table once on an unchanged copy of the
 tree, and a bench that fails there fails the run and kills none of its mutants. Each mutant is
 then applied to its own copy and run against its bench, without coverage. The table holds
-deliberate test bugs only.
+deliberate test bugs only. Rows are drawn by `dv/mutants/draw.py`, and
+`draw.py --changed-since REV` draws them from the lines a change added or altered since REV.
 
 The cover points below are written as `cover property` in the assertion section of each module.
 
@@ -186,7 +187,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 16 of 16 | `make coverage` |
-| Deliberate one-line faults of the mutant table (54 rows) killed, proved equivalent or waived | at most 2 waived | new rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
+| Deliberate one-line faults of the mutant table (58 rows) killed, proved equivalent or waived | at most 2 waived | new rows M61 to M64, drawn on the lines of the ratio rules of the limit law, all killed by `make bench-limit`; rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
 | Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
 | Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |
 | Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,014 | `make synth` |

@@ -52,8 +52,9 @@ That and the other known weaknesses are listed at the end.
   core voltage, cluster power as the cluster current times the rail voltage), two running-average
   limits, a current limit on the cluster current, weighted budget split with a returned and
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state. A
-  law step beyond the log range takes the cluster to its clamp in the step's direction, and the
-  status flags firmware reads are those of the last completed run.
+  law step beyond the log range takes the cluster to its clamp in the step's direction, a budget
+  ratio below the range takes it to its lower clamp and one above the range to its upper clamp,
+  and the status flags firmware reads are those of the last completed run.
 - DVFS sequencing with the cluster rail, then the core rails, then the frequency on the way up and
   the reverse on the way down, four-phase handshakes, timeouts on a shared timebase, one retry,
   fault and stuck-acknowledge detection, rails that follow the running ratio down, and a table bank

@@ -247,17 +247,16 @@ class LimitModel:
         trace["grant"] = list(grant)
 
         # A zero cluster power divides the zero word, and the law then takes no step
-        dividend = [ZERO_WORD if split(power[c])[0] else grant[c] for c in range(CLUSTERS)]
-        step = [self.issue(OP_DIV, dividend[c], power[c])[0] for c in range(CLUSTERS)]
-        ratio_flags = [lns_flags(OP_DIV, dividend[c], power[c]) for c in range(CLUSTERS)]
+        step = []
+        trace["ratio_flags"] = []
+        for c in range(CLUSTERS):
+            dividend = ZERO_WORD if split(power[c])[0] else grant[c]
+            step.append(self.issue(OP_DIV, dividend, power[c])[0])
+            trace["ratio_flags"].append(lns_flags(OP_DIV, dividend, power[c]))
         trace["ratio"] = list(step)
-        trace["ratio_flags"] = list(ratio_flags)
 
-        # Frequency law, by the first matching row of the law table: manual, zero power,
-        # a budget at or below zero, a ratio beyond the range (the largest step in the
-        # direction of GAIN_COEF, none at GAIN_COEF 0), then a step beyond the range, which
-        # goes to the clamp in its own direction
-        coef = cfg.gain_coef - 256 if cfg.gain_coef >= 128 else cfg.gain_coef
+        # Frequency law. A ratio below the range is no budget, one above it the largest upward
+        # step, and a step beyond the range goes to the clamp in its direction.
         trace["gain"] = []
         trace["gain_flags"] = []
         for c in range(CLUSTERS):
@@ -272,17 +271,13 @@ class LimitModel:
             lower, upper = self.clamps(cfg, inputs, c)
             grant_zero, grant_sign, _ = split(grant[c])
             gain_zero, _, gain_log = split(gain)
-            ratio_over, ratio_under = ratio_flags[c]
+            ratio_overflow, ratio_underflow = trace["ratio_flags"][c]
             if inputs.manual or split(power[c])[0]:
                 target = self.log_f[c]
-            elif grant_zero or grant_sign:
+            elif grant_zero or grant_sign or ratio_underflow:
                 target = lower
-            elif (ratio_under and coef > 0) or (ratio_over and coef < 0):
-                target = lower
-            elif (ratio_over and coef > 0) or (ratio_under and coef < 0):
+            elif ratio_overflow:
                 target = upper
-            elif ratio_over or ratio_under:
-                target = self.log_f[c]
             elif underflow:
                 target = lower
             elif overflow:

@@ -52,8 +52,9 @@ That and the other known weaknesses are listed at the end.
   core voltage, cluster power as the cluster current times the rail voltage), two running-average
   limits, a current limit on the cluster current, weighted budget split with a returned and
   possibly negative pool, and a multiplicative frequency law on per-cluster log-frequency state. A
-  law step beyond the log range takes the cluster to its clamp in the step's direction, and the
-  status flags firmware reads are those of the last completed run.
+  law step beyond the log range takes the cluster to its clamp in the step's direction, a budget
+  ratio below the range takes it to its lower clamp and one above the range to its upper clamp,
+  and the status flags firmware reads are those of the last completed run.
 - DVFS sequencing with the cluster rail, then the core rails, then the frequency on the way up and
   the reverse on the way down, four-phase handshakes, timeouts on a shared timebase, one retry,
   fault and stuck-acknowledge detection, rails that follow the running ratio down, and a table bank
@@ -139,7 +140,8 @@ in `dv/coverage_waivers.txt`.
 `make mutants` first runs each catching bench of the mutant table once on an unchanged copy of the
 tree, and a bench that fails there fails the run and kills none of its mutants. Each mutant is
 then applied to its own copy and run against its bench, without coverage. The table holds
-deliberate test bugs only.
+deliberate test bugs only. Rows are drawn by `dv/mutants/draw.py`, and
+`draw.py --changed-since REV` draws them from the lines a change added or altered since REV.
 
 The cover points below are written as `cover property` in the assertion section of each module.
 
@@ -186,7 +188,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 16 of 16 | `make coverage` |
-| Deliberate one-line faults of the mutant table (54 rows) killed, proved equivalent or waived | at most 2 waived | new rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
+| Deliberate one-line faults of the mutant table (58 rows) killed, proved equivalent or waived | at most 2 waived | new rows M61 to M64, drawn on the lines of the ratio rules of the limit law, all killed by `make bench-limit`; rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
 | Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
 | Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |
 | Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,014 | `make synth` |
@@ -253,12 +255,6 @@ Each line below is a missed target or a known weakness.
   global routing, but no run has routed the result.
 - The register files save more cells than area. The eleven macros count as 11 cells in
   `make synth` but take 907 um^2, 14% of the 6,551 um^2 of the block.
-- The RTL does not yet apply the law-table rows for a ratio `d_c = g_c / P_c` beyond the log
-  range. A ratio that underflows in its DIV (a positive budget more than 2^16 times below the
-  cluster's power) reaches SCALE as the zero word, which sets no flag, so `log_f_c` stays where it
-  is, and a ratio that overflows is scaled from `LNS_LOG_MAX` as an ordinary step. The model and
-  the checkers follow the specification, so `test_limit_law.RatioBeyondRange`, its three
-  variants and `BudgetFarBelowPowerLoop` (`make top-epoch`) fail on this RTL.
 - The power sequencer cannot be stalled. Its schedule assumes the high-priority port of the LNS
   arbiter is always ready, which an assertion checks.
 - The limit controller forms the read addresses of its banks and of its settings from its next

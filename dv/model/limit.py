@@ -208,20 +208,12 @@ def rounded(average: Lns) -> Lns:
 
 def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int,
             ratio_over: bool = False, ratio_under: bool = False) -> int:
-    """New log_f after the step of ratio d_c, by the rows of the frequency-law table that
-    follow the manual, zero-power and empty-budget rows, in their order.
-
-    A ratio whose DIV overflowed or underflowed (`ratio_over`, `ratio_under`) acts as the
-    largest step in the direction GAIN_COEF gives it, and as no step at GAIN_COEF 0. A step
-    beyond the Q5.10 range goes to the clamp in its own direction.
-    """
+    """New log_f from a positive budget's ratio d_c and its DIV flags."""
     clamp = lambda x: min(max(x, low), high)
-    if (ratio_under and coef > 0) or (ratio_over and coef < 0):
+    if ratio_under:
         return clamp(low)
-    if (ratio_over and coef > 0) or (ratio_under and coef < 0):
+    if ratio_over:
         return high
-    if ratio_over or ratio_under:
-        return clamp(log_f)
     step, overflow, underflow = lns.scale(ratio, coef, shift)
     if underflow:
         return clamp(low)
@@ -498,8 +490,6 @@ class LimitModel:
             budget.append(value)
 
         # Frequency law. Every ratio and step is requested, also where the law ignores it.
-        # The rows of the law table apply in order: manual mode, a zero P_c, a budget that
-        # is zero or negative after the cap, a ratio beyond the range, a step beyond it.
         step_over = [False] * NUM_CLUSTERS
         step_under = [False] * NUM_CLUSTERS
         ratio_over = [False] * NUM_CLUSTERS

@@ -586,12 +586,13 @@ class RatioBeyondRange(RatioRangeCase):
 
 
 @test()
-class RatioBeyondRangeReversed(RatioRangeCase):
-    """The underflowed ratio of cluster 1 at a negative GAIN_COEF sends it to LOG_F_MAX, and at
-    GAIN_COEF 0 it takes no step."""
+class RatioBeyondRangeIgnoresGain(RatioRangeCase):
+    """The underflowed ratio of cluster 1 sends it to LOG_F_MIN at GAIN_COEF 0 in the first
+    run, while the other clusters stay at 4096. It keeps cluster 1 there at GAIN_COEF -16 in the
+    second run, where the negative B' sends every other cluster to LOG_F_MIN as well."""
 
     SETUP = "underflow"
-    PLAN = "reversed"
+    PLAN = "zero_and_negative"
 
 
 @test()
@@ -604,12 +605,13 @@ class RatioBeyondRangeOverflow(RatioRangeCase):
 
 
 @test()
-class RatioBeyondRangeOverflowReversed(RatioRangeCase):
-    """The overflowed ratio of cluster 7 at a negative GAIN_COEF sends it to LOG_F_MIN, and at
-    GAIN_COEF 0 it takes no step."""
+class RatioBeyondRangeOverflowIgnoresGain(RatioRangeCase):
+    """The overflowed ratio of cluster 7 sends it to LOG_F_MAX at GAIN_COEF 0 in the first run,
+    while the other clusters stay at 4096. It keeps cluster 7 there at GAIN_COEF -16 in the
+    second run, where cluster 7 is clamped and the other clusters take their reversed steps."""
 
     SETUP = "overflow"
-    PLAN = "reversed"
+    PLAN = "zero_and_negative"
 
 
 # ============================================================================

@@ -171,16 +171,16 @@ class LimitResult:
     log_f: list
     ratio: list
     ratio_exact: list
-    inexact: set     = field(default_factory=set)
-    cap_tie: list    = field(default_factory=lambda: [False] * NUM_CLUSTERS)
-    per_weight: Lns  = lns.ZERO
-    boosted: Lns     = lns.ZERO
-    overflow: bool   = False
-    underflow: bool  = False
-    lns_flags: list  = field(default_factory=list)
-    step_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
-    step_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
-    ratio_over: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    inexact: set      = field(default_factory=set)
+    cap_tie: list     = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    per_weight: Lns   = lns.ZERO
+    boosted: Lns      = lns.ZERO
+    overflow: bool    = False
+    underflow: bool   = False
+    lns_flags: list   = field(default_factory=list)
+    step_over: list   = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    step_under: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    ratio_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
     ratio_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
 
 

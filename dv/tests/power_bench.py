@@ -15,15 +15,15 @@ from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
 from model.power import CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, PowerSettings
 
-TARGET_POWER_FINISH  = 200
-TARGET_LIMIT_FINISH  = 319
-TARGET_SETTLE_EPOCHS = 200
+TARGET_POWER_FINISH      = 200
+TARGET_LIMIT_FINISH      = 319
+TARGET_SETTLE_EPOCHS     = 200
 TARGET_SHORT_OVER_EPOCHS = 20
-SETTLE_BAND          = 0.02
-SHORT_OVER_BAND      = 0.05
-LNS_LATENCY          = 5
-ALOG_LATENCY         = 2
-POWER_FINISH_CYCLE   = LAST_REQUEST + LNS_LATENCY
+SETTLE_BAND              = 0.02
+SHORT_OVER_BAND          = 0.05
+LNS_LATENCY              = 5
+ALOG_LATENCY             = 2
+POWER_FINISH_CYCLE       = LAST_REQUEST + LNS_LATENCY
 
 # Limit items wait for the power requests, so item 75 is accepted in cycle
 # 295 and its antilog request presented L cycles after 296. The averages of

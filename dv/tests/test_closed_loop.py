@@ -21,7 +21,7 @@ SEED_CLOSED_LOOP = 0x5EED_7301
 SEED_POOL        = 0x5EED_7302
 SEED_NEGATIVE    = 0x5EED_7303
 
-IRQ_LIMIT_EXCEEDED       = 7
+IRQ_LIMIT_EXCEEDED = 7
 
 # ============================================================================
 # Firmware choices

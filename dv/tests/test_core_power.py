@@ -14,14 +14,14 @@ from model.limit import greater
 from model.lns import Lns
 from model.plant import CORES_PER_CLUSTER, Plant, PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from power_bench import (TARGET_SETTLE_EPOCHS, EventDriver, PlantDriver,
-                         commit, core_targets, core_words, loop_settings, manual_words,
+from power_bench import (SETTLE_BAND, SHORT_OVER_BAND, TARGET_SETTLE_EPOCHS,
+                         TARGET_SHORT_OVER_EPOCHS, EventDriver, PlantDriver, commit,
+                         core_targets, core_words, longest_over, loop_settings, manual_words,
                          op_table_words, plant_settings, program, rail_target, read_core_codes,
                          read_limit, read_power, settle_epochs, settled_cores)
 from test_closed_loop import (ACTIVITY_HIGH, ACTIVITY_LOW, ACTIVITY_NOISE, EPOCHS_AFTER,
-                              EPOCHS_BEFORE, LIMIT_LONG_W, LIMIT_SHORT_W, SETTLE_BAND,
-                              SHORT_OVER_BAND, TARGET_SHORT_OVER_EPOCHS, core_spread,
-                              longest_over, step_settings)
+                              EPOCHS_BEFORE, LIMIT_LONG_W, LIMIT_SHORT_W, core_spread,
+                              step_settings)
 from test_power import settled_temperatures
 from tb import LATE, MISS_FIRST, NEVER, NORMAL, ChbTest, test
 

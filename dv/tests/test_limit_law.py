@@ -1,5 +1,5 @@
 # ============================================================================
-# test_limit_law.py : limit law at its gain ends, aborted runs, empty budgets and ratio range
+# test_limit_law.py : limit law edge cases and aborted limit runs
 # ============================================================================
 
 import json
@@ -13,12 +13,12 @@ from cocotb.handle import Force, Release
 from model import lns
 from model.limit import LimitModel, LimitSettings, log_code, positive
 from model.power import NUM_CLUSTERS
-from power_bench import (LIMIT_POST_CYCLE, RATIO_MIN, TARGET_SETTLE_EPOCHS,
+from power_bench import (LIMIT_POST_CYCLE, RATIO_MIN, SETTLE_BAND, TARGET_SETTLE_EPOCHS,
                          TARGET_SHORT_OVER_EPOCHS, LimitChecker, cluster_activity, commit,
                          longest_over, loop_settings, program, read_limit, settle_epochs,
                          start_plant)
 from test_spec_power import (STATUS_READ_CYCLE, ExactLimit, change, enable, limit_settings,
-                             ratio_of, read_powers, start_limit, voltage_word)
+                             ratio_of, read_powers, staging, start_limit, voltage_word)
 from tb import ChbTest, test
 
 CASES = json.loads((Path(__file__).parent / "cases" / "limit_law.json").read_text())
@@ -26,15 +26,15 @@ CASES = json.loads((Path(__file__).parent / "cases" / "limit_law.json").read_tex
 SEED_LARGE_GAIN = 0x5EED_7401
 SEED_FAR_BELOW  = 0x5EED_7402
 
-# Epoch cycle in which a test stages settings for the next run: after the
-# run of the epoch has started and before LimitChecker reads its powers
-STAGE_CYCLE     = 48
-
 LNS_OVERFLOW      = 1
 LNS_UNDERFLOW     = 2
 IRQ_LIMIT_OVERRUN = 1 << 6
 POWER_READ_CYCLE  = 8
-SETTLE_BAND       = 0.02
+ALL_CLUSTERS      = (1 << NUM_CLUSTERS) - 1
+
+# Settings for the next run are staged after the run of the epoch has started
+# and before LimitChecker reads its powers
+STAGE_CYCLE       = 48
 
 # The published flags change in the posting cycle, so no flag read may span it
 POSTING_CYCLE     = LIMIT_POST_CYCLE + 1
@@ -100,11 +100,8 @@ class LawStepsAtGainEnds(ChbTest):
                 if run == phase["runs"] - 1 and index + 1 < len(phases):
                     staged = settings[index + 1]
 
-                async def stage(staged=staged):
-                    if staged is not None:
-                        await change(tb, staged, LAW_NAMES)
-
-                result, readout = await checker.run(epoch, settings[index], before_status=stage)
+                result, readout = await checker.run(epoch, settings[index],
+                                                    before_status=staging(tb, staged, LAW_NAMES))
                 flags |= LNS_OVERFLOW * result.overflow | LNS_UNDERFLOW * result.underflow
                 epoch += 1
 
@@ -421,7 +418,7 @@ class ResetCapSettings(LimitSettings):
 
 
 def cap_settings(case, **changes) -> LimitSettings:
-    """Every P_c 1 W and the die 8 W under both limits, alpha 1, equal weights of 1/8."""
+    """Settings of the cap cases, with both limits above the die power and equal weights."""
     limit = ratio_of(case["limit_log"])
     base = dict(limit=(limit, limit), current_max=0.0,
                 weight=(ratio_of(case["weight_log"]),) * NUM_CLUSTERS)
@@ -432,9 +429,6 @@ async def start_cap_case(tb, case):
     die, cluster = await start_limit(tb, case["counts"])
     return power_errors("powers", die, cluster, [case["cluster_log"]] * NUM_CLUSTERS,
                         case["die_log"])
-
-
-ALL_CLUSTERS = (1 << NUM_CLUSTERS) - 1
 
 
 @test()
@@ -463,12 +457,9 @@ class ZeroCurrentCap(ChbTest):
         epoch = first
         for run in range(case["zero_runs"]):
             staged = tiny if run == case["zero_runs"] - 1 else None
-
-            async def stage(staged=staged):
-                if staged is not None:
-                    await change(tb, staged, ["CURRENT_MAX", "LIMIT_GAIN", "LOG_F_MIN"])
-
-            result, readout = await checker.run(epoch, zero, before_status=stage)
+            result, readout = await checker.run(
+                epoch, zero,
+                before_status=staging(tb, staged, ["CURRENT_MAX", "LIMIT_GAIN", "LOG_F_MIN"]))
             if not all(word.zero for word in result.budget):
                 errors.append(f"run of epoch {epoch}: model budgets {result.budget} did not all "
                               f"take the zero cap, so the case checks nothing")
@@ -476,7 +467,7 @@ class ZeroCurrentCap(ChbTest):
                                  [case["zero_log_f"]] * NUM_CLUSTERS, ALL_CLUSTERS, ALL_CLUSTERS)
             epoch += 1
 
-        # Contrast: a positive cap is a budget, and the law steps from it
+        # A positive cap is a budget, and the law steps from it
         result, readout = await checker.run(epoch, tiny)
         capped = all(positive(word) and word.log == tiny_case["current_max_log"]
                      for word in result.budget)
@@ -527,11 +518,10 @@ def ratio_settings(common, case, gain_coef) -> LimitSettings:
 
 
 class RatioRangeCase(ChbTest):
-    """Runs of one setup of the ratio cases with a list of gains, one run each.
+    """One run per gain of a plan, on a setup whose ratio underflows or overflows its DIV.
 
-    `SETUP` names the setup (a ratio that underflows or one that overflows its
-    DIV) and `PLAN` the gains and the specified LOG_Fn and CLAMPED of each run.
-    Every run is also compared field by field with the model.
+    `SETUP` and `PLAN` name the setup and the plan of gains with the specified
+    LOG_Fn and CLAMPED of each run. Every run is also compared with the model.
     """
 
     SETUP = None
@@ -551,13 +541,9 @@ class RatioRangeCase(ChbTest):
         beyond = case["cluster"]
         for run, want in enumerate(plan["log_f"]):
             staged = settings[run + 1] if run + 1 < len(settings) else None
-
-            async def stage(staged=staged):
-                if staged is not None:
-                    await change(tb, staged, ["LIMIT_GAIN"])
-
             epoch = first + run
-            result, readout = await checker.run(epoch, settings[run], before_status=stage)
+            result, readout = await checker.run(epoch, settings[run],
+                                                before_status=staging(tb, staged, ["LIMIT_GAIN"]))
 
             # The case must take the ratio it is named for, in its own cluster only
             flags = result.ratio_under if case["kind"] == "under" else result.ratio_over
@@ -643,9 +629,8 @@ class BudgetFarBelowPowerLoop(ChbTest):
         while tb.epoch() < start + case["pinned_epochs"]:
             before, _ = await checker.epoch()
 
-        # Limits under the far cluster's own power, and the lower clamp opened. They are
-        # committed before the checker reads the powers of the epoch, so that every run is
-        # predicted, the first one with the new settings as well.
+        # The lower limits and LOG_F_MIN are committed before the checker reads the powers of
+        # the epoch, so the first run with them is predicted as well
         await tb.until_epoch_cycle(STAGE_CYCLE)
         await program(tb, {"LIMIT_SHORT": capped.limit_word(0).pack(),
                            "LIMIT_LONG": capped.limit_word(1).pack(),

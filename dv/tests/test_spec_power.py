@@ -290,6 +290,17 @@ async def change(tb, settings: LimitSettings, names):
     await tb.commit()
 
 
+def staging(tb, settings: LimitSettings, names):
+    """A `before_status` hook of `ExactLimit.run` that stages `settings`, or None."""
+    if settings is None:
+        return None
+
+    async def stage():
+        await change(tb, settings, names)
+
+    return stage
+
+
 # ============================================================================
 # Power model
 # ============================================================================
@@ -592,10 +603,7 @@ class LimitSplitExactTest(ChbTest):
                 if last:
                     staged = split_settings(case, phases[index + 1], die)
 
-                async def stage(staged=staged):
-                    if staged is not None:
-                        await change(tb, staged, ["LIMIT_SHORT", "LIMIT_LONG"])
-
+                stage = staging(tb, staged, ["LIMIT_SHORT", "LIMIT_LONG"])
                 before = (await tb.read("LIMIT_STATE")) & 0x3
                 result, readout = await checker.run(epoch, settings, before_status=stage)
 
@@ -697,11 +705,8 @@ class LimitClampExtremesTest(ChbTest):
                 if run == phase["runs"] - 1 and index + 1 < len(phases):
                     staged = phases[index + 1]
 
-                async def stage(staged=staged):
-                    if staged is not None:
-                        await change(tb, staged, names)
-
-                _, readout = await checker.run(epoch, phases[index], before_status=stage)
+                _, readout = await checker.run(epoch, phases[index],
+                                               before_status=staging(tb, staged, names))
                 seen[phase["name"]] = readout
                 epoch += 1
         await tb.until(tb.clock.cycle_of(epoch, RATIO_READ_CYCLE))
@@ -944,11 +949,9 @@ class LimitOverLimitPoolTest(ChbTest):
                 if run == phase["runs"] - 1 and index + 1 < len(phases):
                     staged = phases[index + 1]
 
-                async def stage(staged=staged):
-                    if staged is not None:
-                        await change(tb, staged, ["LOG_F_MIN", "LOG_F_MAX"])
-
-                result, readout = await checker.run(epoch, phases[index], before_status=stage)
+                result, readout = await checker.run(
+                    epoch, phases[index],
+                    before_status=staging(tb, staged, ["LOG_F_MIN", "LOG_F_MAX"]))
                 seen.setdefault(phase["name"], []).append((result, readout))
                 epoch += 1
         checker.report(sum(phase["runs"] for phase in case["phases"]))

@@ -91,10 +91,19 @@ bench-lns:
 top-control:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CONTROL) --build $(TEST_DIR)/top_control
 
+# LOOP_LIMIT_SHORT, LOOP_LIMIT_LONG (W), LOOP_ALPHA_SHORT, LOOP_ALPHA_LONG (1/4 or 0.25),
+# LOOP_GAIN_COEF and LOOP_GAIN_SHIFT run ClosedLoopStepTest away from its firmware choices
+LOOP_ARGS = $(strip $(if $(LOOP_LIMIT_SHORT),+loop_limit_short=$(LOOP_LIMIT_SHORT)) \
+              $(if $(LOOP_LIMIT_LONG),+loop_limit_long=$(LOOP_LIMIT_LONG)) \
+              $(if $(LOOP_ALPHA_SHORT),+loop_alpha_short=$(LOOP_ALPHA_SHORT)) \
+              $(if $(LOOP_ALPHA_LONG),+loop_alpha_long=$(LOOP_ALPHA_LONG)) \
+              $(if $(LOOP_GAIN_COEF),+loop_gain_coef=$(LOOP_GAIN_COEF)) \
+              $(if $(LOOP_GAIN_SHIFT),+loop_gain_shift=$(LOOP_GAIN_SHIFT)))
+
 # The limit request handshake is forceable, so a test can starve the limit stage into an overrun
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) dv/tb/limit_abort.vlt --tests $(TOP_EPOCH) \
-	  --build $(TEST_DIR)/top_epoch
+	  --build $(TEST_DIR)/top_epoch $(if $(LOOP_ARGS),--plusargs $(LOOP_ARGS))
 
 # Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
 top-seed5:

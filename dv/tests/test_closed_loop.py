@@ -3,7 +3,9 @@
 # ============================================================================
 
 from dataclasses import replace
+from fractions import Fraction
 
+import cocotb
 import numpy as np
 
 from model import lns
@@ -62,6 +64,40 @@ def step_settings() -> LimitSettings:
         ratio_hot=RATIO_MAX, ratio_ext=RATIO_MAX, ratio_safe=RATIO_MIN)
 
 
+def fraction(text) -> float:
+    return float(Fraction(text))
+
+
+def plusarg(name, default, parse, valid):
+    """Value of +name=value, or the default when it is not given."""
+    text = cocotb.plusargs.get(name)
+    if text is None:
+        return default
+    value = parse(str(text))
+    if not valid(value):
+        raise ValueError(f"+{name}={text} is out of range")
+    return value
+
+
+def chosen_settings() -> LimitSettings:
+    """Step settings with the +loop_* plusargs in place of the firmware choices above."""
+    short = plusarg("loop_limit_short", LIMIT_SHORT_W, fraction, lambda x: x > 0)
+    long = plusarg("loop_limit_long", LIMIT_LONG_W, fraction, lambda x: x > 0)
+    alpha_short = plusarg("loop_alpha_short", ALPHA_SHORT, fraction, lambda x: 0 < x <= 1)
+    alpha_long = plusarg("loop_alpha_long", ALPHA_LONG, fraction, lambda x: 0 < x <= 1)
+    coef = plusarg("loop_gain_coef", GAIN_COEF, int, lambda x: -128 <= x <= 127)
+    shift = plusarg("loop_gain_shift", GAIN_SHIFT, int, lambda x: 0 <= x <= 15)
+    return replace(step_settings(), limit=(short, long), alpha=(alpha_short, alpha_long),
+                   gain_coef=coef, gain_shift=shift)
+
+
+def settings_text(settings: LimitSettings) -> str:
+    alpha = [Fraction(x).limit_denominator(1 << 12) for x in settings.alpha]
+    return (f"LIMIT_SHORT {settings.limit[0]:g} W, LIMIT_LONG {settings.limit[1]:g} W, "
+            f"ALPHA_SHORT {alpha[0]}, ALPHA_LONG {alpha[1]}, "
+            f"gain {settings.gain_coef}/{1 << settings.gain_shift}")
+
+
 def core_spread(seed) -> np.ndarray:
     """Per-core activity scale, so clusters cross ratio steps at different times."""
     spread = np.linspace(0.85, 1.15, NUM_CORES)
@@ -90,6 +126,8 @@ class ClosedLoopStepTest(ChbTest):
     WATCHDOG_CYCLES = (EPOCHS_BEFORE + EPOCHS_AFTER + 20) * 320
 
     async def body(self, tb):
+        settings = chosen_settings()
+        limit_short, limit_long = settings.limit
         spread = core_spread(SEED_CLOSED_LOOP)
         plant = Plant(PlantConfig(activity_noise=ACTIVITY_NOISE), seed=SEED_CLOSED_LOOP)
         plant.activity[:] = np.minimum(ACTIVITY_LOW * spread, 1.0)
@@ -97,7 +135,7 @@ class ClosedLoopStepTest(ChbTest):
         tb.dvfs.start(compare_model=False)
         await program(tb, plant_settings(plant.config).registers())
         await program(tb, op_table_words())
-        await program(tb, step_settings().registers())
+        await program(tb, settings.registers())
         await commit(tb)
 
         shorts, longs = [], []
@@ -118,15 +156,18 @@ class ClosedLoopStepTest(ChbTest):
                                  f"ratios {list(tb.plls.ratio)}")
 
         exceeded_after = await tb.read("IRQ_STATUS") >> IRQ_LIMIT_EXCEEDED & 1
+
+        # Both figures are logged ahead of every check, so a miss still reports them
+        settle = settle_epochs(longs, limit_long, SETTLE_BAND)
+        over = longest_over(shorts, limit_short, SHORT_OVER_BAND)
+        settled = (f"within 2% of its limit from {settle} epochs after the step"
+                   if settle is not None else
+                   f"not within 2% of its limit in the last epoch of {EPOCHS_AFTER}")
+        self.logger.info(f"closed loop with {settings_text(settings)}: long window {settled} "
+                         f"(target at most {TARGET_SETTLE_EPOCHS}), short window over by 5% "
+                         f"for at most {over} epochs (target at most {TARGET_SHORT_OVER_EPOCHS})")
         assert not exceeded_before, "LIMIT_EXCEEDED raised while under both limits"
         assert exceeded_after, "LIMIT_EXCEEDED not raised after the step"
-
-        settle = settle_epochs(longs, LIMIT_LONG_W, SETTLE_BAND)
-        over = longest_over(shorts, LIMIT_SHORT_W, SHORT_OVER_BAND)
-        self.logger.info(f"long window within 2% after {settle} epochs "
-                         f"(target at most {TARGET_SETTLE_EPOCHS})")
-        self.logger.info(f"short window over by 5% for at most {over} epochs "
-                         f"(target at most {TARGET_SHORT_OVER_EPOCHS})")
         assert settle is not None and settle <= TARGET_SETTLE_EPOCHS, (
             f"long-window average did not settle within 2% in {TARGET_SETTLE_EPOCHS} epochs")
         assert over <= TARGET_SHORT_OVER_EPOCHS, (

@@ -839,3 +839,48 @@ specification. The following table gives each finding with the test or run that 
        timeout rules.
      - ``test_dvfs.test_core_timeout_retry``, ``test_core_fault_safe_ratio``,
        ``test_core_rails.CoreTimeoutTwiceFaults``
+
+Review of the limit law at the ends of the log range
+====================================================
+
+The fixes for a zero or negative current cap and for a budget ratio beyond the log range were
+specified first and read independently of their writing, before their RTL was written, with only
+the requirements and the specification. The draft made the direction of an out-of-range ratio
+depend on the sign of ``GAIN_COEF``. The following table gives each finding with the test that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-54
+     - ``GAIN_COEF`` 127 and ``GAIN_SHIFT`` 15 with ``log_f_c`` at 8192. A ratio of log -16384
+       steps by -63, while a ratio one unit lower underflows and sends the cluster to ``lo_c``,
+       where the law with the true error would step by -64. At gains below 1 the rule moves a
+       cluster much further than the law would.
+     - high
+     - Kept. A budget more than 2^16 times below the power is treated as no budget, which is the
+       safe direction for a power cap, and a budget 2^16 times above it is at least the largest
+       upward step the gain could give. The rule is stated with an example of the difference.
+     - ``test_limit_ctrl.test_ratio_beyond_range`` (``make bench-limit``),
+       ``test_limit_law.RatioBeyondRange`` and ``RatioBeyondRangeOverflow`` (``make top-epoch``)
+   * - RV-55
+     - ``GAIN_COEF`` -1 with ``P_c`` 2 W. A budget of 2^-16 W underflowed the ratio and went to
+       ``hi_c`` by the draft's sign rule, while a zero budget went to ``lo_c``. At ``GAIN_COEF`` 0
+       the tiny budget held ``log_f_c`` and the zero budget did not.
+     - low
+     - An out-of-range ratio acts the same whatever the gain, so a tiny budget and a zero budget
+       both go to ``lo_c``.
+     - ``test_limit_ctrl.test_ratio_beyond_range`` at four gains, ``test_limit_law`` ratio tests
+       at a negative and a zero gain
+   * - RV-56
+     - The light-load zero-divisor case gave no gain. At ``GAIN_COEF`` 127 and ``GAIN_SHIFT`` 0
+       every step overflows, so ``LNS_STATUS.OVERFLOW`` sets against the expected 0.
+     - low
+     - The case gives ``GAIN_COEF`` 64 and ``GAIN_SHIFT`` 7, as its test uses.
+     - ``test_window_settings.ClampedLightLoadTest`` (``make top-spec``)

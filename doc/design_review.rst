@@ -876,8 +876,9 @@ covers it.
      - low
      - An out-of-range ratio acts the same whatever the gain, so a tiny budget and a zero budget
        both go to ``lo_c``.
-     - ``test_limit_ctrl.test_ratio_beyond_range`` at four gains, ``test_limit_law`` ratio tests
-       at a negative and a zero gain
+     - ``test_limit_ctrl.test_ratio_beyond_range`` at four gains,
+       ``test_limit_law.RatioBeyondRangeIgnoresGain`` and ``RatioBeyondRangeOverflowIgnoresGain``
+       at a zero and a negative gain (``make top-epoch``)
    * - RV-56
      - The light-load zero-divisor case gave no gain. At ``GAIN_COEF`` 127 and ``GAIN_SHIFT`` 0
        every step overflows, so ``LNS_STATUS.OVERFLOW`` sets against the expected 0.

@@ -171,15 +171,17 @@ class LimitResult:
     log_f: list
     ratio: list
     ratio_exact: list
-    inexact: set     = field(default_factory=set)
-    cap_tie: list    = field(default_factory=lambda: [False] * NUM_CLUSTERS)
-    per_weight: Lns  = lns.ZERO
-    boosted: Lns     = lns.ZERO
-    overflow: bool   = False
-    underflow: bool  = False
-    lns_flags: list  = field(default_factory=list)
-    step_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
-    step_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    inexact: set      = field(default_factory=set)
+    cap_tie: list     = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    per_weight: Lns   = lns.ZERO
+    boosted: Lns      = lns.ZERO
+    overflow: bool    = False
+    underflow: bool   = False
+    lns_flags: list   = field(default_factory=list)
+    step_over: list   = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    step_under: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    ratio_over: list  = field(default_factory=lambda: [False] * NUM_CLUSTERS)
+    ratio_under: list = field(default_factory=lambda: [False] * NUM_CLUSTERS)
 
 
 # ============================================================================
@@ -204,15 +206,21 @@ def rounded(average: Lns) -> Lns:
     return Lns(False, average.sign, min(log, lns.LOG_MAX))
 
 
-def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int) -> int:
-    """New log_f after the step of ratio d_c. A step beyond the Q5.10 range goes to a clamp."""
+def stepped(log_f: int, ratio: Lns, coef: int, shift: int, low: int, high: int,
+            ratio_over: bool = False, ratio_under: bool = False) -> int:
+    """New log_f from a positive budget's ratio d_c and its DIV flags."""
+    clamp = lambda x: min(max(x, low), high)
+    if ratio_under:
+        return clamp(low)
+    if ratio_over:
+        return high
     step, overflow, underflow = lns.scale(ratio, coef, shift)
     if underflow:
-        return min(low, high)
+        return clamp(low)
     if overflow:
         return high
     moved = log_f + (0 if step.zero else step.log)
-    return min(max(min(max(moved, lns.LOG_MIN), lns.LOG_MAX), low), high)
+    return clamp(min(max(moved, lns.LOG_MIN), lns.LOG_MAX))
 
 
 def _sum(words, add=lambda a, b: lns.add(a, b)[0]):
@@ -321,8 +329,9 @@ def log_f_bounds(settings: LimitSettings, log_f: list, averages: list, die_power
             budget = caps[c]
         if not positive(budget):
             return clamp(low)
-        ratio = word(lns.div(budget, cluster_power[c]))
-        return stepped(log_f[c], ratio, settings.gain_coef, settings.gain_shift, low, high[c])
+        ratio, ratio_over, ratio_under = lns.div(budget, cluster_power[c])
+        return stepped(log_f[c], ratio, settings.gain_coef, settings.gain_shift, low, high[c],
+                       ratio_over, ratio_under)
 
     bounds = []
     for c in range(NUM_CLUSTERS):
@@ -483,6 +492,8 @@ class LimitModel:
         # Frequency law. Every ratio and step is requested, also where the law ignores it.
         step_over = [False] * NUM_CLUSTERS
         step_under = [False] * NUM_CLUSTERS
+        ratio_over = [False] * NUM_CLUSTERS
+        ratio_under = [False] * NUM_CLUSTERS
         for c in range(NUM_CLUSTERS):
             clamp = lambda x: min(max(x, low[c]), high[c])
             dividend = lns.ZERO if cluster_power[c].zero else budget[c]
@@ -493,14 +504,16 @@ class LimitModel:
             elif not positive(budget[c]):
                 state.log_f[c] = clamp(low[c])
             else:
+                _, ratio_over[c], ratio_under[c] = lns.div(dividend, cluster_power[c])
                 _, step_over[c], step_under[c] = lns.scale(ratio, settings.gain_coef,
                                                            settings.gain_shift)
                 state.log_f[c] = stepped(state.log_f[c], ratio, settings.gain_coef,
-                                         settings.gain_shift, low[c], high[c])
+                                         settings.gain_shift, low[c], high[c],
+                                         ratio_over[c], ratio_under[c])
 
         exact = [2.0 ** (value / 1024.0) for value in state.log_f]
         state.ratio = [min(RATIO_MAX, int(np.floor(x + 0.5))) for x in exact]
         return LimitResult(averages, headroom, exceeded, errors, binding, share, budget, clamped,
                            current_limited, list(state.log_f), list(state.ratio), exact,
                            stages.inexact, cap_tie, per_weight, shifted, flags[0], flags[1],
-                           trace, step_over, step_under)
+                           trace, step_over, step_under, ratio_over, ratio_under)

@@ -40,7 +40,7 @@ TOP_CURRENT   := dv/tests/test_core_power.py
 
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
-.PHONY: all lint format test elab coverage synth synth-units pnr gate gate-x gate-test tables formal \
+.PHONY: all lint format test elab coverage synth synth-units grt pnr gate gate-x gate-test tables formal \
         mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv rtl/chb_apb_slave.sv \
@@ -262,6 +262,11 @@ synth:
 synth-units:
 	$(FLOW_UNITS) synth
 	$(PYTHON) syn/synth_report.py units $(BUILD)/flow_units
+
+# Layout up to global routing with its hold repair, which takes about 80 minutes
+grt:
+	$(FLOW_FLAT) grt
+	$(FLOW_FLAT) run RUN_SCRIPT=$(CURDIR)/syn/grt_timing.tcl | tee $(BUILD)/flow/grt_timing.log
 
 ROUTED_NETLIST := $(BUILD)/flow/results/asap7/chambal/base/6_final.v
 ROUTED_SPEF    := $(BUILD)/flow/results/asap7/chambal/base/6_final.spef

@@ -116,7 +116,8 @@ seen. Verilator 5.052, Icarus Verilog 13, Yosys with the slang front end, slang,
 eqy, the yices and bitwuzla solvers, and Verible must be on the path. Other targets are `make format` (Verible with
 `rtl/verible.flags`), `make tables`
 (function table bits), `make synth` (OpenROAD flow synthesis and timing of the whole block),
-`make pnr` (the stock OpenROAD flow to a routed block, whole and flat at full size, then
+`make grt` (the same flow up to global routing with its setup and hold repair, then the slack
+of every violating endpoint from `syn/grt_timing.tcl`), `make pnr` (the stock OpenROAD flow to a routed block, whole and flat at full size, then
 `syn/pnr_report.py` with the cells,
 area, utilization, router DRC count, wire length and both corners' slack) and `make gate`. The last runs the netlist of
 `make synth` in Icarus Verilog 13 with the flow's ASAP7 cell models and the project's model of the
@@ -178,8 +179,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
 | Power stage finish cycle | 200 | 198 | `make bench-epoch` |
 | Limit stage finish cycle | before 319 | 303 | `make bench-epoch` |
-| Long-window average within 2% of its limit after a 40% to 100% activity step | 200 epochs | 45 epochs | `make top-epoch` |
-| Longest run of epochs with the short window more than 5% over its limit | 20 epochs | 8 epochs | `make top-epoch` |
+| Long-window average within 2% of its limit after a 40% to 100% activity step, settings below | 200 epochs | 55 epochs | `make top-epoch` |
+| Longest run of epochs with the short window more than 5% over its limit, settings below | 20 epochs | 8 epochs | `make top-epoch` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
@@ -189,18 +190,72 @@ The figures below were measured on this tree. Each names the make target that pr
 | RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 16 of 16 | `make coverage` |
 | Deliberate one-line faults of the mutant table (58 rows) killed, proved equivalent or waived | at most 2 waived | new rows M61 to M64, drawn on the lines of the ratio rules of the limit law, all killed by `make bench-limit`; rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
-| Whole block, standard cells (flops) and register-file macros | | 40,785 (8,450) and 11 | `make synth` |
-| Whole block, cells with macros | 40,000 | 40,796 (missed, known issues) | `make synth` |
-| Per-core voltage domains, cells added to the release-1.0 features (35,782) | 2,500 (estimate) | 5,014 | `make synth` |
-| Whole block, area of standard cells and macros | | 7,411 um^2 | `make synth` |
-| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 102.2 ps, 926.5 ps | `make synth` |
-| Worst hold slack, slow and fast corner, before placement | 0 ps | 47.3 ps, -2.3 ps | `make synth` |
+| Whole block, standard cells (flops) and register-file macros | | 41,307 (8,458) and 11 | `make synth` |
+| Whole block, cells with macros | 40,000 | 41,318 (missed, known issues) | `make synth` |
+| Per-core voltage domains, cells added to the release-1.0 features (35,782), on the tree before the limit-law fixes | 2,500 (estimate) | 5,014 | `make synth` |
+| Whole block, area of standard cells and macros | | 7,451 um^2 | `make synth` |
+| Worst setup slack at 320 MHz, slow and fast corner, before placement | 0 ps | 8.3 ps, 966.1 ps | `make synth` |
+| Worst hold slack to flops and macros, slow and fast corner, before placement | 0 ps | 47.3 ps, -2.3 ps | `make synth` |
+| Worst hold slack to outputs, slow and fast corner, before placement | 0 ps | -309.5 ps, -343.9 ps (left to the layout's hold repair, known issues) | `make synth` |
 | Synthesized netlist started from X, reset settings, outputs with an unknown bit in the 2,560 cycles after reset (prdata in 1,024 reads) | none | none | `make gate` |
 | Synthesized netlist started from X, programmed settings (243 writes) and traffic, outputs with an unknown bit in the 15,360 cycles after reset (prdata in 7,436 reads) | none | none | `make gate` |
 | Synthesized netlist, top-level test `test_fast_path.EmergencyEveryChannel` | pass | pass | `make gate` |
 
+### Closed-loop step
+
+The two step figures come from `test_closed_loop.ClosedLoopStepTest` with the settings in the
+following table. Its plant (`dv/model/plant.py`, default `PlantConfig`, thermal model running) has
+32 cores whose event counts scale with the applied ratio, so cluster power follows the ratio and
+the square of the rail voltage. Every core runs at 40% of its own activity scale (a fixed spread of
+0.85 to 1.15 over the cores, 2% noise from epoch to epoch) for 100 epochs after the commit and at
+100% after that. At 40% the block sits at its upper clamp drawing about 70 W, and at 100% the loop
+must bring it from 162 W down to about ratio 28. Both figures are read from `AVERAGE_SHORT` and
+`AVERAGE_LONG` over the 240 epochs after the step, so the long average must stay within 2% to the
+end of that window.
+
+| Setting | Value |
+|---|---|
+| `LIMIT_SHORT`, `LIMIT_LONG` | 84 W, 80 W |
+| Alphas, short and long | 1/2, 1/32 |
+| `LIMIT_GAIN` | 19/128 (coefficient 19, shift 7) |
+| Weights, `CURRENT_MAX` | 1/8 each, 1000 A |
+| Frequency clamps | ratio 10 to 40 (hot and external caps 40, safe ratio 10) |
+| Operating points | ratio 10 + 2i at voltage code 26 + 4i for i = 0 to 15, V = (code + 64) x 2^-7 |
+| Power model | calibrated to the plant |
+| Core trims, dropout, slew | 0 |
+| Seed | `SEED_CLOSED_LOOP` (0x5EED7301) |
+
+`LOOP_LIMIT_SHORT` and `LOOP_LIMIT_LONG` (watts), `LOOP_ALPHA_SHORT` and `LOOP_ALPHA_LONG` (such as
+1/4), and `LOOP_GAIN_COEF` and `LOOP_GAIN_SHIFT` run the same test at other settings, for example
+`make top-epoch TESTCASE=ClosedLoopStepTest LOOP_LIMIT_SHORT=100`. The test checks both targets at
+any setting. The long limit must stay above about 72 W, because the plant is capped before the step
+below that. With the long limit at 80 W, the short-window target held in all 21 runs measured (at
+most 18 epochs). The settling target held as given in the following table, and its misses are
+listed in the known issues.
+
+| Alphas | Gain | Short limit over long limit for which settling held |
+|---|---|---|
+| 1/2, 1/32 | 19/128 | 1.04 to 1.25 (58 to 182 epochs) |
+| 1/2, 1/32 | 1/4 | 1.05 and 1.083, not 1.125 or 1.25 |
+| 1/2, 1/32 | 1/8, 1/16 | 1.25 (167 and 151 epochs) |
+| 1/4, 1/32 | 19/128 | 1.04 to 1.125 (55 to 77 epochs), not 1.25 |
+| 1/4, 1/32 | 1/8 | 1.083 (60 epochs), not 1.25 |
+| 1/4, 1/32 | 1/16 | 1.25 (197 epochs, short window over for 18) |
+| 1/4, 1/32 | 1/4 | none of 1.083, 1.125 and 1.25 |
+
+The rerun in `make top-core-power` (`test_core_power.CoreClosedLoopStepTest`) uses the same
+settings at `SEED_CORE_LOOP` (0x5EED7502), with the core trims of `dv/tests/cases/core_power.json`
+and `DVFS_DROPOUT` 10. It measures the plant's rail power averaged by the testbench and gives 70 and
+9 epochs.
+
+### Synthesis and gate level
+
 The slack figures of `make synth` come from the synthesized netlist before placement, with ideal
-clocks, no wire load and the reset tree not yet built, so only data pins are timed. The gate-level
+clocks, no wire load and the reset tree not yet built, so only data pins are timed. An output must
+hold its value until 12% of the period after the clock edge at the `clk` port, which stands for the
+receivers' clock tree and hold time (`syn/constraint.sdc`). With ideal clocks every output path is
+short of that by roughly the period fraction less a clock-to-output delay, so only the clock tree
+and hold buffers of the layout can meet it. The gate-level
 figures come from the netlist of `make synth` with the project's model of the register-file macro.
 This tree has no layout result (known issues).
 
@@ -230,7 +285,10 @@ counts as one cell.
 
 Each line below is a missed target or a known weakness.
 
-- The block misses its cell limit. `make synth` gives 40,796 cells with macros against 40,000. The
+- The block misses its cell limit. `make synth` gives 41,318 cells with macros against 40,000. The
+  tree before the two limit-law fixes came to 40,796. The fix of the budget-empty flag alone, one
+  multiplexer, gave 41,093, and both fixes, which add 8 flops, gave 41,318, so most of the rise is
+  the spread of flat counts noted below rather than the logic added. The
   release-1.0 features came to 35,782, within the plan's 36,500, and the per-core voltage domains
   added 5,014 against their bottom-up estimate of 2,500. The DVFS sequencer grew from 2,691 to
   6,362 cells in `make synth-units` (1,129 flops), the power sequencer from 2,090 to 3,110 (the
@@ -247,14 +305,37 @@ Each line below is a missed target or a known weakness.
   and a worst setup slack of +29.3 ps at the slow corner after repair, and reached 15,015 router
   violations after the first pass of detailed routing. It was then killed by the machine's memory
   limit (14.3 GB peak beside other jobs) after 2 hours 20 minutes. So no tree has a routed result
-  with macros, no DRC-clean route and no routed gate-level run, and the tree with the per-core
-  domains has not been placed at all.
+  with macros, no DRC-clean route and no routed gate-level run. The tree with the per-core domains
+  and the output constraint of this tree, before its two limit-law fixes, has been taken through
+  `make grt` (floorplan, placement, clock tree and global routing with the flow's repairs, 83
+  minutes, 1.7 GB peak). After repair it misses setup at the slow corner by up to 167.6 ps at 654
+  endpoints, every one a cluster pin or ring flop of the DVFS sequencer, so the layout of this tree
+  would not close timing even if it routed.
 - `make synth` reports a hold slack of -2.3 ps at the fast corner before placement, on the write
   address of the partial-sum register file. The macro's Liberty hold requirement there (50 ps) is
   longer than a flop's fastest clock-to-output. The second layout run above repaired hold after
   global routing, but no run has routed the result.
+- Hold at the outputs is not met after the layout's hold repair. The minimum output delay of -12%
+  of the period asks every output to hold for 375 ps after the edge at the `clk` port. In the
+  `make grt` run above the clock tree delivers about 220 ps of that at the launching flops, and the
+  hold repair after global routing added 1,511 hold buffers (47.8% utilization) but left 116
+  outputs short at the fast corner, by up to 53.7 ps (`volt_slew[21]`). All 116 are rail, core
+  request and PLL outputs driven by the DVFS sequencer's cluster pin flops, the same flops whose
+  inputs miss setup, and why the repair stopped on them was not analysed further. One flop of the
+  activity accumulator is also left at -2.8 ps.
 - The register files save more cells than area. The eleven macros count as 11 cells in
   `make synth` but take 907 um^2, 14% of the 6,551 um^2 of the block.
+- After the 40% to 100% activity step, the long-window average misses 2% of its 80 W limit within
+  200 epochs when the short limit leaves the long window in control and the gain is high. The long
+  average then keeps swinging about its limit with a period of 60 to 100 epochs (75 to 86 W up to
+  epoch 340 with `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=32`). Each case below is
+  `make top-epoch TESTCASE=ClosedLoopStepTest` with the variables given. With the default alphas,
+  `LOOP_LIMIT_SHORT=90 LOOP_GAIN_COEF=32` settles only in epoch 239 and
+  `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=32` does not settle. With `LOOP_ALPHA_SHORT=1/4` added,
+  `LOOP_LIMIT_SHORT=100` settles in epoch 231, and `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=16`,
+  `LOOP_LIMIT_SHORT=90 LOOP_GAIN_COEF=32` and `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=32` do not
+  settle, while `LOOP_LIMIT_SHORT=260/3 LOOP_GAIN_COEF=32` settles in epoch 235. Settling figures
+  near the end of the 240-epoch window cannot show whether the average stays in its band later.
 - The power sequencer cannot be stalled. Its schedule assumes the high-priority port of the LNS
   arbiter is always ready, which an assertion checks.
 - The limit controller forms the read addresses of its banks and of its settings from its next

@@ -428,20 +428,25 @@ async def run_aborted(bench, model, epoch, label=""):
                 if epoch * EPOCH <= cycle < (epoch + 2) * EPOCH], f"{label}: aborted run posted"
 
 
+async def random_bench(dut, seed, epochs, noise=None):
+    """Bench out of reset with random inputs for `epochs` epochs, and a fresh model."""
+    rng = random.Random(seed)
+    bench = LimitBench(dut, base_config(rng))
+    bench.lns.noise = noise
+    for epoch in range(epochs):
+        bench.inputs[epoch] = random_inputs(rng)
+    await bench.reset()
+    await bench.run(EPOCH)
+    return bench, LimitModel()
+
+
 # ============================================================================
 # Tests
 # ============================================================================
 @cocotb.test()
 async def test_random_runs(dut):
     """Request stream, state and posting time of consecutive runs against the model."""
-    rng = random.Random(SEED_RANDOM_RUNS)
-    cfg = base_config(rng)
-    bench = LimitBench(dut, cfg)
-    model = LimitModel()
-    for epoch in range(8):
-        bench.inputs[epoch] = random_inputs(rng)
-    await bench.reset()
-    await bench.run(EPOCH)
+    bench, model = await random_bench(dut, SEED_RANDOM_RUNS, 8)
     await run_epochs(bench, model, 6, label="random")
 
     accepted, last_alog = item_cycles(bench.ready, 0)
@@ -933,15 +938,7 @@ async def test_ratio_beyond_range(dut, direction, gain):
 async def test_response_noise(dut):
     """Junk on the response bus while valid is low and power-stage responses with random tags
     and flags change nothing, also between the ratio and the step of a cluster."""
-    rng = random.Random(SEED_NOISE)
-    cfg = base_config(rng)
-    bench = LimitBench(dut, cfg)
-    bench.lns.noise = random.Random(SEED_RSP_JUNK)
-    model = LimitModel()
-    for epoch in range(10):
-        bench.inputs[epoch] = random_inputs(rng)
-    await bench.reset()
-    await bench.run(EPOCH)
+    bench, model = await random_bench(dut, SEED_NOISE, 10, noise=random.Random(SEED_RSP_JUNK))
     await run_epochs(bench, model, 8, label="noise")
 
     # Every run met power-stage responses, and flagged junk between its ratios and steps

@@ -536,10 +536,13 @@ class OrderingChecker:
     stay supported by the rail in that table until it completes.
     """
 
-    def __init__(self):
+    def __init__(self, failures):
         self.reset()
-        self.errors = []
+        self.failures = failures
         self.checked = 0
+
+    def fail(self, kind, detail):
+        self.failures.add(kind, detail)
 
     def reset(self):
         self.core_low = [BOOT_CORE_VCODE] * NUM_CORES
@@ -568,23 +571,25 @@ class OrderingChecker:
             cores = list(cores_of(cluster))
             core_bits = self.core_req >> cores[0] & ((1 << CORES_PER_CLUSTER) - 1)
             if volt_req & bit and freq_req & bit:
-                self.errors.append(f"cycle {cycle}: cluster {cluster} has both requests high")
+                self.fail("voltage and frequency requests both high",
+                          f"cycle {cycle}: cluster {cluster} has both requests high")
             if core_bits and (volt_req | freq_req) & bit:
-                self.errors.append(f"cycle {cycle}: cluster {cluster} has a core request high with "
-                                   f"a rail or PLL request")
+                self.fail("core request with a cluster request",
+                          f"cycle {cycle}: cluster {cluster} has a core request high with a rail "
+                          f"or PLL request")
             if volt_req & bit and not self.volt_prev & bit:
                 code = (volt_target >> (8 * cluster)) & 0xFF
                 self.checked += 1
                 required = need(settings, self.rhigh[cluster])
                 if code < required:
-                    self.errors.append(
-                        f"cycle {cycle}: cluster {cluster} voltage request {code} below "
-                        f"{required} needed by ratio {self.rhigh[cluster]}")
+                    self.fail("voltage request below need",
+                              f"cycle {cycle}: cluster {cluster} voltage request {code} below "
+                              f"{required} needed by ratio {self.rhigh[cluster]}")
                 floor = max(self.core_high[core] for core in cores) + settings["dropout"]
                 if code < min(CODE_MAX, floor):
-                    self.errors.append(
-                        f"cycle {cycle}: cluster {cluster} voltage request {code} below the highest "
-                        f"core code plus the dropout, {floor}")
+                    self.fail("voltage request below cores plus dropout",
+                              f"cycle {cycle}: cluster {cluster} voltage request {code} below the highest "
+                              f"core code plus the dropout, {floor}")
                 self.volt_open[cluster] = [code, False]
                 lower = code < self.vlow[cluster] or code == self.lower_code[cluster]
                 self.lower_code[cluster] = code if lower else None
@@ -592,24 +597,24 @@ class OrderingChecker:
                 code = (volt_target >> (8 * cluster)) & 0xFF
                 required = need(table_now, self.rhigh[cluster])
                 if code < required:
-                    self.errors.append(
-                        f"cycle {cycle}: cluster {cluster} lower to {code} in flight while ratio "
-                        f"{self.rhigh[cluster]} needs {required} in the active table")
+                    self.fail("lower below need in flight",
+                              f"cycle {cycle}: cluster {cluster} lower to {code} in flight while ratio "
+                              f"{self.rhigh[cluster]} needs {required} in the active table")
             if freq_req & bit and not self.freq_prev & bit:
                 ratio = (freq_ratio >> (8 * cluster)) & 0xFF
                 self.checked += 1
                 required = need(settings, ratio)
                 if ratio > self.rhigh[cluster] and required > self.vlow[cluster]:
-                    self.errors.append(
-                        f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
-                        f"{required}, rail may be at {self.vlow[cluster]}")
+                    self.fail("frequency raised before voltage",
+                              f"cycle {cycle}: cluster {cluster} frequency request {ratio} needs "
+                              f"{required}, rail may be at {self.vlow[cluster]}")
                 if ratio > self.rhigh[cluster]:
                     for core in cores:
                         core_required = required + settings["core_trim"][core]
                         if core_required > self.core_low[core]:
-                            self.errors.append(
-                                f"cycle {cycle}: core {core} needs {core_required} for frequency "
-                                f"raise {ratio}, it may be at {self.core_low[core]}")
+                            self.fail("frequency raised before core voltage",
+                                      f"cycle {cycle}: core {core} needs {core_required} for frequency "
+                                      f"raise {ratio}, it may be at {self.core_low[core]}")
                 self.freq_open[cluster] = [ratio, False]
                 raised = ratio > self.rhigh[cluster] or ratio == self.raise_ratio[cluster]
                 self.raise_ratio[cluster] = ratio if raised else None
@@ -617,10 +622,10 @@ class OrderingChecker:
                 ratio = (freq_ratio >> (8 * cluster)) & 0xFF
                 required = need(table_now, ratio)
                 if required > self.vlow[cluster]:
-                    self.errors.append(
-                        f"cycle {cycle}: cluster {cluster} frequency raise to {ratio} in flight "
-                        f"while it needs {required} in the active table, rail may be at "
-                        f"{self.vlow[cluster]}")
+                    self.fail("frequency raise unsupported in flight",
+                              f"cycle {cycle}: cluster {cluster} frequency raise to {ratio} in flight "
+                              f"while it needs {required} in the active table, rail may be at "
+                              f"{self.vlow[cluster]}")
             if volt_req & bit and volt_done & bit and self.volt_open[cluster]:
                 self.volt_open[cluster][1] = True
             if freq_req & bit and freq_lock & bit and self.freq_open[cluster]:
@@ -652,8 +657,8 @@ class OrderingChecker:
                 low = min(CODE_MAX, core_need(settings, self.rhigh[cluster], core))
                 high = self.vlow[cluster] - settings["dropout"]
                 if not low <= code <= high:
-                    self.errors.append(
-                        f"cycle {cycle}: core {core} request to {code} outside {low} to {high}")
+                    self.fail("core request outside need and rail",
+                              f"cycle {cycle}: core {core} request to {code} outside {low} to {high}")
                 self.core_open[core] = [code, False]
                 self.core_low[core] = min(self.core_low[core], code)
                 self.core_high[core] = max(self.core_high[core], code)
@@ -662,9 +667,9 @@ class OrderingChecker:
                 low = min(CODE_MAX, core_need(table_now, self.rhigh[cluster], core))
                 high = self.vlow[cluster] - table_now["dropout"]
                 if not low <= code <= high:
-                    self.errors.append(
-                        f"cycle {cycle}: core {core} step to {code} in flight outside {low} to "
-                        f"{high} in the active table bank")
+                    self.fail("core step outside need and rail in flight",
+                              f"cycle {cycle}: core {core} step to {code} in flight outside {low} to "
+                              f"{high} in the active table bank")
                 if core_done & bit and self.core_open[core]:
                     self.core_open[core][1] = True
             if self.core_prev & bit and not core_req & bit and self.core_open[core]:

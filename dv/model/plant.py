@@ -21,6 +21,11 @@ EPOCH_SECONDS     = 1.0e-6
 RATIO_HZ          = 100.0e6
 INC_MAX           = 7
 
+# Supply check failure kinds
+RAIL_BELOW_NEED = "rail below need"
+CORE_BELOW_NEED = "core below need plus trim"
+CORE_ABOVE_RAIL = "core above rail less dropout"
+
 # Increments are driven in 32 blocks of 8 cycles at the start of the epoch and
 # held at 0 for the rest. Every window of 320 cycles that closes in cycles
 # 288 to 319 then holds exactly the increments of its own epoch, whatever the
@@ -181,9 +186,9 @@ class Plant:
         return cache[ratio]
 
     def check_supplies(self, cycle, check_need=True):
-        """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
-        asked for more than its rail less the dropout allows. Without `check_need` only the
-        dropout is checked."""
+        """Faults of this cycle as (kind, detail): a rail below its need or a core below need + trim
+        at the running ratio, or a regulator asked for more than its rail less the dropout allows.
+        Without `check_need` only the dropout is checked."""
         if not self.banks:
             return []
         self.supply_checks += 1
@@ -197,19 +202,20 @@ class Plant:
                      if key in allowed]
             rail_need = min(code for code, _ in needs)
             if check_need and rail < rail_need:
-                found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "
-                             f"ratio {ratio}")
+                found.append((RAIL_BELOW_NEED, f"cluster {cluster} rail at {rail:.1f} below "
+                                               f"{rail_need} needed by ratio {ratio}"))
             for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
                 wanted = self.core_rails[core].at(cycle)
                 ceiling = rail - self.config.core_dropout
                 if wanted > ceiling:
-                    found.append(f"core {core} regulating to {wanted:.1f}, above its rail "
-                                 f"{rail:.1f} less the dropout {self.config.core_dropout}")
+                    found.append((CORE_ABOVE_RAIL, f"core {core} regulating to {wanted:.1f}, above "
+                                                   f"its rail {rail:.1f} less the dropout "
+                                                   f"{self.config.core_dropout}"))
                 actual = min(wanted, ceiling)
                 required = min(code + trims[core] for code, trims in needs)
                 if check_need and actual < required:
-                    found.append(f"core {core} at {actual:.1f} below {required}, the need plus "
-                                 f"trim of ratio {ratio}")
+                    found.append((CORE_BELOW_NEED, f"core {core} at {actual:.1f} below {required}, "
+                                                   f"the need plus trim of ratio {ratio}"))
         return found
 
     # ========================================================================

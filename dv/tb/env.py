@@ -14,9 +14,11 @@ from model.regs import RegisterMap
 from .agents import CoreAgent, SensorAgent
 from .apb import ApbAgent
 from .clocking import EPOCH_CYCLES, ClockReset
+from .failures import raise_failures
 from .monitors import PortMonitor, Scoreboard
 from .responders import CoreRegulatorResponder, PllResponder, RegulatorResponder
-from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .scoreboards import (STATUS_BITS, DvfsScoreboard, FastPathScoreboard, IrqScoreboard,
+                          ReleaseChecker, status_kind)
 from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
@@ -70,11 +72,10 @@ class CoreDvfsScoreboard(DvfsScoreboard):
         # Model against the ports
         expected = model.core_ports()
         if self.compare_model and (core_req, core_target) != expected:
-            if len(self.errors) < 40:
-                self.errors.append(
-                    f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): core_vreq "
-                    f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
-                    f"{expected[1]:064x}")
+            self.fail("core ports differ from the model",
+                      f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): core_vreq "
+                      f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
+                      f"{expected[1]:064x}")
         model.core_done = tb.core_regulators.synced_word()
 
     def status_snapshot(self):
@@ -91,7 +92,9 @@ class SupplyChecker(Scoreboard):
 
     The plant takes the active table bank at every commit. Its own dropout
     is set by the test, at or below the smallest DVFS_DROPOUT it programs.
-    Cycles without the need check are counted and reported at the end.
+    Every fault is counted by kind, so one that first shows after many of
+    another kind is still reported. Cycles without the need check are
+    counted and reported at the end.
     """
 
     def attach(self, tb):
@@ -124,18 +127,16 @@ class SupplyChecker(Scoreboard):
             return
         # The register model follows the held table commits only with the DVFS scoreboard on,
         # so without it the active bank is not known and the need is not checked
-        for line in self.plant.check_supplies(cycle, check_need=tb.dvfs.enabled and self.check_need):
-            if len(self.errors) < 40:
-                self.errors.append(f"cycle {cycle}: {line}")
-            else:
-                break
+        check_need = tb.dvfs.enabled and self.check_need
+        for kind, detail in self.plant.check_supplies(cycle, check_need=check_need):
+            self.fail(kind, f"cycle {cycle}: {detail}")
 
-    def final_check(self):
+    def final_report(self):
         plant = self.plant
-        if plant.need_checks < plant.supply_checks:
+        if self.enabled and plant.need_checks < plant.supply_checks:
             self.logger.info(f"supply need checked in {plant.need_checks} of {plant.supply_checks} "
                              f"cycles since the last reset, the DVFS scoreboard was off in the rest")
-        super().final_check()
+        return super().final_report()
 
 
 # ============================================================================
@@ -200,6 +201,7 @@ class Tb:
         self.fast_path.fault_source = self.dvfs.stuck_flags
         self.fast_path.limit_source = self.irq.limit_exceeded
         self.fast_path.dvfs_fault_source = self.dvfs.fault_flag
+        self.boards = (self.fast_path, self.release, self.dvfs, self.supply, self.telemetry, self.irq)
 
     def _on_cycle(self, cycle):
         clock = self.clock
@@ -329,24 +331,44 @@ class Tb:
 
         Returns a list of mismatch descriptions.
         """
-        errors = []
+        return [detail for _, _, detail in await self.status_differences(names)]
+
+    async def status_differences(self, names, values=None):
+        """Read status registers and compare each with the models in its setup cycle.
+
+        Returns (scoreboard, kind, detail) for every difference, the scoreboard
+        being the one whose model gives the register. With `values` given, the
+        words read are stored in it by name.
+        """
+        differences = []
         for name in names:
             value = await self.read(name)
             setup = self.apb.last.cycle - 1
+            if values is not None:
+                values[name] = value
             if name in ("IRQ_STATUS", "LNS_STATUS"):
-                words = self.irq.status_at(setup)
+                board = self.irq
+                words = board.status_at(setup)
                 known = ~words[f"{name}_OPEN"]
                 expected = words[name] & known
                 value &= known
             elif name in IRQ_WORDS or name.startswith("DROOP_COUNT"):
-                expected = self.irq.status_at(setup)[name]
+                board = self.irq
+                expected = board.status_at(setup)[name]
             elif name.startswith("DVFS_"):
-                expected = self.dvfs.status_at(setup)[name]
+                board = self.dvfs
+                expected = board.status_at(setup)[name]
             else:
-                expected = self.fast_path.words(self.fast_path.status_at(setup))[name]
-            if value != expected:
-                errors.append(f"{name} read in cycle {setup + 1}: 0x{value:08x}, model 0x{expected:08x}")
-        return errors
+                board = self.fast_path
+                expected = board.words(board.status_at(setup))[name]
+            detail = f"{name} read in cycle {setup + 1}: 0x{value:08x}, model 0x{expected:08x}"
+            if name in ("IRQ_STATUS", "LNS_STATUS"):
+                kinds = [status_kind(name, bit) for bit in range(STATUS_BITS)
+                         if (value ^ expected) >> bit & 1]
+            else:
+                kinds = [f"{name} differs"] if value != expected else []
+            differences += [(board, kind, detail) for kind in kinds]
+        return differences
 
     async def commit(self):
         """Request the programming copies to be taken at the next boundary."""
@@ -377,10 +399,11 @@ class ChbTest(uvm_test):
             await self.tb.start(watchdog=self.WATCHDOG_CYCLES)
             await self.body(self.tb)
 
-            # Scoreboards the test did not check itself
-            for board in (self.tb.fast_path, self.tb.release, self.tb.dvfs, self.tb.supply,
-                          self.tb.telemetry, self.tb.irq):
-                board.final_check()
+            # Scoreboards the test did not check itself, every one of them before failing
+            lines = []
+            for board in self.tb.boards:
+                lines += board.final_report()
+            raise_failures(lines)
         finally:
             self.drop_objection()
 

@@ -6,6 +6,7 @@ import cocotb
 from pyuvm import uvm_component
 
 from .agents import NUM_CORES, unpack
+from .failures import FailureTally, raise_failures
 
 THROTTLE_W = 3
 
@@ -61,43 +62,50 @@ class PortMonitor(uvm_component):
 
 
 class Scoreboard(uvm_component):
-    """Collects mismatches between the design and a model.
+    """Collects mismatches between the design and a model, counted by kind.
 
-    Subclasses call `compare` or `fail`. A test ends with `check`, which
-    raises if anything was recorded, after logging the first few entries.
-    Every enabled scoreboard is also swept by `final_check` when the test
-    body returns, so a mismatch is never left unreported.
+    Subclasses call `compare` or `fail` with a short fixed kind. A test ends
+    with `check`, which raises if anything was recorded, with one line
+    `checker: kind: detail` per kind. Every enabled scoreboard is also swept
+    by `final_report` when the test body returns, so a mismatch is never left
+    unreported.
     """
 
     def build_phase(self):
-        self.errors = []
+        self.failures = FailureTally(self.get_name())
         self.compared = 0
         self.enabled = True
 
-    def compare(self, what, seen, expected):
+    def compare(self, what, seen, expected, kind):
         self.compared += 1
         if seen != expected:
-            self.errors.append(f"{what}: seen {seen}, expected {expected}")
+            self.failures.add(kind, f"{what}: seen {seen}, expected {expected}")
 
-    def fail(self, message):
-        self.errors.append(message)
+    def fail(self, kind, detail):
+        self.failures.add(kind, detail)
+
+    def report(self):
+        """Failure lines, one per kind, after logging the first details."""
+        for line in self.failures.details[:20]:
+            self.logger.error(line)
+        return self.failures.lines()
+
+    def check_report(self):
+        lines = self.report()
+        if not self.compared:
+            lines.append(f"{self.get_name()}: nothing compared: the scoreboard made no check")
+        return lines
 
     def check(self):
-        for line in self.errors[:20]:
-            self.logger.error(line)
-        assert not self.errors, (
-            f"{self.get_name()}: {len(self.errors)} mismatches in {self.compared} checks")
-        assert self.compared > 0, f"{self.get_name()}: nothing was compared"
+        raise_failures(self.check_report())
 
-    def final_check(self):
-        """Mismatches still recorded at the end of a test fail it.
+    def final_report(self):
+        """Mismatches still recorded at the end of a test.
 
         Unlike `check`, a scoreboard that compared nothing passes here,
         because a test may not exercise the unit it watches.
         """
-        if not self.enabled:
-            return
-        for line in self.errors[:20]:
-            self.logger.error(line)
-        assert not self.errors, (
-            f"{self.get_name()}: {len(self.errors)} mismatches left unchecked at the end of the test")
+        return self.report() if self.enabled else []
+
+    def final_check(self):
+        raise_failures(self.final_report())

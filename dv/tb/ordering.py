@@ -7,6 +7,8 @@ from dataclasses import dataclass, replace
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from .failures import tally
+
 NUM_CLUSTERS   = 8
 NUM_CORES      = 32
 CORES          = NUM_CORES // NUM_CLUSTERS
@@ -61,6 +63,22 @@ COMMIT_HOLD   = "commit-hold"
 COMMIT_MISSED = "commit-missed"
 LIFETIME      = "lifetime"
 VISIT         = "visit"
+
+# Failure kind of each rule
+RULE_KINDS = {
+    FREQ_NEED:     "frequency raised before voltage",
+    VOLT_NEED:     "voltage request below need",
+    ONE_REQUEST:   "two transactions of a cluster at once",
+    CORE_NEED:     "core request outside need and rail",
+    RAIL_DROPOUT:  "rail request below cores plus dropout",
+    CORE_RAISE:    "frequency raised before core voltage",
+    HANDSHAKE:     "handshake broken",
+    PENDING_START: "held request started under a pending commit",
+    COMMIT_HOLD:   "table commit made under a hold",
+    COMMIT_MISSED: "table commit not made",
+    LIFETIME:      "request lifetime outside its bounds",
+    VISIT:         "request moved outside a visit",
+}
 
 # Commit hold of one cluster
 CLEAR = 0
@@ -698,6 +716,12 @@ class OrderingMonitor:
             self.fail(cycle, None, COMMIT_HOLD,
                       f"CTRL shows no commit pending in cycle {cycle - 1}, a commit is still due")
         self.banks = [Bank(table=tuple(self.program_table))]
+
+
+def violation_lines(violations):
+    """Failure lines of the ordering monitor, one per rule broken."""
+    return tally("ordering", ((RULE_KINDS[violation.rule], str(violation))
+                              for violation in violations)).lines()
 
 
 # ============================================================================

@@ -10,6 +10,7 @@ from model.regs import (IRQ_ALL, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LOG_DR
                         IRQ_SOURCES)
 
 from .clocking import EPOCH_CYCLES
+from .failures import FailureTally
 from .monitors import Scoreboard
 from .stages import EpochStages
 
@@ -75,14 +76,17 @@ class FastPathScoreboard(Scoreboard):
         # leaves open, because that window average is too close to its limit to call.
         if model.ext_out is None:
             self.ext_out_open += 1
-        if (ports.throttle != expected_throttle or ports.stretch != expected_stretch
-                or model.ext_out not in (None, ports.ext_out)):
-            if len(self.errors) < 40:
-                self.errors.append(
-                    f"cycle {cycle} (epoch cycle {tb.epoch_cycle(cycle)}): throttle "
-                    f"{self._clusters(ports.throttle)} expected {self._clusters(expected_throttle)}, "
-                    f"stretch {ports.stretch:02x} expected {expected_stretch:02x}, "
-                    f"ext_out {ports.ext_out} expected {model.ext_out}")
+        differs = [kind for kind, wrong in (
+            ("issue throttle differs", ports.throttle != expected_throttle),
+            ("clock stretch differs", ports.stretch != expected_stretch),
+            ("external throttle output differs", model.ext_out not in (None, ports.ext_out)))
+            if wrong]
+        for kind in differs:
+            self.fail(kind, f"cycle {cycle} (epoch cycle {tb.epoch_cycle(cycle)}): throttle "
+                            f"{self._clusters(ports.throttle)} expected "
+                            f"{self._clusters(expected_throttle)}, stretch {ports.stretch:02x} "
+                            f"expected {expected_stretch:02x}, ext_out {ports.ext_out} expected "
+                            f"{model.ext_out}")
 
         self.history.append((cycle, self.status_snapshot()))
         if len(self.history) > 64:
@@ -217,7 +221,8 @@ class ReleaseChecker(Scoreboard):
         for cluster in range(NUM_CLUSTERS):
             group = codes[cluster * 4:cluster * 4 + 4]
             if len(set(group)) != 1:
-                self.fail(f"cycle {cycle}: cluster {cluster} cores disagree {group}")
+                self.fail("cores of a cluster disagree",
+                          f"cycle {cycle}: cluster {cluster} cores {group}")
             levels.append(group[0])
         self.compared += 1
         if self.previous is not None:
@@ -226,10 +231,12 @@ class ReleaseChecker(Scoreboard):
                 if after < before:
                     self.steps += 1
                     if before - after != 1:
-                        self.fail(f"cycle {cycle}: cluster {cluster} fell {before} -> {after}")
+                        self.fail("release step larger than one",
+                                  f"cycle {cycle}: cluster {cluster} fell {before} -> {after}")
                     if self.visited != cluster:
-                        self.fail(f"cycle {cycle}: cluster {cluster} fell {before} -> {after} "
-                                  f"outside its slot (last visit {self.visited})")
+                        self.fail("release outside its slot",
+                                  f"cycle {cycle}: cluster {cluster} fell {before} -> {after}, "
+                                  f"last visit {self.visited}")
         self.previous = levels
         self.visited = self.slots.index if self.slots.start else None
         self.slots.step(self.slot_len)
@@ -253,7 +260,8 @@ class DvfsScoreboard(Scoreboard):
         self.tb = tb
         self.fast_path = fast_path
         self.model = DvfsModel()
-        self.ordering = OrderingChecker()
+        self.ordering_failures = FailureTally(self.get_name())
+        self.ordering = OrderingChecker(self.ordering_failures)
         self.ack_history = [(0, 0), (0, 0)]
         self.clear_next = 0
         self.apb_seen = 0
@@ -286,7 +294,7 @@ class DvfsScoreboard(Scoreboard):
         model takes every new request from the ports and models the rest.
         """
         if not compare_model:
-            self.errors = []
+            self.failures = FailureTally(self.get_name())
         self.compare_model = compare_model
         self.model.follow = follow
         self.enabled = True
@@ -335,13 +343,12 @@ class DvfsScoreboard(Scoreboard):
         expected = self.model.ports()
         seen = (volt_req, volt_target, volt_slew, freq_req, freq_ratio)
         if self.compare_model and seen != expected:
-            if len(self.errors) < 40:
-                self.errors.append(
-                    f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): "
-                    f"volt_req {volt_req:02x}/{expected[0]:02x} target {volt_target:016x}/"
-                    f"{expected[1]:016x} slew {volt_slew:06x}/{expected[2]:06x} "
-                    f"freq_req {freq_req:02x}/{expected[3]:02x} ratio {freq_ratio:016x}/"
-                    f"{expected[4]:016x}")
+            self.fail("cluster ports differ from the model",
+                      f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): "
+                      f"volt_req {volt_req:02x}/{expected[0]:02x} target {volt_target:016x}/"
+                      f"{expected[1]:016x} slew {volt_slew:06x}/{expected[2]:06x} "
+                      f"freq_req {freq_req:02x}/{expected[3]:02x} ratio {freq_ratio:016x}/"
+                      f"{expected[4]:016x}")
 
         # Step with this cycle's inputs
         volt_sync, freq_sync = self.ack_history[0]
@@ -452,29 +459,31 @@ class DvfsScoreboard(Scoreboard):
                     bound = cycles(max(pll for _, pll in in_force))
                 self.compare(f"{responder.get_name()} request of cluster {shake.cluster} at cycle "
                              f"{shake.req_cycle} high {end - shake.req_cycle} cycles, bound {bound}",
-                             end - shake.req_cycle <= bound, True)
+                             end - shake.req_cycle <= bound, True, kind="request longer than its bound")
 
-    def check(self):
+    def report(self):
         self.request_bounds()
-        for line in self.ordering.errors[:20]:
+        for line in self.ordering_failures.details[:20]:
             self.logger.error(line)
-        assert not self.ordering.errors, f"{len(self.ordering.errors)} ordering violations"
-        super().check()
-
-    def final_check(self):
-        if not self.enabled:
-            return
-        self.request_bounds()
-        for line in self.ordering.errors[:20]:
-            self.logger.error(line)
-        assert not self.ordering.errors, f"{len(self.ordering.errors)} ordering violations"
-        super().final_check()
+        return self.ordering_failures.lines() + super().report()
 
 
 STATUS_MASK  = IRQ_ALL
 LNS_MASK     = 0x3
 COUNT_MAX    = 0xFFFF
 STATUS_READS = {0x010: "IRQ_STATUS", 0x018: "LNS_STATUS"}
+STATUS_BITS  = 32
+IRQ_NAMES    = ("DROOP_END", "EMERGENCY", "HOT", "CRITICAL", "SENSOR_INVALID", "POWER_OVERRUN",
+                "LIMIT_OVERRUN", "LIMIT_EXCEEDED", "DVFS_FAULT", "DVFS_TIMEOUT", "LNS_OVERFLOW",
+                "LNS_UNDERFLOW", "LOG_LEVEL", "LOG_DROP")
+LNS_NAMES    = ("OVERFLOW", "UNDERFLOW")
+
+
+def status_kind(name, bit):
+    """Failure kind of one status bit, such as `IRQ_STATUS bit 7 (LIMIT_EXCEEDED) differs`."""
+    names = LNS_NAMES if name == "LNS_STATUS" else IRQ_NAMES
+    label = names[bit] if bit < len(names) else "reserved"
+    return f"{name} bit {bit} ({label}) differs"
 
 
 class IrqScoreboard(Scoreboard):
@@ -567,8 +576,12 @@ class IrqScoreboard(Scoreboard):
         if words is None:
             return
         known = ~words[f"{name}_OPEN"]
-        self.compare(f"{name} read in cycle {transfer.cycle}", f"0x{transfer.rdata & known:04x}",
-                     f"0x{words[name] & known:04x}")
+        seen, expected = transfer.rdata & known, words[name] & known
+        self.compared += 1
+        for bit in range(STATUS_BITS):
+            if (seen ^ expected) >> bit & 1:
+                self.fail(status_kind(name, bit), f"{name} read in cycle {transfer.cycle}: seen "
+                                                  f"0x{seen:04x}, expected 0x{expected:04x}")
         self.settle(name, setup, transfer.rdata)
 
     def summary(self):
@@ -578,14 +591,9 @@ class IrqScoreboard(Scoreboard):
                          f"certain and {unknown} open, irq open in {self.pin_open} cycles, "
                          f"ext_throttle_out open in {self.tb.fast_path.ext_out_open} cycles")
 
-    def check(self):
+    def report(self):
         self.summary()
-        super().check()
-
-    def final_check(self):
-        if self.enabled:
-            self.summary()
-        super().final_check()
+        return super().report()
 
     def _check(self, cycle):
         tb = self.tb
@@ -599,7 +607,7 @@ class IrqScoreboard(Scoreboard):
         if self.irq is None:
             self.pin_open += 1
         else:
-            self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq)
+            self.compare(f"irq in cycle {cycle}", tb.ports.irq, self.irq, kind="irq pin differs")
         self.history.append((cycle, self.words()))
         if len(self.history) > 64:
             self.history.pop(0)

@@ -75,7 +75,7 @@ class TelemetryScoreboard(Scoreboard):
 
         when, fast = tb.fast_path.history[-1] if tb.fast_path.history else (None, None)
         if when != cycle:
-            self.fail(f"cycle {cycle}: no fast-path status for this cycle")
+            self.fail("no fast-path status", f"cycle {cycle}: no fast-path status for this cycle")
             return
         state = model.state()
         self._remember(cycle, state)
@@ -114,7 +114,7 @@ class TelemetryScoreboard(Scoreboard):
             return None
         expected_error = self.tb.regs.write_error(address, transfer.strb, transfer.spans_reset)
         self.compare(f"PSLVERR of a write to 0x{address:03x} in cycle {transfer.cycle}",
-                     transfer.error, expected_error)
+                     transfer.error, expected_error, kind="PSLVERR of a write differs")
         if not transfer.effective:
             return None
         if address == DROPS_ADDR:
@@ -135,7 +135,7 @@ class TelemetryScoreboard(Scoreboard):
         if CLUSTER_POWER <= address < CLUSTER_POWER + 4 * NUM_CLUSTERS and transfer.effective:
             error = energy.note_power(epoch, (address - CLUSTER_POWER) // 4, value & POWER_WORD_MASK)
             if error:
-                self.fail(error)
+                self.fail("power word changed within an epoch", error)
             return False
         if not ENERGY_BASE <= address <= TELEMETRY_END:
             return False
@@ -143,29 +143,30 @@ class TelemetryScoreboard(Scoreboard):
         # Refused across reset: no pop, no holding register load, data not defined
         if transfer.spans_reset:
             self.compare(f"PSLVERR of a read of 0x{address:03x} across reset in cycle {transfer.cycle}",
-                         transfer.error, True)
+                         transfer.error, True, kind="PSLVERR of a read differs")
             return False
 
         before = self.state_at(setup)
         if before is None:
-            self.fail(f"cycle {transfer.cycle}: no telemetry state for setup cycle {setup}")
+            self.fail("no telemetry state", f"cycle {transfer.cycle}: none for setup cycle {setup}")
             return False
         self.compare(f"PSLVERR of a read of 0x{address:03x} in cycle {transfer.cycle}",
-                     transfer.error, self.tb.regs.read_error(address))
+                     transfer.error, self.tb.regs.read_error(address), kind="PSLVERR of a read differs")
         if transfer.error:
             return False
 
         where = f"read of 0x{address:03x} with setup in cycle {setup}"
         if address == POP_ADDR:
-            self.compare(f"DROOP_LOG_POP {where}", f"0x{value:08x}", f"0x{before.head:08x}")
+            self.compare(f"DROOP_LOG_POP {where}", f"0x{value:08x}", f"0x{before.head:08x}",
+                         kind="droop record differs")
             self.pops.append((transfer.cycle, value, before.count))
             return before.count > 0
         if address == COUNT_ADDR:
-            self.compare(f"DROOP_LOG_COUNT {where}", value, before.count)
+            self.compare(f"DROOP_LOG_COUNT {where}", value, before.count, kind="droop log count differs")
         elif address == DROPS_ADDR:
-            self.compare(f"DROOP_LOG_DROPS {where}", value, before.drops)
+            self.compare(f"DROOP_LOG_DROPS {where}", value, before.drops, kind="droop log drops differ")
         elif address == LEVEL_ADDR:
-            self.compare(f"DROOP_LOG_LEVEL {where}", value, before.level)
+            self.compare(f"DROOP_LOG_LEVEL {where}", value, before.level, kind="droop log level differs")
         elif address <= ENERGY_END and address % 8 == 0:
             cluster = (address - ENERGY_BASE) // 8
 
@@ -175,7 +176,8 @@ class TelemetryScoreboard(Scoreboard):
             else:
                 self.unbounded_reads += 1
             if not energy.low_word_matches(cluster, epoch, epoch_cycle, value):
-                self.fail(f"ENERGY_LO{cluster} 0x{value:08x} {where} is outside the model bounds")
+                self.fail("energy low word outside the model bounds",
+                          f"ENERGY_LO{cluster} 0x{value:08x} {where}")
             self.model.hold_source = (cluster, value, epoch, epoch_cycle)
         elif address <= ENERGY_END:
             self._read_high(value, where)
@@ -186,10 +188,11 @@ class TelemetryScoreboard(Scoreboard):
         self.compared += 1
         if source is None:
             if value != 0:
-                self.fail(f"ENERGY_HI 0x{value:08x} {where} with no low-word read since reset")
+                self.fail("energy high word without a low-word read",
+                          f"ENERGY_HI 0x{value:08x} {where}")
             return
         cluster, low_word, epoch, epoch_cycle = source
         check = self.model.energy.observe(cluster, epoch, epoch_cycle, (value << 32) | low_word)
         self.energy_checks.append(check)
         if check.error:
-            self.fail(check.error)
+            self.fail("energy counter differs from the model", check.error)

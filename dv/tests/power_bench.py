@@ -483,15 +483,18 @@ class LimitChecker:
         for window in range(2):
             got, want = readout.average[window], model.average[window]
             if abs(got.log2 - want.log2) > EXTENDED_ADD_ERROR or got.zero != want.zero:
-                problems.append(f"average[{window}] {got.value():.5f} against {want.value():.5f}")
+                problems.append(("average differs",
+                                 f"average[{window}] {got.value():.5f} against {want.value():.5f}"))
             limit = settings.limit[window]
             room = readout.headroom[window].value() - model.headroom[window].value()
             if abs(room) > 2 * ULP * np.log(2) * max(limit, want.value()):
-                problems.append(f"headroom[{window}] {readout.headroom[window].value():.4f} "
-                                f"against {model.headroom[window].value():.4f}")
+                problems.append(("headroom differs",
+                                 f"headroom[{window}] {readout.headroom[window].value():.4f} "
+                                 f"against {model.headroom[window].value():.4f}"))
             near = abs(model.headroom[window].value()) <= 2 * ULP * limit
             if not near and bool(readout.exceeded >> window & 1) != model.exceeded[window]:
-                problems.append(f"exceeded[{window}] {readout.exceeded >> window & 1}")
+                problems.append(("exceeded flag differs",
+                                 f"exceeded[{window}] {readout.exceeded >> window & 1}"))
 
         gain = abs(settings.gain_coef) / 2.0 ** settings.gain_shift
         tolerance = 2 + int(np.ceil(16 * gain))
@@ -511,18 +514,22 @@ class LimitChecker:
                     self.split_runs.add(run.epoch)
                     continue
                 within = "" if bounds is None else f", split {bounds[c][0]} to {bounds[c][1]}"
-                problems.append(f"log_f[{c}] {readout.log_f[c]} against {model.log_f[c]} "
-                                f"(tolerance {tolerance}{within})")
+                problems.append(("log frequency outside its tolerance",
+                                 f"log_f[{c}] {readout.log_f[c]} against {model.log_f[c]} "
+                                 f"(tolerance {tolerance}{within})"))
             tie = abs(cluster[c].log - log_current_max - log_v[c].log) <= 1
             if not tie and bool(readout.current_limited >> c & 1) != model.current_limited[c]:
-                problems.append(f"current_limited[{c}] {readout.current_limited >> c & 1}")
+                problems.append(("current limit flag differs",
+                                 f"current_limited[{c}] {readout.current_limited >> c & 1}"))
             settled = not tie and not model.cap_tie[c]
             self.cap_ties += model.cap_tie[c]
             if settled and bool(readout.clamped >> c & 1) != model.clamped[c]:
-                problems.append(f"clamped[{c}] {readout.clamped >> c & 1}")
+                problems.append(("clamp flag differs", f"clamped[{c}] {readout.clamped >> c & 1}"))
+        self.record_run(run.epoch, problems)
 
-        for problem in problems:
-            self.errors.append(f"run of epoch {run.epoch}: {problem}")
+    def record_run(self, epoch, problems):
+        for _, problem in problems:
+            self.errors.append(f"run of epoch {epoch}: {problem}")
 
     async def report(self, exact_finish=False):
         overruns = await self.tb.read("LIMIT_OVERRUN_COUNT")

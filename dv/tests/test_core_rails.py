@@ -9,8 +9,9 @@ import cocotb
 from model.dvfs import CORES_PER_CLUSTER, TICK_SHIFT, need
 from tb import (DOUBLE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, Handshake,
                 test)
+from tb.failures import raise_failures, tally
 from tb.ordering import (CORE_NEED, CORE_RAISE, HANDSHAKE, ONE_REQUEST, RAIL_DROPOUT, OrderingProbe,
-                         replay)
+                         replay, violation_lines)
 
 SEED_CORE_SWEEP = 0x5EED_0601
 
@@ -119,21 +120,22 @@ async def start_checkers(tb):
 
 
 def finish(test, tb, errors, monitor):
+    """Fail with every failing checker, one line per kind."""
     for line in errors[:30]:
         test.logger.error(line)
     for violation in monitor.violations[:20]:
         test.logger.error(f"ordering: {violation}")
-    tb.dvfs.check()
-    tb.supply.check()
-    tb.fast_path.check()
-    tb.release.check()
-    tb.irq.check()
     test.logger.info(f"{monitor.requests} requests seen by the ordering monitor, "
                      f"{len(tb.core_regulators.log)} core handshakes, "
                      f"{tb.plant.supply_checks} cycles of supply checks")
-    assert monitor.requests > 0, "the ordering monitor saw no request"
-    assert not monitor.violations, f"{len(monitor.violations)} ordering violations"
-    assert not errors, f"{len(errors)} errors"
+    lines = []
+    for board in (tb.dvfs, tb.supply, tb.fast_path, tb.release, tb.irq):
+        lines += board.check_report()
+    lines += violation_lines(monitor.violations)
+    if not monitor.requests:
+        lines.append("ordering: nothing compared: the ordering monitor saw no request")
+    lines += tally("test", (("directed check failed", line) for line in errors)).lines()
+    raise_failures(lines)
 
 
 async def wait_quiet(tb, errors, limit=40000):
@@ -457,6 +459,7 @@ class TrimCommitHeldByCoreStep(ChbTest):
         self.logger.info(f"requests of cluster {cluster}: {steps(tb, cluster, since)}")
         errors.extend(await tb.compare_status(CORE_STATUS))
         finish(self, tb, errors, monitor)
+
 
 
 # ============================================================================

@@ -22,7 +22,8 @@ from model.regs import IRQ_ALL, IRQ_LIMIT_EXCEEDED
 from power_bench import (TARGET_POWER_FINISH, EventDriver, LimitChecker, LimitRun,
                          loop_settings, plant_settings, read_limit)
 from tb import (LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest, test)
-from tb.ordering import NUM_OP_POINTS, OrderingProbe
+from tb.failures import FailureTally, raise_failures, tally
+from tb.ordering import NUM_OP_POINTS, OrderingProbe, violation_lines
 
 SEED_SOAK_LIGHT = "soak_light"
 SEED_SOAK_STORM = "soak_storm"
@@ -439,11 +440,11 @@ def light_power(rng) -> PowerSettings:
 class Firmware:
     """Firmware traffic on the one APB master, kept clear of the reserved reads."""
 
-    def __init__(self, tb, profile, errors):
+    def __init__(self, tb, profile, registers):
         self.tb = tb
         self.profile = profile
         self.rng = seeded(profile, "firmware")
-        self.errors = errors
+        self.registers = registers
         self.manual = profile.manual
         self.ratios = (8, 72) if profile.manual else (8, 44)
         self.table = random_table(self.rng, self.ratios)
@@ -467,19 +468,32 @@ class Firmware:
         setup = tb.apb.last.cycle - 1
         self.stats["ctrl reads"] += 1
         if error:
-            self.errors.append(f"cycle {setup + 1}: PSLVERR reading CTRL")
+            self.registers.add("PSLVERR on a read", f"cycle {setup + 1}: PSLVERR reading CTRL")
         # Compared only when no boundary fell between the snapshot and the setup phase
         elif tb.epoch(setup) == epoch:
             expected = (int(any(when is None or when < setup for when in commit_writes))
                         | int(any(when is None or when < setup for when in table_writes)) << 1)
             if value != expected:
-                self.errors.append(f"CTRL read with setup in cycle {setup}: 0x{value:x}, "
-                                   f"model 0x{expected:x}")
+                self.registers.add("CTRL differs", f"CTRL read with setup in cycle {setup}: "
+                                                   f"0x{value:x}, model 0x{expected:x}")
         return value
 
     async def status(self, names):
+        """Read status registers, compare them with the models and return the words read.
+
+        The interrupt scoreboard compares every read of IRQ_STATUS and LNS_STATUS
+        itself, so those two are only read here.
+        """
+        tb = self.tb
         self.stats["status reads"] += len(names)
-        self.errors.extend(await self.tb.compare_status(names))
+        values = {}
+        for name in names:
+            if name in ("IRQ_STATUS", "LNS_STATUS"):
+                values[name] = await tb.read(name)
+                continue
+            for board, kind, detail in await tb.status_differences([name], values):
+                board.fail(kind, detail)
+        return values
 
     async def readback(self):
         tb = self.tb
@@ -488,18 +502,18 @@ class Firmware:
         expected = tb.regs.expected_read(register.address)
         self.stats["readbacks"] += 1
         if error or value != expected:
-            self.errors.append(f"{register.name} read 0x{value:08x} (PSLVERR {int(error)}), "
-                               f"programmed 0x{expected:08x}")
+            self.registers.add("readback differs", f"{register.name} read 0x{value:08x} (PSLVERR "
+                                                   f"{int(error)}), programmed 0x{expected:08x}")
 
     async def timestamp(self):
         tb = self.tb
         value = await tb.read("TIMESTAMP")
         expected = (tb.apb.last.cycle - 1 - tb.clock.release_cycle) & 0xFFFF_FFFF
         if value != expected:
-            self.errors.append(f"TIMESTAMP read in cycle {tb.apb.last.cycle}: {value}, "
-                               f"expected {expected}")
+            self.registers.add("TIMESTAMP differs", f"read in cycle {tb.apb.last.cycle}: {value}, "
+                                                    f"expected {expected}")
         if await tb.read("ID") != tb.regs.lookup("ID").reset:
-            self.errors.append("ID does not read its constant")
+            self.registers.add("ID differs", f"read in cycle {tb.apb.last.cycle}")
 
     # ========================================================================
     # Fast-path settings, one copy, seen from the next cycle
@@ -584,7 +598,8 @@ class Firmware:
     async def write_group(self, words):
         for name, value in words.items():
             if await self.tb.write(name, value):
-                self.errors.append(f"PSLVERR writing {name}")
+                self.registers.add("PSLVERR on a write", f"writing {name} in cycle "
+                                                         f"{self.tb.apb.last.cycle}")
 
     async def commit(self):
         """COMMIT now, or in the next boundary cycle."""
@@ -712,7 +727,8 @@ class Firmware:
             for name in ("POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT"):
                 value = await tb.read(name)
                 if value:
-                    self.errors.append(f"{name} reads {value}, neither stage can overrun")
+                    self.registers.add("overrun counter not zero",
+                                       f"{name} reads {value}, neither stage can overrun")
         elif rng.random() < 0.6:
             await self.status(rng.sample(COUNTERS, rng.randrange(1, 4)))
         else:
@@ -753,11 +769,12 @@ class Firmware:
             value, error = await tb.apb.read(address)
             expected = regs.read_error(address)
             if expected and value:
-                self.errors.append(f"read of undefined offset 0x{address:03x} returned 0x{value:08x}")
+                self.registers.add("undefined offset read returned data",
+                                   f"read of 0x{address:03x} returned 0x{value:08x}")
         self.stats["refused"] += 1
         if error != expected:
-            self.errors.append(f"transfer at 0x{address:03x} strobe 0x{strobe:x}: PSLVERR {int(error)}, "
-                               f"expected {int(expected)}")
+            self.registers.add("PSLVERR differs", f"transfer at 0x{address:03x} strobe 0x{strobe:x}: "
+                                                  f"PSLVERR {int(error)}, expected {int(expected)}")
 
     async def commit_joined(self):
         """COMMIT for a write left by the boundary cycle."""
@@ -821,7 +838,8 @@ class EpochChecker:
         self.record = record
         self.activity = activity
         self.log = log
-        self.errors = []
+        self.power_failures = FailureTally("power")
+        self.limit_failures = FailureTally("limit")
         self.runs = 0
         self.power_epochs = 0
         self.holds = 0
@@ -841,13 +859,14 @@ class EpochChecker:
         die = await tb.read("DIE_POWER")
         state = await tb.read("POWER_STATE")
         if tb.epoch() != epoch:
-            self.errors.append(f"epoch {epoch}: power readout crossed a boundary")
+            self.power_failures.add("readout crossed a boundary", f"epoch {epoch}")
             self.powers = None
             return
         self.powers = (epoch, Lns.unpack(die), [Lns.unpack(word) for word in words])
         self.power_finish.append(state & 0x1FF)
         if state >> 16 & 1 or (state & 0x1FF) > TARGET_POWER_FINISH:
-            self.errors.append(f"epoch {epoch}: POWER_STATE 0x{state:08x}")
+            self.power_failures.add("POWER_STATE shows an overrun or a late finish",
+                                    f"epoch {epoch}: POWER_STATE 0x{state:08x}")
 
         # Window two epochs back, run in the epoch before this one
         window, run = epoch - 2, epoch - 1
@@ -862,9 +881,10 @@ class EpochChecker:
         for name, word, value, bound in checks:
             error = power_model.ulp_error(word, value)
             if error > bound:
-                self.errors.append(f"window {window} {name}: read 0x{word:05x} "
-                                   f"({Lns.unpack(word).value():.6g} W), model {value:.6g} W, "
-                                   f"{error:.2f} ulp over {bound}")
+                self.power_failures.add("power word outside its bound",
+                                        f"window {window} {name}: read 0x{word:05x} "
+                                        f"({Lns.unpack(word).value():.6g} W), model {value:.6g} W, "
+                                        f"{error:.2f} ulp over {bound}")
         self.power_epochs += 1
 
     async def limit_phase(self, epoch):
@@ -894,14 +914,15 @@ class EpochChecker:
         if not running:
             self.holds += 1
             if readout.average != previous.average or readout.log_f != previous.log_f:
-                self.errors.append(f"epoch {epoch}: limit state moved without a run")
+                self.limit_failures.add("state moved without a run", f"epoch {epoch}")
             return
 
         if readout.overrun:
-            self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
+            self.limit_failures.add("LIMIT_STATE shows an overrun", f"epoch {epoch}")
         if readout.epoch != epoch + 1:
-            self.errors.append(f"epoch {epoch}: limit status read in epoch {readout.epoch}, not "
-                               f"in the epoch after the run")
+            self.limit_failures.add("status read in another epoch",
+                                    f"epoch {epoch}: read in epoch {readout.epoch}, not in the "
+                                    f"epoch after the run")
             return
         state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
                            loaded=loaded)
@@ -912,6 +933,10 @@ class EpochChecker:
         result = LimitModel(settings, state).step(die, cluster, log_v, **flags)
         LimitChecker.compare(self, LimitRun(epoch, result, die, cluster, log_v, settings, previous,
                                             flags), readout)
+
+    def record_run(self, epoch, problems):
+        for kind, problem in problems:
+            self.limit_failures.add(kind, f"run of epoch {epoch}: {problem}")
 
 
 # ============================================================================
@@ -941,7 +966,7 @@ def emergency_latencies(tb, rises, limit=8):
 
 
 async def soak(test, tb, profile):
-    errors = []
+    registers = FailureTally("registers")
     began = time.time()
 
     # Port monitors and the epoch record follow the design from reset
@@ -959,7 +984,7 @@ async def soak(test, tb, profile):
 
     activity = Activity(tb, profile)
     platform = Platform(tb, profile)
-    firmware = Firmware(tb, profile, errors)
+    firmware = Firmware(tb, profile, registers)
     checker = EpochChecker(tb, record, activity, test.logger)
 
     # Settings before traffic
@@ -1038,24 +1063,23 @@ async def soak(test, tb, profile):
                      f"{record.ext_changes}")
     test.logger.info(f"firmware {firmware.stats}")
 
-    for line in (errors + checker.errors)[:REPORT_LINES]:
+    # Every checker is reported, the supply check too, one line per failure kind
+    own = [registers, checker.power_failures, checker.limit_failures]
+    for line in [line for part in own for line in part.details][:REPORT_LINES]:
         test.logger.error(line)
     for violation in monitor.violations[:REPORT_LINES]:
         test.logger.error(str(violation))
     failures = []
-    for board in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
-        try:
-            board.check()
-        except AssertionError as error:
-            failures.append(str(error))
-    if monitor.violations:
-        failures.append(f"{len(monitor.violations)} port ordering violations")
-    if late:
-        failures.append(f"emergency latency over {EMERGENCY_TARGET} cycles at {late[:8]}")
-    if errors:
-        failures.append(f"{len(errors)} register and firmware mismatches")
-    if checker.errors:
-        failures.append(f"{len(checker.errors)} power and limit mismatches")
+    for board in tb.boards:
+        failures += board.check_report()
+    failures += violation_lines(monitor.violations)
+    failures += tally("latency", (
+        (f"emergency response over {EMERGENCY_TARGET} cycles",
+         f"cluster {cluster} rising in cycle {cycle}, "
+         + ("no response" if latency is None else f"{latency} cycles"))
+        for (cycle, cluster), latency in late)).lines()
+    for part in own:
+        failures += part.lines()
 
     # The run must have reached what it claims to cover
     reached = {
@@ -1074,8 +1098,8 @@ async def soak(test, tb, profile):
     }
     missing = [name for name, done in reached.items() if not done]
     if missing:
-        failures.append(f"not reached: {', '.join(missing)}")
-    assert not failures, "; ".join(failures)
+        failures.append(f"soak: goal not reached: {', '.join(missing)}")
+    raise_failures(failures)
 
 
 @test()

@@ -23,7 +23,7 @@ from power_bench import (TARGET_POWER_FINISH, EventDriver, LimitChecker, LimitRu
                          loop_settings, plant_settings, read_limit)
 from tb import (LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest, test)
 from tb.failures import FailureTally, raise_failures, tally
-from tb.ordering import NUM_OP_POINTS, OrderingProbe, violation_lines
+from tb.ordering import NUM_OP_POINTS, OrderingProbe, need, violation_lines
 
 SEED_SOAK_LIGHT = "soak_light"
 SEED_SOAK_STORM = "soak_storm"
@@ -57,6 +57,10 @@ FAST_PATH_STATUS = (["MARGIN_STATE", "DROOP_LEVEL_STATE", "DROOP_STRETCH", "THER
                     + [f"THERMAL_TEMP{n}" for n in range(NUM_SENSORS)])
 DVFS_STATUS = ["DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI", "DVFS_STATE"]
 COUNTERS = [f"DROOP_COUNT{n}" for n in range(NUM_CLUSTERS)] + ["DVFS_TIMEOUT_COUNT"]
+FOLLOW_STATUS = (["DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_STATE", "DVFS_CORE_UNCERTAIN"]
+                 + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
+CORES_PER_CLUSTER = NUM_CORES // NUM_CLUSTERS
+CORE_MASK         = (1 << CORES_PER_CLUSTER) - 1
 
 # The external output leaves out the limit source (bit 2), whose per-cycle
 # exceeded flag no model follows
@@ -412,12 +416,12 @@ def table_words(table):
 
 
 def core_bank_words(rng):
-    """Random trims and a dropout that keep every need + trim + dropout at most 255."""
+    """Random trims and a dropout that keep every need + trim + dropout at most 255, and the trims."""
     trims = [rng.randrange(-8, 8) for _ in range(32)]
     words = {f"CORE_TRIM{word}": sum((trims[8 * word + index] & 0xF) << (4 * index) for index in range(8))
              for word in range(4)}
     words["DVFS_DROPOUT"] = rng.randrange(0, DROPOUT_MAX + 1)
-    return words
+    return words, trims
 
 
 def ratio_words(ratios):
@@ -448,13 +452,17 @@ class Firmware:
         self.manual = profile.manual
         self.ratios = (8, 72) if profile.manual else (8, 44)
         self.table = random_table(self.rng, self.ratios)
+        self.trims = [0] * NUM_CORES
         self.core_rng = seeded(profile, "core bank")
         self.boundary_commit = False
         self.commit_due = False
+        self.table_written = False
+        self.following = False
+        self.behind = set()
         self.stats = dict.fromkeys((
             "commits", "boundary commits", "boundary writes", "table writes", "ctrl reads",
             "energy pairs", "pops", "status reads", "readbacks", "irq writes", "clears",
-            "fast-path writes", "refused"), 0)
+            "fast-path writes", "refused", "follow polls", "followed commits"), 0)
 
     # ========================================================================
     # Checked reads
@@ -607,8 +615,39 @@ class Firmware:
             self.boundary_commit = True
         else:
             await self.tb.write("CTRL", 1)
+            self.committed()
             self.stats["commits"] += 1
             self.commit_due = False
+
+    def committed(self):
+        """A COMMIT write that finds table-bank writes makes a table commit, which the cores follow."""
+        if self.table_written:
+            self.following = True
+            self.behind = set(range(NUM_CLUSTERS))
+            self.table_written = False
+
+    async def follow_check(self):
+        """Clear `following` once the cores have followed the last table commit.
+
+        A cluster has followed when every core is certain and at or above its
+        need plus trim at the applied ratio in that bank. A faulted cluster
+        cannot follow, so it is waited for only once its fault is cleared.
+        """
+        values = await self.status(FOLLOW_STATUS)
+        self.stats["follow polls"] += 1
+        ratios = split_words(values["DVFS_RATIO_LO"], values["DVFS_RATIO_HI"])
+        faults = values["DVFS_STATE"] >> 8 & 0xFF
+        uncertain = values["DVFS_CORE_UNCERTAIN"]
+        for cluster in sorted(self.behind):
+            codes = values[f"DVFS_CORE_VCODE{cluster}"]
+            wanted = [min(255, need(self.table, ratios[cluster]) + self.trims[core])
+                      for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1))]
+            if not uncertain >> (CORES_PER_CLUSTER * cluster) & CORE_MASK and all(
+                    (codes >> (8 * index) & 0xFF) >= code for index, code in enumerate(wanted)):
+                self.behind.discard(cluster)
+        if all(faults >> cluster & 1 for cluster in self.behind):
+            self.following = False
+            self.stats["followed commits"] += 1
 
     async def main_group(self):
         if self.boundary_commit or await self.read_ctrl() & 1:
@@ -627,6 +666,12 @@ class Firmware:
     async def table_group(self):
         if self.boundary_commit or await self.read_ctrl() & 2:
             return
+
+        # A table commit written before the cores have followed the last one can hold back
+        # the core step that raises them, so the cores would run below their need
+        if self.following:
+            await self.follow_check()
+            return
         rng = self.rng
         if rng.random() < 0.5:
             running = self.tb.plls.ratio[rng.randrange(NUM_CLUSTERS)]
@@ -639,7 +684,9 @@ class Firmware:
             self.table = random_table(rng, self.ratios)
         await self.write_group(table_words(self.table))
         if self.core_rng.random() < 0.5:
-            await self.write_group(core_bank_words(self.core_rng))
+            words, self.trims = core_bank_words(self.core_rng)
+            await self.write_group(words)
+        self.table_written = True
         self.stats["table writes"] += 1
         await self.commit()
 
@@ -652,11 +699,12 @@ class Firmware:
             await tb.until(cycle - 3)
             await tb.apb.write_accepted_in(cycle, tb.regs.lookup("CTRL").address, 1)
             tb.regs.apb_write(tb.apb.last.addr, 1, 0xF, tb.apb.last.cycle)
+            self.committed()
             self.boundary_commit = False
             self.commit_due = False
             self.stats["boundary commits"] += 1
         elif rng.random() < 0.06:
-            if rng.random() < 0.5 and not tb.regs.table_pending_in(tb.cycle):
+            if rng.random() < 0.5 and not tb.regs.table_pending_in(tb.cycle) and not self.following:
                 index = rng.randrange(NUM_OP_POINTS)
                 ratio, vcode = self.table[index]
                 low = self.table[index - 1][1] if index else 0
@@ -664,6 +712,7 @@ class Firmware:
                 self.table[index] = (ratio, rng.randrange(low, high + 1))
                 name = f"OP_POINT{index}"
                 value = (self.table[index][1] << 8) | ratio
+                self.table_written = True
             else:
                 name, value = rng.choice(sorted(self.dvfs_group().items()))
             address = tb.regs.lookup(name).address
@@ -744,7 +793,11 @@ class Firmware:
         if rng.random() < 0.5:
             await tb.write("SENSOR_INVALID", rng.getrandbits(8) | 1 << rng.randrange(8))
         else:
-            await tb.write("DVFS_FAULT", rng.choice((0xFF, 1 << rng.randrange(8))))
+            # A cleared cluster that has not followed the last table commit does so now
+            clear = rng.choice((0xFF, 1 << rng.randrange(8)))
+            await tb.write("DVFS_FAULT", clear)
+            if any(clear >> cluster & 1 for cluster in self.behind):
+                self.following = True
         self.stats["clears"] += 1
 
     async def refused(self):
@@ -998,8 +1051,10 @@ async def soak(test, tb, profile):
     await tb.write("DROOP_SLOT", 2)
     await tb.write("IRQ_ENABLE", IRQ_ALL)
     await firmware.write_group(table_words(firmware.table))
+    firmware.table_written = True
     await firmware.write_group(firmware.first_groups())
     await tb.write("CTRL", 1)
+    firmware.committed()
 
     tasks = [cocotb.start_soon(platform.margins()), cocotb.start_soon(platform.sensors()),
              cocotb.start_soon(platform.external())]
@@ -1090,6 +1145,7 @@ async def soak(test, tb, profile):
         "hot, critical and invalid rises": min(record.crossings.values()) > 0,
         "external throttle changes": record.ext_changes > 2,
         "table commits": monitor.table_commits > 2,
+        "table commits followed": firmware.stats["followed commits"] > 2,
         "boundary commits": firmware.stats["boundary commits"] > 0,
         "droop log entries popped": any(count for _, _, count in tb.telemetry.pops),
         "energy pairs": len(tb.telemetry.energy_checks) > 10,

@@ -7,8 +7,8 @@ import random
 import cocotb
 
 from model.dvfs import CORES_PER_CLUSTER, TICK_SHIFT, need
-from tb import (DOUBLE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest, Handshake,
-                test)
+from tb import (DOUBLE, LATE, MISS_FIRST, NEVER, NORMAL, NUM_CLUSTERS, NUM_CORES, STUCK, ChbTest,
+                Handshake, test)
 from tb.failures import raise_failures, tally
 from tb.ordering import (CORE_NEED, CORE_RAISE, HANDSHAKE, ONE_REQUEST, RAIL_DROPOUT, OrderingProbe,
                          replay, violation_lines)
@@ -460,6 +460,62 @@ class TrimCommitHeldByCoreStep(ChbTest):
         errors.extend(await tb.compare_status(CORE_STATUS))
         finish(self, tb, errors, monitor)
 
+
+# ============================================================================
+# Second table commit before the cores have followed
+# ============================================================================
+RAIL_LATE_CYCLES = 150
+
+
+@test()
+class SecondCommitBeforeCoresFollow(ChbTest):
+    """A table commit raises the need of the running ratio 16 of cluster 3 while its target is 24,
+    and a second table commit is written while the rail raise runs. The plant must never see a
+    core below its need plus trim at the running ratio."""
+
+    async def body(self, tb):
+        errors = []
+        monitor = await start_checkers(tb)
+        cluster = 3
+        ratios = [16] * NUM_CLUSTERS
+        await program(tb, errors, ratios)
+
+        # First commit: every need 6 codes higher and a target above the running ratio, with a
+        # slow rail so that the second commit is written before the core step can start
+        tb.regulators.set_mode(cluster, LATE, delay=RAIL_LATE_CYCLES)
+        since = tb.cycle
+        ratios[cluster] = 24
+        await write_bank(tb, table=HIGHER_TABLE)
+        await set_manual_ratios(tb, ratios, commit=False)
+        await tb.commit_and_wait()
+        first = tb.cycle
+
+        # Second commit: one trim of cluster 6
+        trims = list(TRIMS)
+        trims[24] = min(7, TRIMS[24] + 1)
+        await tb.write("CORE_TRIM3", trim_words(trims)[3])
+        await tb.commit()
+        second = tb.apb.last.cycle
+
+        # The hazard holds only if the rail raise ends while the second commit is pending
+        await wait_for(tb, lambda: any(shake.req_fall_cycle is not None
+                                       for shake in tb.regulators.handshakes(cluster)
+                                       if shake.req_cycle >= since), f"rail raise of cluster {cluster}")
+        raise_end = next(shake.req_fall_cycle for shake in tb.regulators.handshakes(cluster)
+                         if shake.req_cycle >= since and shake.req_fall_cycle is not None)
+        if not tb.regs.table_pending_in(raise_end):
+            errors.append(f"the rail raise of cluster {cluster} ended in cycle {raise_end} with no "
+                          f"table commit pending, so the second commit held nothing back")
+        tb.regulators.set_mode(cluster, NORMAL)
+        await wait_commit(tb)
+        await wait_quiet(tb, errors)
+
+        self.logger.info(f"first commit active from cycle {first}, second written in cycle {second}, "
+                         f"rail raise ended in cycle {raise_end}, requests of cluster {cluster}: "
+                         f"{steps(tb, cluster, since)}")
+        await check_settled(tb, errors, bank(table=HIGHER_TABLE, trims=trims), ratios)
+        errors.extend(await tb.compare_status(CORE_STATUS))
+        finish(self, tb, errors, monitor)
 
 
 # ============================================================================

@@ -195,6 +195,7 @@ elab:
 # ============================================================================
 # Benches are built with line, branch and cover point counters for make coverage
 test: tables
+	$(PYTHON) dv/summary_cases.py
 	@rm -rf $(TEST_DIR)/*/results.xml $(TEST_DIR)/*/*/results.xml $(TEST_DIR)/*/coverage.dat
 	-$(MAKE) --no-print-directory -k -j8 RTL_COVERAGE=1 $(TOP_BENCHES) $(UNIT_BENCHES)
 	$(PYTHON) dv/summary.py $(TEST_DIR) dv/known_failures.txt $(BENCH_DIRS)

@@ -22,7 +22,7 @@ PKG          := rtl/chb_pkg.sv
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
 TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
-                 top-soak top-review top-storage top-cores top-core-power
+                 top-soak-light top-soak-storm top-review top-storage top-cores top-core-power
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
 TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py dv/tests/test_limit_law.py
@@ -41,7 +41,7 @@ TOP_CURRENT   := dv/tests/test_core_power.py
 BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES))
 
 .PHONY: all lint format test elab coverage synth synth-units pnr gate gate-x gate-test tables formal \
-        mutants clean $(UNIT_BENCHES) $(TOP_BENCHES)
+        mutants clean top-soak $(UNIT_BENCHES) $(TOP_BENCHES)
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv rtl/chb_apb_slave.sv \
             rtl/chb_regs_decode.sv rtl/chb_regs_settings.sv rtl/chb_regs_events.sv \
@@ -112,11 +112,17 @@ top-spec:
 top-edges:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_EDGES) --build $(TEST_DIR)/top_edges
 
-# SOAK_SEED and SOAK_EPOCHS run the soak away from its two named seeds
+# SOAK_SEED and SOAK_EPOCHS run the soak away from its two named seeds. Each profile
+# is a bench of its own, so that the two run in parallel under make test.
 SOAK_ARGS = $(strip $(if $(SOAK_SEED),+soak_seed=$(SOAK_SEED)) $(if $(SOAK_EPOCHS),+soak_epochs=$(SOAK_EPOCHS)))
 
-top-soak:
-	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/top_soak \
+top-soak: top-soak-light top-soak-storm
+
+top-soak-light: override TESTCASE := SoakLight
+top-soak-storm: override TESTCASE := SoakStorm
+
+top-soak-light top-soak-storm:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_SOAK) --build $(TEST_DIR)/$(subst -,_,$@) \
 	  $(if $(SOAK_ARGS),--plusargs $(SOAK_ARGS))
 
 top-review:

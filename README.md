@@ -104,9 +104,9 @@ reruns the activity-step loop with trims and a dropout. `make top-spec` checks t
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 300 epochs at two named seeds with every checker on (600 before the core rails made each epoch
-slower, cut to keep CI within its time). `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
-soak at another seed name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of
-its two profiles. `make top-review` runs the cases found in a review of the RTL, and
+slower, cut to keep CI within its time). Its two profiles are the benches `make top-soak-light`
+and `make top-soak-storm`, each built in its own folder, so `make test` runs them in parallel.
+`SOAK_SEED=name` and `SOAK_EPOCHS=n` run the soak at another seed name or length. `make top-review` runs the cases found in a review of the RTL, and
 `make top-storage` the register-file cases (a pop meeting a record on an empty, one-entry and full
 log, energy reads from the first cycle after reset, settings writes that meet the units' reads and
 commits, and resets in mid-traffic with an access in the first cycle after them). `make bench-ram`

@@ -93,10 +93,15 @@ per-core domains, took 31 minutes on an 8-core machine that was also running syn
 simulations. On this tree the targets that each change touched were run as it was made (lint,
 elab, formal, the DVFS, power, limit, register, telemetry and register-file benches, and the
 top-level targets of the changed tests), and the whole command was started on a clean clone but
-had not finished when this README was written. The top-level tests run at simulator seed 1, and the
+had not finished when this README was written. `make test` ends with `dv/summary.py`, which passes
+a failing test only when every line of its failure message (`checker: kind: detail`, one line per
+failure kind of each checker) is listed for that test in `dv/known_failures.txt`, and
+`dv/summary_cases.py` first checks that rule on the result files in `dv/tests/cases/summary/`.
+The top-level tests run at simulator seed 1, and the
 reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-cores` runs the core rail cases (raises and lowers
-with trims and a dropout, commits held by a core step, timeouts, a stuck core done, an emergency
+with trims and a dropout, commits held by a core step, a second table commit before the cores have
+followed (a known issue), timeouts, a stuck core done, an emergency
 during a core step and reset in mid-step), with a plant that fails a test whenever a core runs a
 frequency its need and trim do not support or sits above its rail less the dropout.
 `make top-core-power` compares the current-form model with the plant's rail current and power and
@@ -298,12 +303,28 @@ Each line below is a missed target or a known weakness.
   the target, and only a step at the running ratio may start while a further table commit is
   pending, so a second commit written before that step holds the cores back until the boundary
   that makes it. Firmware must not commit the table bank again until the cores have followed.
-  `test_soak.SoakStorm` fails on it in the plant's supply check (`dv/known_failures.txt`).
-- `test_soak.SoakLight` fails in the interrupt scoreboard: over 600 epochs, 7 of 192,634 checks of
-  `IRQ_STATUS` disagree on bit 7 (`LIMIT_EXCEEDED`), the first in cycle 33,011, and `SoakStorm` shows
-  6 such reads besides its supply-check failure. Whether the design or the scoreboard's stage
-  model of the window averages is at fault has not been analysed. It is listed in
-  `dv/known_failures.txt`.
+  `test_core_rails.SecondCommitBeforeCoresFollow` fails on it in the plant's supply check and is
+  listed in `dv/known_failures.txt`. The soak's firmware keeps the rule. After a table commit has
+  been made (`CTRL.TABLE` reads 0) it writes no table-bank register until `DVFS_RATIO_LO/HI`,
+  `DVFS_CORE_UNCERTAIN` and `DVFS_CORE_VCODEn` show every core of every cluster certain and at or
+  above its need plus trim at the applied ratio. A faulted cluster is waited for only once its
+  fault has been cleared.
+- The soak fails in three checkers at 300 epochs. `SoakStorm` has 5 reads of `IRQ_STATUS` that
+  disagree with the interrupt scoreboard on bit 7 (`LIMIT_EXCEEDED`), the first in cycle 23,312,
+  and `SoakLight` has none in this run (7 in an earlier 600-epoch run). Whether the design or the scoreboard's stage model of the window averages is at fault has not
+  been analysed, and this kind alone is listed in `dv/known_failures.txt` for both profiles.
+- Both soak profiles fail the plant's supply check on clusters that have faulted, which no
+  longer hides behind the first 40 lines of that check. A faulted cluster issues no rail or core
+  request, so after a table or trim commit that raises need plus trim at its safe ratio its cores
+  stay below it (`SoakLight` from cycle 16,388 on cluster 5 at ratio 12, `SoakStorm` from cycle
+  24,436 on cluster 4 at ratio 10, and a rail of cluster 6 below its need from cycle 83,251). The
+  soak's random tables and trims do not keep `SAFE_RATIO` safe at every code the cores can hold,
+  and no firmware can while a cluster faults before it has followed a commit. These kinds are not
+  listed, so both soak benches fail `make test`.
+- `SoakStorm` fails the power check of window 37. Cluster 6 starts a core step from code 170 to 111
+  on the boundary edge that ends epoch 37, and the published `CLUSTER_POWER6` (40.42 W) and
+  `DIE_POWER` match the power model within 1 ulp only with the codes after that edge. The power
+  stage must sample the codes of cycle 319, which give 61.76 W. This kind is not listed either.
 - The plant's supply check accepts the old table bank for a cluster until its ports have been
   quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
   has switched the DVFS scoreboard off.

@@ -6,7 +6,7 @@ import numpy as np
 
 from model import power as power_model
 from model.limit import LimitModel, LimitState, limit_settings_from, rounded
-from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
+from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
 from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
 
 EVENT_INC_W   = 3
@@ -141,15 +141,26 @@ class EpochStages:
         settings = power_model.power_settings_from(tb.regs)
         sums = power_model.activity(self.window, settings)
         temperature = list(tb.fast_path.history[-1][1]["temperature"])
-        self.closed = (sums, settings, self._vcodes(cycle), temperature)
+        self.closed = (sums, settings, *self._vcodes(cycle), temperature)
 
     def _vcodes(self, cycle):
-        dvfs = self.tb.dvfs
+        """Rail and core codes of cycle 319, which the boundary edge samples.
+
+        The power run takes V'_k of every core at its own code and the leakage
+        at the highest core code of the cluster (power.rst), so the core codes
+        are sampled beside the rail codes, from the DVFS status of the model.
+        """
+        tb = self.tb
+        dvfs = tb.dvfs
+        rails, cores = list(tb.regulators.vcode), list(tb.core_regulators.vcode)
         if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == cycle:
             state = dvfs.history[-1][1]
             word = state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32
-            return [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
-        return list(self.tb.regulators.vcode)
+            rails = [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
+            if "DVFS_CORE_VCODE0" in state:
+                cores = [state[f"DVFS_CORE_VCODE{k // CORES_PER_CLUSTER}"]
+                         >> (8 * (k % CORES_PER_CLUSTER)) & 0xFF for k in range(NUM_CORES)]
+        return rails, cores
 
     # ========================================================================
     # Runs started at a boundary
@@ -158,10 +169,10 @@ class EpochStages:
         tb = self.tb
         published, self.running = self.running, None
         if self.closed is not None:
-            sums, window_settings, vcode, temperature = self.closed
+            sums, window_settings, vcode, core_vcode, temperature = self.closed
             self.running = power_model.run(sums, vcode, temperature,
                                            power_model.power_settings_from(tb.regs),
-                                           window_settings, band=WORD_BAND)
+                                           window_settings, band=WORD_BAND, core_vcode=core_vcode)
             for offset, overflow, underflow, settled in self.running.flags:
                 self._flags(cycle + RUN_START + offset + LNS_LATENCY, overflow, underflow, settled)
             self.closed = None

@@ -14,6 +14,7 @@ from model.limit import greater
 from model.lns import Lns
 from model.plant import CORES_PER_CLUSTER, Plant, PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
+from model.regs import IRQ_LIMIT_EXCEEDED
 from power_bench import (TARGET_SETTLE_EPOCHS, EventDriver, PlantDriver,
                          commit, core_targets, core_words, loop_settings, manual_words,
                          op_table_words, plant_settings, program, rail_target, read_core_codes,
@@ -24,6 +25,7 @@ from test_closed_loop import (ACTIVITY_HIGH, ACTIVITY_LOW, ACTIVITY_NOISE, EPOCH
                               longest_over, step_settings)
 from test_power import settled_temperatures
 from tb import LATE, MISS_FIRST, NEVER, NORMAL, ChbTest, test
+from tb.stages import average_band
 
 CASES = json.loads((Path(__file__).parent / "cases" / "core_power.json").read_text())
 
@@ -823,3 +825,113 @@ class CoreStatusTest(ChbTest):
         for line in errors[:30]:
             self.logger.error(line)
         assert not errors, f"{len(errors)} core status fields off"
+
+
+# ============================================================================
+# LIMIT_EXCEEDED with cores below their rails
+# ============================================================================
+IRQ_EXCEEDED       = 1 << IRQ_LIMIT_EXCEEDED
+# With L = 5 in an epoch with a power run, the short and long exceeded bits are high from
+# cycles 160 and 161 and exceeded_rise pulses in 161 and 162 (limit.rst, status), so the
+# LIMIT_EXCEEDED source is first seen in IRQ_STATUS in cycle 162
+EXCEEDED_RISE      = 161
+# The status of a run epoch is read after both bits have settled and before the next run
+EXCEEDED_READ      = 200
+# The lower limit sits this many units of 2^-10 under the die power
+UNDER_MARGIN       = 64
+
+
+@test()
+class CoreLimitExceededTest(ChbTest):
+    """LIMIT_EXCEEDED from averages of the die power with every core at its own code.
+
+    A dropout and trims put the cores well below their rails, so a die power taken with the
+    cores at the rail code is far above the one the power model gives (power.rst, V'_k of
+    the code of core k and the leakage at the highest core code). A limit halfway between
+    the two must leave both exceeded bits and LIMIT_EXCEEDED clear. A limit under the die
+    power then raises LIMIT_EXCEEDED once, seen from cycle 162 of its first run epoch, and
+    the bits that stay high raise it no more. The interrupt scoreboard compares the irq pin,
+    with only LIMIT_EXCEEDED enabled, and every IRQ_STATUS read.
+    """
+
+    WATCHDOG_CYCLES = 40 * 320
+    RUNS_BETWEEN = 3
+    RUNS_UNDER = 3
+
+    async def body(self, tb):
+        case = CASES["exceeded"]
+        ratio, dropout = case["ratio"], case["dropout"]
+        trims = list(case["trims"]) * NUM_CLUSTERS
+        counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
+        counts[:, 0] = case["count"] * (1 + np.arange(NUM_CORES) % 3)
+        EventDriver(tb, lambda epoch: counts)
+        power = plant_settings(PlantConfig())
+        await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
+        tb.sensors.set_all(case["temperature"])
+        await program(tb, {**power.registers(), **op_table_words(), **manual_words(ratio),
+                           **core_words(trims, dropout)})
+        await commit(tb)
+        rails, cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, trims, dropout)
+
+        # Die power of the model, and the same with every core at its rail code
+        sums = power_model.activity(counts, power)
+        temperatures = [case["temperature"]] * NUM_CLUSTERS
+        model = power_model.power(sums, rails, temperatures, power, core_vcode=cores)
+        at_rail = power_model.power(sums, rails, temperatures, power).die
+        gap = float(np.log2(at_rail / model.die)) * 1024
+        between = loop_settings(limit=(float(np.sqrt(model.die * at_rail)),) * 2)
+        under = loop_settings(limit=(model.die * 2.0 ** (-UNDER_MARGIN / 1024),) * 2)
+
+        # Scenario: each limit is further from the die power than the modelled averages can be
+        band = max(average_band(between, window) for window in range(2)) + model.die_bound
+        assert gap / 2 > band and UNDER_MARGIN > band, (
+            f"die power {model.die:.4f} W, {at_rail:.4f} W with the cores at the rail, "
+            f"{gap:.0f} units of 2^-10 apart, within twice the average band {band}")
+        self.logger.info(f"rails {rails[0]}, cores {cores[:4]}, die power {model.die:.4f} W, "
+                         f"{at_rail:.4f} W with the cores at the rail ({gap:.0f} units of 2^-10), "
+                         f"limits {between.limit[0]:.4f} W then {under.limit[0]:.4f} W")
+
+        # Both limits halfway, from a run whose powers were sampled on the settled codes
+        await tb.write("IRQ_ENABLE", IRQ_EXCEEDED)
+        await tb.write("IRQ_STATUS", IRQ_EXCEEDED)
+        await tb.epochs(1)
+        await program(tb, between.registers())
+        first = await commit(tb)
+
+        errors = []
+        seen = []
+
+        async def status(epoch, label, exceeded, irq):
+            await tb.until(tb.clock.cycle_of(epoch, EXCEEDED_READ))
+            state = (await tb.read("LIMIT_STATE")) & 0x3
+            raised = bool(await tb.read("IRQ_STATUS") & IRQ_EXCEEDED)
+            seen.append((epoch, label, state, raised))
+            if state != exceeded or raised != irq:
+                errors.append(f"run of epoch {epoch} ({label}): LIMIT_STATE.EXCEEDED "
+                              f"0b{state:02b}, LIMIT_EXCEEDED {int(raised)}, expected "
+                              f"0b{exceeded:02b} and {int(irq)}")
+
+        for epoch in range(first, first + self.RUNS_BETWEEN):
+            await status(epoch, "halfway", 0b00, False)
+
+        # Both limits under the die power: one rise, seen from cycle 162 of the first run epoch
+        await program(tb, {name: under.registers()[name] for name in ("LIMIT_SHORT", "LIMIT_LONG")})
+        low = await commit(tb)
+        address = tb.regs.lookup("IRQ_STATUS").address
+        for setup, wanted in ((EXCEEDED_RISE, False), (EXCEEDED_RISE + 2, True)):
+            word, _ = await tb.apb.read_accepted_in(tb.clock.cycle_of(low, setup + 1), address)
+            raised = bool(word & IRQ_EXCEEDED)
+            if raised != wanted:
+                errors.append(f"IRQ_STATUS read with setup in cycle {setup} of epoch {low}: "
+                              f"LIMIT_EXCEEDED {int(raised)}, expected {int(wanted)}")
+        await status(low, "under, rise", 0b11, True)
+        await tb.write("IRQ_STATUS", IRQ_EXCEEDED)
+        for epoch in range(low + 1, low + self.RUNS_UNDER):
+            await status(epoch, "under, held", 0b11, False)
+
+        self.logger.info("run epoch, limit, exceeded and LIMIT_EXCEEDED: " + str(seen))
+        for line in errors[:30]:
+            self.logger.error(line)
+        assert not errors, f"{len(errors)} exceeded bits or LIMIT_EXCEEDED reads off"
+        assert tb.irq.stages.limit_runs >= self.RUNS_BETWEEN + self.RUNS_UNDER, (
+            "the interrupt scoreboard did not model the limit runs")

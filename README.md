@@ -99,8 +99,9 @@ reset and register tests run again at seed 5 (`make top-seed5`), a seed whose ra
 with trims and a dropout, commits held by a core step, timeouts, a stuck core done, an emergency
 during a core step and reset in mid-step), with a plant that fails a test whenever a core runs a
 frequency its need and trim do not support or sits above its rail less the dropout.
-`make top-core-power` compares the current-form model with the plant's rail current and power and
-reruns the activity-step loop with trims and a dropout. `make top-spec` checks the rules of the specification that the feature tests leave open, one
+`make top-core-power` compares the current-form model with the plant's rail current and power,
+reruns the activity-step loop with trims and a dropout, and checks `LIMIT_EXCEEDED` against a limit
+between the die power and the power the cores would draw at their rail code. `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 300 epochs at two named seeds with every checker on (600 before the core rails made each epoch

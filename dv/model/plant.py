@@ -124,8 +124,11 @@ class Plant:
         self.banks = []
         self.excused = [None] * NUM_CLUSTERS
         self.quiet = [0] * NUM_CLUSTERS
+        self.faulted = [False] * NUM_CLUSTERS
+        self.unchecked = [False] * NUM_CLUSTERS
         self.supply_checks = 0
         self.need_checks = 0
+        self.fault_skips = 0
 
     def move_rail(self, cluster, cycle, target, cycles):
         start = self.rails[cluster].at(cycle)
@@ -171,11 +174,27 @@ class Plant:
         kept = {key} | {old for old in self.excused if old is not None}
         self.banks = [entry for entry in self.banks if entry[0] in kept]
 
+    def set_fault(self, cluster, faulted):
+        """Fault flag of the cluster in this cycle.
+
+        A faulted cluster issues no rail or core request, so its need is not
+        checked. After the fault clears the cluster first raises what it
+        needs, so the check waits for `quiet_cycles` of quiet ports, as after
+        a commit.
+        """
+        if faulted:
+            self.unchecked[cluster] = True
+        elif self.faulted[cluster]:
+            self.quiet[cluster] = -self.config.quiet_cycles
+        self.faulted[cluster] = faulted
+
     def cluster_activity(self, cluster, busy):
         """A request or acknowledge of the cluster is high on the ports in this cycle, or not."""
         self.quiet[cluster] = 0 if busy else self.quiet[cluster] + 1
         if self.quiet[cluster] >= self.config.quiet_cycles:
             self.excused[cluster] = None
+            if not self.faulted[cluster]:
+                self.unchecked[cluster] = False
 
     @staticmethod
     def _need(key, cache, ratio):
@@ -188,7 +207,8 @@ class Plant:
     def check_supplies(self, cycle, check_need=True):
         """Faults of this cycle as (kind, detail): a rail below its need or a core below need + trim
         at the running ratio, or a regulator asked for more than its rail less the dropout allows.
-        Without `check_need` only the dropout is checked."""
+        Without `check_need`, and for a cluster that is faulted or has not yet followed the clear
+        of its fault, only the dropout is checked."""
         if not self.banks:
             return []
         self.supply_checks += 1
@@ -196,12 +216,14 @@ class Plant:
         found = []
         for cluster in range(NUM_CLUSTERS):
             ratio = self.pll_high[cluster]
+            cluster_need = check_need and not self.unchecked[cluster]
+            self.fault_skips += check_need and self.unchecked[cluster]
             rail = self.rail_code(cluster, cycle)
             allowed = (self.banks[-1][0], self.excused[cluster])
             needs = [(self._need(key, cache, ratio), key[2]) for key, cache in self.banks
                      if key in allowed]
             rail_need = min(code for code, _ in needs)
-            if check_need and rail < rail_need:
+            if cluster_need and rail < rail_need:
                 found.append((RAIL_BELOW_NEED, f"cluster {cluster} rail at {rail:.1f} below "
                                                f"{rail_need} needed by ratio {ratio}"))
             for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
@@ -213,7 +235,7 @@ class Plant:
                                                    f"{self.config.core_dropout}"))
                 actual = min(wanted, ceiling)
                 required = min(code + trims[core] for code, trims in needs)
-                if check_need and actual < required:
+                if cluster_need and actual < required:
                     found.append((CORE_BELOW_NEED, f"core {core} at {actual:.1f} below {required}, "
                                                    f"the need plus trim of ratio {ratio}"))
         return found

@@ -95,6 +95,12 @@ class SupplyChecker(Scoreboard):
     Every fault is counted by kind, so one that first shows after many of
     another kind is still reported. Cycles without the need check are
     counted and reported at the end.
+
+    A cluster that the DVFS model shows faulted issues no voltage request, so
+    it is exempt from the need check until its ports have been quiet for
+    quiet_cycles after the clear. Its new PLL requests must stay at or below
+    SAFE_RATIO instead, checked here for a model that follows the ports and
+    by the port comparison for one that decides them.
     """
 
     def attach(self, tb):
@@ -102,6 +108,9 @@ class SupplyChecker(Scoreboard):
         self.plant = tb.plant
         self.in_reset = True
         self.check_need = True
+        self.freq_req_before = 0
+        self.safe_before = None
+        self.safe_checks = 0
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -114,28 +123,71 @@ class SupplyChecker(Scoreboard):
         if self.in_reset:
             self.in_reset = False
             self.plant.reset_supplies(cycle)
-        self.plant.set_bank(cycle, tb.dvfs._settings())
+            self.freq_req_before = 0
+            self.safe_before = None
+        settings = tb.dvfs._settings()
+        self.plant.set_bank(cycle, settings)
         dut = tb.dut
-        busy = (int(dut.volt_req.value) | int(dut.freq_req.value) | tb.regulators.ack_word()
+        freq_req = int(dut.freq_req.value)
+        busy = (int(dut.volt_req.value) | freq_req | tb.regulators.ack_word()
                 | tb.plls.ack_word())
         cores = int(dut.core_vreq.value) | tb.core_regulators.ack_word()
+        faults = self.faults()
         for cluster in range(NUM_CLUSTERS):
+            self.plant.set_fault(cluster, faults[cluster])
             active = busy >> cluster & 1 or cores >> (CORES_PER_CLUSTER * cluster) & CORE_MASK
             self.plant.cluster_activity(cluster, bool(active))
         self.compared += 1
+        rising = freq_req & ~self.freq_req_before
+        self.freq_req_before = freq_req
+        safe, self.safe_before = self.safe_before, settings["safe_ratio"]
         if not self.enabled:
             return
+        if rising and tb.dvfs.model.follow and safe is not None:
+            self._safe_ratio(cycle, rising, faults, safe)
         # The register model follows the held table commits only with the DVFS scoreboard on,
         # so without it the active bank is not known and the need is not checked
         check_need = tb.dvfs.enabled and self.check_need
         for kind, detail in self.plant.check_supplies(cycle, check_need=check_need):
             self.fail(kind, f"cycle {cycle}: {detail}")
 
+    def faults(self):
+        """Fault flags of the DVFS model after the visits up to this cycle.
+
+        Only a model in step with the design knows them, so none is taken as
+        faulted while the DVFS scoreboard is off or does not compare.
+        """
+        dvfs = self.tb.dvfs
+        if not (dvfs.enabled and dvfs.compare_model):
+            return [False] * NUM_CLUSTERS
+        return [state.fault for state in dvfs.model.clusters]
+
+    def _safe_ratio(self, cycle, rising, faults, safe):
+        """PLL requests that rose on the last edge, with SAFE_RATIO of the visit that raised them.
+
+        A retry keeps the payload of its first request, so only new requests are held to it.
+        """
+        ratios = int(self.tb.dut.freq_ratio.value)
+        for cluster, state in enumerate(self.tb.dvfs.model.clusters):
+            if not (rising >> cluster & 1 and faults[cluster]) or state.retry:
+                continue
+            self.safe_checks += 1
+            ratio = ratios >> (8 * cluster) & 0xFF
+            if ratio > safe:
+                self.fail("faulted cluster PLL request above SAFE_RATIO",
+                          f"cycle {cycle}: cluster {cluster} requests ratio {ratio}, SAFE_RATIO "
+                          f"is {safe}")
+
     def final_report(self):
         plant = self.plant
         if self.enabled and plant.need_checks < plant.supply_checks:
             self.logger.info(f"supply need checked in {plant.need_checks} of {plant.supply_checks} "
                              f"cycles since the last reset, the DVFS scoreboard was off in the rest")
+        if self.enabled and plant.fault_skips:
+            self.logger.info(f"supply need of a cluster skipped in {plant.fault_skips} cluster cycles "
+                             f"while it was faulted or following a fault clear, "
+                             f"{self.safe_checks} PLL requests of faulted clusters checked against "
+                             f"SAFE_RATIO")
         return super().final_report()
 
 

@@ -9,6 +9,8 @@ from model.limit import LimitModel, LimitState, limit_settings_from, rounded
 from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
 from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
 
+from .agents import unpack
+
 EVENT_INC_W   = 3
 EPOCH_LAST    = 319
 EPOCH_CYCLES  = 320
@@ -149,10 +151,15 @@ class EpochStages:
         The power run takes V'_k of every core at its own code and the leakage
         at the highest core code of the cluster (power.rst), so the core codes
         are sampled beside the rail codes, from the DVFS status of the model.
+        The core code is P_n, the payload of core n, which a step shows from
+        the cycle its request rises, before the regulator has answered.
         """
         tb = self.tb
         dvfs = tb.dvfs
-        rails, cores = list(tb.regulators.vcode), list(tb.core_regulators.vcode)
+        rails = list(tb.regulators.vcode)
+
+        # Without a model in step, P_n is read from the payload pins
+        cores = unpack(int(tb.dut.core_vtarget.value), 8, NUM_CORES)
         if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == cycle:
             state = dvfs.history[-1][1]
             word = state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32

@@ -112,6 +112,11 @@ def split_words(low, high):
     return [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
 
 
+def core_codes(status):
+    return [status[f"DVFS_CORE_VCODE{core // CORES_PER_CLUSTER}"] >> (8 * (core % CORES_PER_CLUSTER))
+            & 0xFF for core in range(NUM_CORES)]
+
+
 # ============================================================================
 # Epoch record
 # ============================================================================
@@ -136,7 +141,6 @@ class EpochRecord:
         self.ext_changes = 0
         self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
-        self.previous_cores = [[BOOT_CORE_VCODE] * NUM_CORES] * 2
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -158,11 +162,6 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
-        # Present core codes of cycle 319, which the boundary edge samples. The DVFS model
-        # has already stepped in this cycle, so its codes are those of the next one and
-        # the codes of cycle 319 were taken in cycle 318.
-        self.previous_cores.append([core.payload for core in tb.dvfs.model.all_cores()])
-        cores = self.previous_cores.pop(0)
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)
@@ -170,7 +169,9 @@ class EpochRecord:
         self.limit[epoch] = limit_settings_from(tb.regs)
         manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
 
-        # Codes sampled on the boundary edge are those of cycle 319
+        # Codes sampled on the boundary edge are those of cycle 319. The DVFS status of that
+        # cycle holds P_n, the core payloads, including a step that a follower took from the
+        # ports in that very cycle.
         if epoch == 0:
             self.vcode[epoch] = [64] * NUM_CLUSTERS
             self.core_vcode[epoch] = [BOOT_CORE_VCODE] * NUM_CORES
@@ -178,7 +179,7 @@ class EpochRecord:
         else:
             dvfs = tb.dvfs.status_at(cycle - 1)
             self.vcode[epoch] = split_words(dvfs["DVFS_VCODE_LO"], dvfs["DVFS_VCODE_HI"])
-            self.core_vcode[epoch] = cores
+            self.core_vcode[epoch] = core_codes(dvfs)
             self.temperature[epoch] = list(tb.fast_path.status_at(cycle - 1)["temperature"])
 
         # Limit run inputs sampled in cycle 0

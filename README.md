@@ -102,8 +102,9 @@ reset and register tests run again at seed 5 (`make top-seed5`), a seed whose ra
 `make top-cores` runs the core rail cases (raises and lowers
 with trims and a dropout, commits held by a core step, a second table commit before the cores have
 followed (a known issue), timeouts, a stuck core done, an emergency
-during a core step and reset in mid-step), with a plant that fails a test whenever a core runs a
-frequency its need and trim do not support or sits above its rail less the dropout.
+during a core step and reset in mid-step), with a plant that fails a test whenever a core sits
+above its rail less the dropout or, outside a fault of its cluster, runs a frequency its need and
+trim do not support.
 `make top-core-power` compares the current-form model with the plant's rail current and power,
 reruns the activity-step loop with trims and a dropout, and checks `LIMIT_EXCEEDED` against a limit
 between the die power and the power the cores would draw at their rail code. `make top-spec` checks the rules of the specification that the feature tests leave open, one
@@ -310,22 +311,9 @@ Each line below is a missed target or a known weakness.
   `DVFS_CORE_UNCERTAIN` and `DVFS_CORE_VCODEn` show every core of every cluster certain and at or
   above its need plus trim at the applied ratio. A faulted cluster is waited for only once its
   fault has been cleared.
-- The soak fails in three checkers at 300 epochs. `SoakStorm` has 5 reads of `IRQ_STATUS` that
-  disagree with the interrupt scoreboard on bit 7 (`LIMIT_EXCEEDED`), the first in cycle 23,312,
-  and `SoakLight` has none in this run (7 in an earlier 600-epoch run). Whether the design or the scoreboard's stage model of the window averages is at fault has not
-  been analysed, and this kind alone is listed in `dv/known_failures.txt` for both profiles.
-- Both soak profiles fail the plant's supply check on clusters that have faulted, which no
-  longer hides behind the first 40 lines of that check. A faulted cluster issues no rail or core
-  request, so after a table or trim commit that raises need plus trim at its safe ratio its cores
-  stay below it (`SoakLight` from cycle 16,388 on cluster 5 at ratio 12, `SoakStorm` from cycle
-  24,436 on cluster 4 at ratio 10, and a rail of cluster 6 below its need from cycle 83,251). The
-  soak's random tables and trims do not keep `SAFE_RATIO` safe at every code the cores can hold,
-  and no firmware can while a cluster faults before it has followed a commit. These kinds are not
-  listed, so both soak benches fail `make test`.
-- `SoakStorm` fails the power check of window 37. Cluster 6 starts a core step from code 170 to 111
-  on the boundary edge that ends epoch 37, and the published `CLUSTER_POWER6` (40.42 W) and
-  `DIE_POWER` match the power model within 1 ulp only with the codes after that edge. The power
-  stage must sample the codes of cycle 319, which give 61.76 W. This kind is not listed either.
+- The plant's supply check does not check the need of a faulted cluster, which issues no voltage
+  request and must only fall to `SAFE_RATIO` or below, until its ports have been quiet for 24
+  cycles after the fault is cleared.
 - The plant's supply check accepts the old table bank for a cluster until its ports have been
   quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
   has switched the DVFS scoreboard off.

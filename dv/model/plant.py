@@ -21,6 +21,11 @@ EPOCH_SECONDS     = 1.0e-6
 RATIO_HZ          = 100.0e6
 INC_MAX           = 7
 
+# Supply check failure kinds
+RAIL_BELOW_NEED = "rail below need"
+CORE_BELOW_NEED = "core below need plus trim"
+CORE_ABOVE_RAIL = "core above rail less dropout"
+
 # Increments are driven in 32 blocks of 8 cycles at the start of the epoch and
 # held at 0 for the rest. Every window of 320 cycles that closes in cycles
 # 288 to 319 then holds exactly the increments of its own epoch, whatever the
@@ -119,8 +124,11 @@ class Plant:
         self.banks = []
         self.excused = [None] * NUM_CLUSTERS
         self.quiet = [0] * NUM_CLUSTERS
+        self.faulted = [False] * NUM_CLUSTERS
+        self.unchecked = [False] * NUM_CLUSTERS
         self.supply_checks = 0
         self.need_checks = 0
+        self.fault_skips = 0
 
     def move_rail(self, cluster, cycle, target, cycles):
         start = self.rails[cluster].at(cycle)
@@ -166,11 +174,27 @@ class Plant:
         kept = {key} | {old for old in self.excused if old is not None}
         self.banks = [entry for entry in self.banks if entry[0] in kept]
 
+    def set_fault(self, cluster, faulted):
+        """Fault flag of the cluster in this cycle.
+
+        A faulted cluster issues no rail or core request, so its need is not
+        checked. After the fault clears the cluster first raises what it
+        needs, so the check waits for `quiet_cycles` of quiet ports, as after
+        a commit.
+        """
+        if faulted:
+            self.unchecked[cluster] = True
+        elif self.faulted[cluster]:
+            self.quiet[cluster] = -self.config.quiet_cycles
+        self.faulted[cluster] = faulted
+
     def cluster_activity(self, cluster, busy):
         """A request or acknowledge of the cluster is high on the ports in this cycle, or not."""
         self.quiet[cluster] = 0 if busy else self.quiet[cluster] + 1
         if self.quiet[cluster] >= self.config.quiet_cycles:
             self.excused[cluster] = None
+            if not self.faulted[cluster]:
+                self.unchecked[cluster] = False
 
     @staticmethod
     def _need(key, cache, ratio):
@@ -181,9 +205,10 @@ class Plant:
         return cache[ratio]
 
     def check_supplies(self, cycle, check_need=True):
-        """Faults of this cycle: a core below need + trim at its running ratio, or a regulator
-        asked for more than its rail less the dropout allows. Without `check_need` only the
-        dropout is checked."""
+        """Faults of this cycle as (kind, detail): a rail below its need or a core below need + trim
+        at the running ratio, or a regulator asked for more than its rail less the dropout allows.
+        Without `check_need`, and for a cluster that is faulted or has not yet followed the clear
+        of its fault, only the dropout is checked."""
         if not self.banks:
             return []
         self.supply_checks += 1
@@ -191,25 +216,28 @@ class Plant:
         found = []
         for cluster in range(NUM_CLUSTERS):
             ratio = self.pll_high[cluster]
+            cluster_need = check_need and not self.unchecked[cluster]
+            self.fault_skips += check_need and self.unchecked[cluster]
             rail = self.rail_code(cluster, cycle)
             allowed = (self.banks[-1][0], self.excused[cluster])
             needs = [(self._need(key, cache, ratio), key[2]) for key, cache in self.banks
                      if key in allowed]
             rail_need = min(code for code, _ in needs)
-            if check_need and rail < rail_need:
-                found.append(f"cluster {cluster} rail at {rail:.1f} below {rail_need} needed by "
-                             f"ratio {ratio}")
+            if cluster_need and rail < rail_need:
+                found.append((RAIL_BELOW_NEED, f"cluster {cluster} rail at {rail:.1f} below "
+                                               f"{rail_need} needed by ratio {ratio}"))
             for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
                 wanted = self.core_rails[core].at(cycle)
                 ceiling = rail - self.config.core_dropout
                 if wanted > ceiling:
-                    found.append(f"core {core} regulating to {wanted:.1f}, above its rail "
-                                 f"{rail:.1f} less the dropout {self.config.core_dropout}")
+                    found.append((CORE_ABOVE_RAIL, f"core {core} regulating to {wanted:.1f}, above "
+                                                   f"its rail {rail:.1f} less the dropout "
+                                                   f"{self.config.core_dropout}"))
                 actual = min(wanted, ceiling)
                 required = min(code + trims[core] for code, trims in needs)
-                if check_need and actual < required:
-                    found.append(f"core {core} at {actual:.1f} below {required}, the need plus "
-                                 f"trim of ratio {ratio}")
+                if cluster_need and actual < required:
+                    found.append((CORE_BELOW_NEED, f"core {core} at {actual:.1f} below {required}, "
+                                                   f"the need plus trim of ratio {ratio}"))
         return found
 
     # ========================================================================

@@ -14,9 +14,11 @@ from model.regs import RegisterMap
 from .agents import CoreAgent, SensorAgent
 from .apb import ApbAgent
 from .clocking import EPOCH_CYCLES, ClockReset
+from .failures import raise_failures
 from .monitors import PortMonitor, Scoreboard
 from .responders import CoreRegulatorResponder, PllResponder, RegulatorResponder
-from .scoreboards import DvfsScoreboard, FastPathScoreboard, IrqScoreboard, ReleaseChecker
+from .scoreboards import (STATUS_BITS, DvfsScoreboard, FastPathScoreboard, IrqScoreboard,
+                          ReleaseChecker, status_kind)
 from .telemetry import TelemetryScoreboard
 
 DEFAULT_WATCHDOG_CYCLES = 200_000
@@ -70,11 +72,10 @@ class CoreDvfsScoreboard(DvfsScoreboard):
         # Model against the ports
         expected = model.core_ports()
         if self.compare_model and (core_req, core_target) != expected:
-            if len(self.errors) < 40:
-                self.errors.append(
-                    f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): core_vreq "
-                    f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
-                    f"{expected[1]:064x}")
+            self.fail("core ports differ from the model",
+                      f"cycle {cycle} (local {cycle - tb.clock.release_cycle}): core_vreq "
+                      f"{core_req:08x}/{expected[0]:08x} core_vtarget {core_target:064x}/"
+                      f"{expected[1]:064x}")
         model.core_done = tb.core_regulators.synced_word()
 
     def status_snapshot(self):
@@ -91,7 +92,15 @@ class SupplyChecker(Scoreboard):
 
     The plant takes the active table bank at every commit. Its own dropout
     is set by the test, at or below the smallest DVFS_DROPOUT it programs.
-    Cycles without the need check are counted and reported at the end.
+    Every fault is counted by kind, so one that first shows after many of
+    another kind is still reported. Cycles without the need check are
+    counted and reported at the end.
+
+    A cluster that the DVFS model shows faulted issues no voltage request, so
+    it is exempt from the need check until its ports have been quiet for
+    quiet_cycles after the clear. Its new PLL requests must stay at or below
+    SAFE_RATIO instead, checked here for a model that follows the ports and
+    by the port comparison for one that decides them.
     """
 
     def attach(self, tb):
@@ -99,6 +108,9 @@ class SupplyChecker(Scoreboard):
         self.plant = tb.plant
         self.in_reset = True
         self.check_need = True
+        self.freq_req_before = 0
+        self.safe_before = None
+        self.safe_checks = 0
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -111,31 +123,72 @@ class SupplyChecker(Scoreboard):
         if self.in_reset:
             self.in_reset = False
             self.plant.reset_supplies(cycle)
-        self.plant.set_bank(cycle, tb.dvfs._settings())
+            self.freq_req_before = 0
+            self.safe_before = None
+        settings = tb.dvfs._settings()
+        self.plant.set_bank(cycle, settings)
         dut = tb.dut
-        busy = (int(dut.volt_req.value) | int(dut.freq_req.value) | tb.regulators.ack_word()
+        freq_req = int(dut.freq_req.value)
+        busy = (int(dut.volt_req.value) | freq_req | tb.regulators.ack_word()
                 | tb.plls.ack_word())
         cores = int(dut.core_vreq.value) | tb.core_regulators.ack_word()
+        faults = self.faults()
         for cluster in range(NUM_CLUSTERS):
+            self.plant.set_fault(cluster, faults[cluster])
             active = busy >> cluster & 1 or cores >> (CORES_PER_CLUSTER * cluster) & CORE_MASK
             self.plant.cluster_activity(cluster, bool(active))
         self.compared += 1
+        rising = freq_req & ~self.freq_req_before
+        self.freq_req_before = freq_req
+        safe, self.safe_before = self.safe_before, settings["safe_ratio"]
         if not self.enabled:
             return
+        if rising and tb.dvfs.model.follow and safe is not None:
+            self._safe_ratio(cycle, rising, faults, safe)
         # The register model follows the held table commits only with the DVFS scoreboard on,
         # so without it the active bank is not known and the need is not checked
-        for line in self.plant.check_supplies(cycle, check_need=tb.dvfs.enabled and self.check_need):
-            if len(self.errors) < 40:
-                self.errors.append(f"cycle {cycle}: {line}")
-            else:
-                break
+        check_need = tb.dvfs.enabled and self.check_need
+        for kind, detail in self.plant.check_supplies(cycle, check_need=check_need):
+            self.fail(kind, f"cycle {cycle}: {detail}")
 
-    def final_check(self):
+    def faults(self):
+        """Fault flags of the DVFS model after the visits up to this cycle.
+
+        Only a model in step with the design knows them, so none is taken as
+        faulted while the DVFS scoreboard is off or does not compare.
+        """
+        dvfs = self.tb.dvfs
+        if not (dvfs.enabled and dvfs.compare_model):
+            return [False] * NUM_CLUSTERS
+        return [state.fault for state in dvfs.model.clusters]
+
+    def _safe_ratio(self, cycle, rising, faults, safe):
+        """PLL requests that rose on the last edge, with SAFE_RATIO of the visit that raised them.
+
+        A retry keeps the payload of its first request, so only new requests are held to it.
+        """
+        ratios = int(self.tb.dut.freq_ratio.value)
+        for cluster, state in enumerate(self.tb.dvfs.model.clusters):
+            if not (rising >> cluster & 1 and faults[cluster]) or state.retry:
+                continue
+            self.safe_checks += 1
+            ratio = ratios >> (8 * cluster) & 0xFF
+            if ratio > safe:
+                self.fail("faulted cluster PLL request above SAFE_RATIO",
+                          f"cycle {cycle}: cluster {cluster} requests ratio {ratio}, SAFE_RATIO "
+                          f"is {safe}")
+
+    def final_report(self):
         plant = self.plant
-        if plant.need_checks < plant.supply_checks:
+        if self.enabled and plant.need_checks < plant.supply_checks:
             self.logger.info(f"supply need checked in {plant.need_checks} of {plant.supply_checks} "
                              f"cycles since the last reset, the DVFS scoreboard was off in the rest")
-        super().final_check()
+        if self.enabled and plant.fault_skips:
+            self.logger.info(f"supply need of a cluster skipped in {plant.fault_skips} cluster cycles "
+                             f"while it was faulted or following a fault clear, "
+                             f"{self.safe_checks} PLL requests of faulted clusters checked against "
+                             f"SAFE_RATIO")
+        return super().final_report()
 
 
 # ============================================================================
@@ -200,6 +253,7 @@ class Tb:
         self.fast_path.fault_source = self.dvfs.stuck_flags
         self.fast_path.limit_source = self.irq.limit_exceeded
         self.fast_path.dvfs_fault_source = self.dvfs.fault_flag
+        self.boards = (self.fast_path, self.release, self.dvfs, self.supply, self.telemetry, self.irq)
 
     def _on_cycle(self, cycle):
         clock = self.clock
@@ -329,24 +383,44 @@ class Tb:
 
         Returns a list of mismatch descriptions.
         """
-        errors = []
+        return [detail for _, _, detail in await self.status_differences(names)]
+
+    async def status_differences(self, names, values=None):
+        """Read status registers and compare each with the models in its setup cycle.
+
+        Returns (scoreboard, kind, detail) for every difference, the scoreboard
+        being the one whose model gives the register. With `values` given, the
+        words read are stored in it by name.
+        """
+        differences = []
         for name in names:
             value = await self.read(name)
             setup = self.apb.last.cycle - 1
+            if values is not None:
+                values[name] = value
             if name in ("IRQ_STATUS", "LNS_STATUS"):
-                words = self.irq.status_at(setup)
+                board = self.irq
+                words = board.status_at(setup)
                 known = ~words[f"{name}_OPEN"]
                 expected = words[name] & known
                 value &= known
             elif name in IRQ_WORDS or name.startswith("DROOP_COUNT"):
-                expected = self.irq.status_at(setup)[name]
+                board = self.irq
+                expected = board.status_at(setup)[name]
             elif name.startswith("DVFS_"):
-                expected = self.dvfs.status_at(setup)[name]
+                board = self.dvfs
+                expected = board.status_at(setup)[name]
             else:
-                expected = self.fast_path.words(self.fast_path.status_at(setup))[name]
-            if value != expected:
-                errors.append(f"{name} read in cycle {setup + 1}: 0x{value:08x}, model 0x{expected:08x}")
-        return errors
+                board = self.fast_path
+                expected = board.words(board.status_at(setup))[name]
+            detail = f"{name} read in cycle {setup + 1}: 0x{value:08x}, model 0x{expected:08x}"
+            if name in ("IRQ_STATUS", "LNS_STATUS"):
+                kinds = [status_kind(name, bit) for bit in range(STATUS_BITS)
+                         if (value ^ expected) >> bit & 1]
+            else:
+                kinds = [f"{name} differs"] if value != expected else []
+            differences += [(board, kind, detail) for kind in kinds]
+        return differences
 
     async def commit(self):
         """Request the programming copies to be taken at the next boundary."""
@@ -377,10 +451,11 @@ class ChbTest(uvm_test):
             await self.tb.start(watchdog=self.WATCHDOG_CYCLES)
             await self.body(self.tb)
 
-            # Scoreboards the test did not check itself
-            for board in (self.tb.fast_path, self.tb.release, self.tb.dvfs, self.tb.supply,
-                          self.tb.telemetry, self.tb.irq):
-                board.final_check()
+            # Scoreboards the test did not check itself, every one of them before failing
+            lines = []
+            for board in self.tb.boards:
+                lines += board.final_report()
+            raise_failures(lines)
         finally:
             self.drop_objection()
 

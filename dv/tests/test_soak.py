@@ -22,7 +22,8 @@ from model.regs import IRQ_ALL, IRQ_LIMIT_EXCEEDED
 from power_bench import (TARGET_POWER_FINISH, EventDriver, LimitChecker, LimitRun,
                          loop_settings, plant_settings, read_limit)
 from tb import (LATE, NEVER, NORMAL, NUM_CLUSTERS, NUM_SENSORS, STUCK, ChbTest, test)
-from tb.ordering import NUM_OP_POINTS, OrderingProbe
+from tb.failures import FailureTally, raise_failures, tally
+from tb.ordering import NUM_OP_POINTS, OrderingProbe, need, violation_lines
 
 SEED_SOAK_LIGHT = "soak_light"
 SEED_SOAK_STORM = "soak_storm"
@@ -56,6 +57,10 @@ FAST_PATH_STATUS = (["MARGIN_STATE", "DROOP_LEVEL_STATE", "DROOP_STRETCH", "THER
                     + [f"THERMAL_TEMP{n}" for n in range(NUM_SENSORS)])
 DVFS_STATUS = ["DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_VCODE_LO", "DVFS_VCODE_HI", "DVFS_STATE"]
 COUNTERS = [f"DROOP_COUNT{n}" for n in range(NUM_CLUSTERS)] + ["DVFS_TIMEOUT_COUNT"]
+FOLLOW_STATUS = (["DVFS_RATIO_LO", "DVFS_RATIO_HI", "DVFS_STATE", "DVFS_CORE_UNCERTAIN"]
+                 + [f"DVFS_CORE_VCODE{n}" for n in range(NUM_CLUSTERS)])
+CORES_PER_CLUSTER = NUM_CORES // NUM_CLUSTERS
+CORE_MASK         = (1 << CORES_PER_CLUSTER) - 1
 
 # The external output leaves out the limit source (bit 2), whose per-cycle
 # exceeded flag no model follows
@@ -107,6 +112,11 @@ def split_words(low, high):
     return [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
 
 
+def core_codes(status):
+    return [status[f"DVFS_CORE_VCODE{core // CORES_PER_CLUSTER}"] >> (8 * (core % CORES_PER_CLUSTER))
+            & 0xFF for core in range(NUM_CORES)]
+
+
 # ============================================================================
 # Epoch record
 # ============================================================================
@@ -131,7 +141,6 @@ class EpochRecord:
         self.ext_changes = 0
         self.previous_ext = 0
         self.previous_emergency = [0] * NUM_CLUSTERS
-        self.previous_cores = [[BOOT_CORE_VCODE] * NUM_CORES] * 2
         tb.clock.checkers.append(self._check)
 
     def _check(self, cycle):
@@ -153,11 +162,6 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
-        # Present core codes of cycle 319, which the boundary edge samples. The DVFS model
-        # has already stepped in this cycle, so its codes are those of the next one and
-        # the codes of cycle 319 were taken in cycle 318.
-        self.previous_cores.append([core.payload for core in tb.dvfs.model.all_cores()])
-        cores = self.previous_cores.pop(0)
         if clock.epoch_cycle(cycle) != 0:
             return
         epoch = clock.epoch(cycle)
@@ -165,7 +169,9 @@ class EpochRecord:
         self.limit[epoch] = limit_settings_from(tb.regs)
         manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
 
-        # Codes sampled on the boundary edge are those of cycle 319
+        # Codes sampled on the boundary edge are those of cycle 319. The DVFS status of that
+        # cycle holds P_n, the core payloads, including a step that a follower took from the
+        # ports in that very cycle.
         if epoch == 0:
             self.vcode[epoch] = [64] * NUM_CLUSTERS
             self.core_vcode[epoch] = [BOOT_CORE_VCODE] * NUM_CORES
@@ -173,7 +179,7 @@ class EpochRecord:
         else:
             dvfs = tb.dvfs.status_at(cycle - 1)
             self.vcode[epoch] = split_words(dvfs["DVFS_VCODE_LO"], dvfs["DVFS_VCODE_HI"])
-            self.core_vcode[epoch] = cores
+            self.core_vcode[epoch] = core_codes(dvfs)
             self.temperature[epoch] = list(tb.fast_path.status_at(cycle - 1)["temperature"])
 
         # Limit run inputs sampled in cycle 0
@@ -411,12 +417,12 @@ def table_words(table):
 
 
 def core_bank_words(rng):
-    """Random trims and a dropout that keep every need + trim + dropout at most 255."""
+    """Random trims and a dropout that keep every need + trim + dropout at most 255, and the trims."""
     trims = [rng.randrange(-8, 8) for _ in range(32)]
     words = {f"CORE_TRIM{word}": sum((trims[8 * word + index] & 0xF) << (4 * index) for index in range(8))
              for word in range(4)}
     words["DVFS_DROPOUT"] = rng.randrange(0, DROPOUT_MAX + 1)
-    return words
+    return words, trims
 
 
 def ratio_words(ratios):
@@ -439,21 +445,25 @@ def light_power(rng) -> PowerSettings:
 class Firmware:
     """Firmware traffic on the one APB master, kept clear of the reserved reads."""
 
-    def __init__(self, tb, profile, errors):
+    def __init__(self, tb, profile, registers):
         self.tb = tb
         self.profile = profile
         self.rng = seeded(profile, "firmware")
-        self.errors = errors
+        self.registers = registers
         self.manual = profile.manual
         self.ratios = (8, 72) if profile.manual else (8, 44)
         self.table = random_table(self.rng, self.ratios)
+        self.trims = [0] * NUM_CORES
         self.core_rng = seeded(profile, "core bank")
         self.boundary_commit = False
         self.commit_due = False
+        self.table_written = False
+        self.following = False
+        self.behind = set()
         self.stats = dict.fromkeys((
             "commits", "boundary commits", "boundary writes", "table writes", "ctrl reads",
             "energy pairs", "pops", "status reads", "readbacks", "irq writes", "clears",
-            "fast-path writes", "refused"), 0)
+            "fast-path writes", "refused", "follow polls", "followed commits"), 0)
 
     # ========================================================================
     # Checked reads
@@ -467,19 +477,32 @@ class Firmware:
         setup = tb.apb.last.cycle - 1
         self.stats["ctrl reads"] += 1
         if error:
-            self.errors.append(f"cycle {setup + 1}: PSLVERR reading CTRL")
+            self.registers.add("PSLVERR on a read", f"cycle {setup + 1}: PSLVERR reading CTRL")
         # Compared only when no boundary fell between the snapshot and the setup phase
         elif tb.epoch(setup) == epoch:
             expected = (int(any(when is None or when < setup for when in commit_writes))
                         | int(any(when is None or when < setup for when in table_writes)) << 1)
             if value != expected:
-                self.errors.append(f"CTRL read with setup in cycle {setup}: 0x{value:x}, "
-                                   f"model 0x{expected:x}")
+                self.registers.add("CTRL differs", f"CTRL read with setup in cycle {setup}: "
+                                                   f"0x{value:x}, model 0x{expected:x}")
         return value
 
     async def status(self, names):
+        """Read status registers, compare them with the models and return the words read.
+
+        The interrupt scoreboard compares every read of IRQ_STATUS and LNS_STATUS
+        itself, so those two are only read here.
+        """
+        tb = self.tb
         self.stats["status reads"] += len(names)
-        self.errors.extend(await self.tb.compare_status(names))
+        values = {}
+        for name in names:
+            if name in ("IRQ_STATUS", "LNS_STATUS"):
+                values[name] = await tb.read(name)
+                continue
+            for board, kind, detail in await tb.status_differences([name], values):
+                board.fail(kind, detail)
+        return values
 
     async def readback(self):
         tb = self.tb
@@ -488,18 +511,18 @@ class Firmware:
         expected = tb.regs.expected_read(register.address)
         self.stats["readbacks"] += 1
         if error or value != expected:
-            self.errors.append(f"{register.name} read 0x{value:08x} (PSLVERR {int(error)}), "
-                               f"programmed 0x{expected:08x}")
+            self.registers.add("readback differs", f"{register.name} read 0x{value:08x} (PSLVERR "
+                                                   f"{int(error)}), programmed 0x{expected:08x}")
 
     async def timestamp(self):
         tb = self.tb
         value = await tb.read("TIMESTAMP")
         expected = (tb.apb.last.cycle - 1 - tb.clock.release_cycle) & 0xFFFF_FFFF
         if value != expected:
-            self.errors.append(f"TIMESTAMP read in cycle {tb.apb.last.cycle}: {value}, "
-                               f"expected {expected}")
+            self.registers.add("TIMESTAMP differs", f"read in cycle {tb.apb.last.cycle}: {value}, "
+                                                    f"expected {expected}")
         if await tb.read("ID") != tb.regs.lookup("ID").reset:
-            self.errors.append("ID does not read its constant")
+            self.registers.add("ID differs", f"read in cycle {tb.apb.last.cycle}")
 
     # ========================================================================
     # Fast-path settings, one copy, seen from the next cycle
@@ -584,7 +607,8 @@ class Firmware:
     async def write_group(self, words):
         for name, value in words.items():
             if await self.tb.write(name, value):
-                self.errors.append(f"PSLVERR writing {name}")
+                self.registers.add("PSLVERR on a write", f"writing {name} in cycle "
+                                                         f"{self.tb.apb.last.cycle}")
 
     async def commit(self):
         """COMMIT now, or in the next boundary cycle."""
@@ -592,8 +616,39 @@ class Firmware:
             self.boundary_commit = True
         else:
             await self.tb.write("CTRL", 1)
+            self.committed()
             self.stats["commits"] += 1
             self.commit_due = False
+
+    def committed(self):
+        """A COMMIT write that finds table-bank writes makes a table commit, which the cores follow."""
+        if self.table_written:
+            self.following = True
+            self.behind = set(range(NUM_CLUSTERS))
+            self.table_written = False
+
+    async def follow_check(self):
+        """Clear `following` once the cores have followed the last table commit.
+
+        A cluster has followed when every core is certain and at or above its
+        need plus trim at the applied ratio in that bank. A faulted cluster
+        cannot follow, so it is waited for only once its fault is cleared.
+        """
+        values = await self.status(FOLLOW_STATUS)
+        self.stats["follow polls"] += 1
+        ratios = split_words(values["DVFS_RATIO_LO"], values["DVFS_RATIO_HI"])
+        faults = values["DVFS_STATE"] >> 8 & 0xFF
+        uncertain = values["DVFS_CORE_UNCERTAIN"]
+        for cluster in sorted(self.behind):
+            codes = values[f"DVFS_CORE_VCODE{cluster}"]
+            wanted = [min(255, need(self.table, ratios[cluster]) + self.trims[core])
+                      for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1))]
+            if not uncertain >> (CORES_PER_CLUSTER * cluster) & CORE_MASK and all(
+                    (codes >> (8 * index) & 0xFF) >= code for index, code in enumerate(wanted)):
+                self.behind.discard(cluster)
+        if all(faults >> cluster & 1 for cluster in self.behind):
+            self.following = False
+            self.stats["followed commits"] += 1
 
     async def main_group(self):
         if self.boundary_commit or await self.read_ctrl() & 1:
@@ -612,6 +667,12 @@ class Firmware:
     async def table_group(self):
         if self.boundary_commit or await self.read_ctrl() & 2:
             return
+
+        # A table commit written before the cores have followed the last one can hold back
+        # the core step that raises them, so the cores would run below their need
+        if self.following:
+            await self.follow_check()
+            return
         rng = self.rng
         if rng.random() < 0.5:
             running = self.tb.plls.ratio[rng.randrange(NUM_CLUSTERS)]
@@ -624,7 +685,9 @@ class Firmware:
             self.table = random_table(rng, self.ratios)
         await self.write_group(table_words(self.table))
         if self.core_rng.random() < 0.5:
-            await self.write_group(core_bank_words(self.core_rng))
+            words, self.trims = core_bank_words(self.core_rng)
+            await self.write_group(words)
+        self.table_written = True
         self.stats["table writes"] += 1
         await self.commit()
 
@@ -637,11 +700,12 @@ class Firmware:
             await tb.until(cycle - 3)
             await tb.apb.write_accepted_in(cycle, tb.regs.lookup("CTRL").address, 1)
             tb.regs.apb_write(tb.apb.last.addr, 1, 0xF, tb.apb.last.cycle)
+            self.committed()
             self.boundary_commit = False
             self.commit_due = False
             self.stats["boundary commits"] += 1
         elif rng.random() < 0.06:
-            if rng.random() < 0.5 and not tb.regs.table_pending_in(tb.cycle):
+            if rng.random() < 0.5 and not tb.regs.table_pending_in(tb.cycle) and not self.following:
                 index = rng.randrange(NUM_OP_POINTS)
                 ratio, vcode = self.table[index]
                 low = self.table[index - 1][1] if index else 0
@@ -649,6 +713,7 @@ class Firmware:
                 self.table[index] = (ratio, rng.randrange(low, high + 1))
                 name = f"OP_POINT{index}"
                 value = (self.table[index][1] << 8) | ratio
+                self.table_written = True
             else:
                 name, value = rng.choice(sorted(self.dvfs_group().items()))
             address = tb.regs.lookup(name).address
@@ -712,7 +777,8 @@ class Firmware:
             for name in ("POWER_OVERRUN_COUNT", "LIMIT_OVERRUN_COUNT"):
                 value = await tb.read(name)
                 if value:
-                    self.errors.append(f"{name} reads {value}, neither stage can overrun")
+                    self.registers.add("overrun counter not zero",
+                                       f"{name} reads {value}, neither stage can overrun")
         elif rng.random() < 0.6:
             await self.status(rng.sample(COUNTERS, rng.randrange(1, 4)))
         else:
@@ -728,7 +794,11 @@ class Firmware:
         if rng.random() < 0.5:
             await tb.write("SENSOR_INVALID", rng.getrandbits(8) | 1 << rng.randrange(8))
         else:
-            await tb.write("DVFS_FAULT", rng.choice((0xFF, 1 << rng.randrange(8))))
+            # A cleared cluster that has not followed the last table commit does so now
+            clear = rng.choice((0xFF, 1 << rng.randrange(8)))
+            await tb.write("DVFS_FAULT", clear)
+            if any(clear >> cluster & 1 for cluster in self.behind):
+                self.following = True
         self.stats["clears"] += 1
 
     async def refused(self):
@@ -753,11 +823,12 @@ class Firmware:
             value, error = await tb.apb.read(address)
             expected = regs.read_error(address)
             if expected and value:
-                self.errors.append(f"read of undefined offset 0x{address:03x} returned 0x{value:08x}")
+                self.registers.add("undefined offset read returned data",
+                                   f"read of 0x{address:03x} returned 0x{value:08x}")
         self.stats["refused"] += 1
         if error != expected:
-            self.errors.append(f"transfer at 0x{address:03x} strobe 0x{strobe:x}: PSLVERR {int(error)}, "
-                               f"expected {int(expected)}")
+            self.registers.add("PSLVERR differs", f"transfer at 0x{address:03x} strobe 0x{strobe:x}: "
+                                                  f"PSLVERR {int(error)}, expected {int(expected)}")
 
     async def commit_joined(self):
         """COMMIT for a write left by the boundary cycle."""
@@ -821,7 +892,8 @@ class EpochChecker:
         self.record = record
         self.activity = activity
         self.log = log
-        self.errors = []
+        self.power_failures = FailureTally("power")
+        self.limit_failures = FailureTally("limit")
         self.runs = 0
         self.power_epochs = 0
         self.holds = 0
@@ -841,13 +913,14 @@ class EpochChecker:
         die = await tb.read("DIE_POWER")
         state = await tb.read("POWER_STATE")
         if tb.epoch() != epoch:
-            self.errors.append(f"epoch {epoch}: power readout crossed a boundary")
+            self.power_failures.add("readout crossed a boundary", f"epoch {epoch}")
             self.powers = None
             return
         self.powers = (epoch, Lns.unpack(die), [Lns.unpack(word) for word in words])
         self.power_finish.append(state & 0x1FF)
         if state >> 16 & 1 or (state & 0x1FF) > TARGET_POWER_FINISH:
-            self.errors.append(f"epoch {epoch}: POWER_STATE 0x{state:08x}")
+            self.power_failures.add("POWER_STATE shows an overrun or a late finish",
+                                    f"epoch {epoch}: POWER_STATE 0x{state:08x}")
 
         # Window two epochs back, run in the epoch before this one
         window, run = epoch - 2, epoch - 1
@@ -862,9 +935,10 @@ class EpochChecker:
         for name, word, value, bound in checks:
             error = power_model.ulp_error(word, value)
             if error > bound:
-                self.errors.append(f"window {window} {name}: read 0x{word:05x} "
-                                   f"({Lns.unpack(word).value():.6g} W), model {value:.6g} W, "
-                                   f"{error:.2f} ulp over {bound}")
+                self.power_failures.add("power word outside its bound",
+                                        f"window {window} {name}: read 0x{word:05x} "
+                                        f"({Lns.unpack(word).value():.6g} W), model {value:.6g} W, "
+                                        f"{error:.2f} ulp over {bound}")
         self.power_epochs += 1
 
     async def limit_phase(self, epoch):
@@ -894,14 +968,15 @@ class EpochChecker:
         if not running:
             self.holds += 1
             if readout.average != previous.average or readout.log_f != previous.log_f:
-                self.errors.append(f"epoch {epoch}: limit state moved without a run")
+                self.limit_failures.add("state moved without a run", f"epoch {epoch}")
             return
 
         if readout.overrun:
-            self.errors.append(f"epoch {epoch}: LIMIT_STATE shows an overrun")
+            self.limit_failures.add("LIMIT_STATE shows an overrun", f"epoch {epoch}")
         if readout.epoch != epoch + 1:
-            self.errors.append(f"epoch {epoch}: limit status read in epoch {readout.epoch}, not "
-                               f"in the epoch after the run")
+            self.limit_failures.add("status read in another epoch",
+                                    f"epoch {epoch}: read in epoch {readout.epoch}, not in the "
+                                    f"epoch after the run")
             return
         state = LimitState(average=list(previous.average), log_f=list(previous.log_f),
                            loaded=loaded)
@@ -912,6 +987,10 @@ class EpochChecker:
         result = LimitModel(settings, state).step(die, cluster, log_v, **flags)
         LimitChecker.compare(self, LimitRun(epoch, result, die, cluster, log_v, settings, previous,
                                             flags), readout)
+
+    def record_run(self, epoch, problems):
+        for kind, problem in problems:
+            self.limit_failures.add(kind, f"run of epoch {epoch}: {problem}")
 
 
 # ============================================================================
@@ -941,7 +1020,7 @@ def emergency_latencies(tb, rises, limit=8):
 
 
 async def soak(test, tb, profile):
-    errors = []
+    registers = FailureTally("registers")
     began = time.time()
 
     # Port monitors and the epoch record follow the design from reset
@@ -959,7 +1038,7 @@ async def soak(test, tb, profile):
 
     activity = Activity(tb, profile)
     platform = Platform(tb, profile)
-    firmware = Firmware(tb, profile, errors)
+    firmware = Firmware(tb, profile, registers)
     checker = EpochChecker(tb, record, activity, test.logger)
 
     # Settings before traffic
@@ -973,8 +1052,10 @@ async def soak(test, tb, profile):
     await tb.write("DROOP_SLOT", 2)
     await tb.write("IRQ_ENABLE", IRQ_ALL)
     await firmware.write_group(table_words(firmware.table))
+    firmware.table_written = True
     await firmware.write_group(firmware.first_groups())
     await tb.write("CTRL", 1)
+    firmware.committed()
 
     tasks = [cocotb.start_soon(platform.margins()), cocotb.start_soon(platform.sensors()),
              cocotb.start_soon(platform.external())]
@@ -1038,24 +1119,23 @@ async def soak(test, tb, profile):
                      f"{record.ext_changes}")
     test.logger.info(f"firmware {firmware.stats}")
 
-    for line in (errors + checker.errors)[:REPORT_LINES]:
+    # Every checker is reported, the supply check too, one line per failure kind
+    own = [registers, checker.power_failures, checker.limit_failures]
+    for line in [line for part in own for line in part.details][:REPORT_LINES]:
         test.logger.error(line)
     for violation in monitor.violations[:REPORT_LINES]:
         test.logger.error(str(violation))
     failures = []
-    for board in (tb.fast_path, tb.release, tb.dvfs, tb.telemetry, tb.irq):
-        try:
-            board.check()
-        except AssertionError as error:
-            failures.append(str(error))
-    if monitor.violations:
-        failures.append(f"{len(monitor.violations)} port ordering violations")
-    if late:
-        failures.append(f"emergency latency over {EMERGENCY_TARGET} cycles at {late[:8]}")
-    if errors:
-        failures.append(f"{len(errors)} register and firmware mismatches")
-    if checker.errors:
-        failures.append(f"{len(checker.errors)} power and limit mismatches")
+    for board in tb.boards:
+        failures += board.check_report()
+    failures += violation_lines(monitor.violations)
+    failures += tally("latency", (
+        (f"emergency response over {EMERGENCY_TARGET} cycles",
+         f"cluster {cluster} rising in cycle {cycle}, "
+         + ("no response" if latency is None else f"{latency} cycles"))
+        for (cycle, cluster), latency in late)).lines()
+    for part in own:
+        failures += part.lines()
 
     # The run must have reached what it claims to cover
     reached = {
@@ -1066,6 +1146,7 @@ async def soak(test, tb, profile):
         "hot, critical and invalid rises": min(record.crossings.values()) > 0,
         "external throttle changes": record.ext_changes > 2,
         "table commits": monitor.table_commits > 2,
+        "table commits followed": firmware.stats["followed commits"] > 2,
         "boundary commits": firmware.stats["boundary commits"] > 0,
         "droop log entries popped": any(count for _, _, count in tb.telemetry.pops),
         "energy pairs": len(tb.telemetry.energy_checks) > 10,
@@ -1074,8 +1155,8 @@ async def soak(test, tb, profile):
     }
     missing = [name for name, done in reached.items() if not done]
     if missing:
-        failures.append(f"not reached: {', '.join(missing)}")
-    assert not failures, "; ".join(failures)
+        failures.append(f"soak: goal not reached: {', '.join(missing)}")
+    raise_failures(failures)
 
 
 @test()

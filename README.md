@@ -94,20 +94,27 @@ per-core domains, took 31 minutes on an 8-core machine that was also running syn
 simulations. On this tree the targets that each change touched were run as it was made (lint,
 elab, formal, the DVFS, power, limit, register, telemetry and register-file benches, and the
 top-level targets of the changed tests), and the whole command was started on a clean clone but
-had not finished when this README was written. The top-level tests run at simulator seed 1, and the
+had not finished when this README was written. `make test` ends with `dv/summary.py`, which passes
+a failing test only when every line of its failure message (`checker: kind: detail`, one line per
+failure kind of each checker) is listed for that test in `dv/known_failures.txt`, and
+`dv/summary_cases.py` first checks that rule on the result files in `dv/tests/cases/summary/`.
+The top-level tests run at simulator seed 1, and the
 reset and register tests run again at seed 5 (`make top-seed5`), a seed whose random initial state puts a rising clock edge at time zero.
 `make top-cores` runs the core rail cases (raises and lowers
-with trims and a dropout, commits held by a core step, timeouts, a stuck core done, an emergency
-during a core step and reset in mid-step), with a plant that fails a test whenever a core runs a
-frequency its need and trim do not support or sits above its rail less the dropout.
-`make top-core-power` compares the current-form model with the plant's rail current and power and
-reruns the activity-step loop with trims and a dropout. `make top-spec` checks the rules of the specification that the feature tests leave open, one
+with trims and a dropout, commits held by a core step, a second table commit before the cores have
+followed (a known issue), timeouts, a stuck core done, an emergency
+during a core step and reset in mid-step), with a plant that fails a test whenever a core sits
+above its rail less the dropout or, outside a fault of its cluster, runs a frequency its need and
+trim do not support.
+`make top-core-power` compares the current-form model with the plant's rail current and power,
+reruns the activity-step loop with trims and a dropout, and checks `LIMIT_EXCEEDED` against a limit
+between the die power and the power the cores would draw at their rail code. `make top-spec` checks the rules of the specification that the feature tests leave open, one
 directed test each, `make top-edges` runs the block with its settings at the ends of their ranges
 and checks that it keeps publishing every epoch, and `make top-soak` runs every feature at once for
 300 epochs at two named seeds with every checker on (600 before the core rails made each epoch
-slower, cut to keep CI within its time). `SOAK_SEED=name` and `SOAK_EPOCHS=n` run the
-soak at another seed name or length, and `TESTCASE=SoakLight` or `TESTCASE=SoakStorm` picks one of
-its two profiles. `make top-review` runs the cases found in a review of the RTL, and
+slower, cut to keep CI within its time). Its two profiles are the benches `make top-soak-light`
+and `make top-soak-storm`, each built in its own folder, so `make test` runs them in parallel.
+`SOAK_SEED=name` and `SOAK_EPOCHS=n` run the soak at another seed name or length. `make top-review` runs the cases found in a review of the RTL, and
 `make top-storage` the register-file cases (a pop meeting a record on an empty, one-entry and full
 log, energy reads from the first cycle after reset, settings writes that meet the units' reads and
 commits, and resets in mid-traffic with an access in the first cycle after them). `make bench-ram`
@@ -377,12 +384,15 @@ Each line below is a missed target or a known weakness.
   the target, and only a step at the running ratio may start while a further table commit is
   pending, so a second commit written before that step holds the cores back until the boundary
   that makes it. Firmware must not commit the table bank again until the cores have followed.
-  `test_soak.SoakStorm` fails on it in the plant's supply check (`dv/known_failures.txt`).
-- `test_soak.SoakLight` fails in the interrupt scoreboard: over 600 epochs, 7 of 192,634 checks of
-  `IRQ_STATUS` disagree on bit 7 (`LIMIT_EXCEEDED`), the first in cycle 33,011, and `SoakStorm` shows
-  6 such reads besides its supply-check failure. Whether the design or the scoreboard's stage
-  model of the window averages is at fault has not been analysed. It is listed in
-  `dv/known_failures.txt`.
+  `test_core_rails.SecondCommitBeforeCoresFollow` fails on it in the plant's supply check and is
+  listed in `dv/known_failures.txt`. The soak's firmware keeps the rule. After a table commit has
+  been made (`CTRL.TABLE` reads 0) it writes no table-bank register until `DVFS_RATIO_LO/HI`,
+  `DVFS_CORE_UNCERTAIN` and `DVFS_CORE_VCODEn` show every core of every cluster certain and at or
+  above its need plus trim at the applied ratio. A faulted cluster is waited for only once its
+  fault has been cleared.
+- The plant's supply check does not check the need of a faulted cluster, which issues no voltage
+  request and must only fall to `SAFE_RATIO` or below, until its ports have been quiet for 24
+  cycles after the fault is cleared.
 - The plant's supply check accepts the old table bank for a cluster until its ports have been
   quiet for 24 cycles after a commit that raises a need, and checks only the dropout while a test
   has switched the DVFS scoreboard off.

@@ -389,7 +389,8 @@ Each line below is a missed target or a known weakness.
   been made (`CTRL.TABLE` reads 0) it writes no table-bank register until `DVFS_RATIO_LO/HI`,
   `DVFS_CORE_UNCERTAIN` and `DVFS_CORE_VCODEn` show every core of every cluster certain and at or
   above its need plus trim at the applied ratio. A faulted cluster is waited for only once its
-  fault has been cleared.
+  fault has been cleared. The wait cuts the table commits of `SoakStorm` from 115 to 48 in its
+  300 epochs, because clusters that ride out silent or late regulators follow slowly.
 - The plant's supply check does not check the need of a faulted cluster, which issues no voltage
   request and must only fall to `SAFE_RATIO` or below, until its ports have been quiet for 24
   cycles after the fault is cleared.
@@ -435,7 +436,9 @@ Each line below is a missed target or a known weakness.
   and its powers are within 9 ulp of the design's. An LNS flag or a window average that falls this
   close to its edge leaves its `IRQ_STATUS` or `LNS_STATUS` bit open, and an open bit is compared
   again only after a clear or a status read. The `irq` pin is not compared while an open bit is
-  enabled.
+  enabled. Since the stage model takes each core at its own code, its die power is within 2 units
+  of 2^-10 of the design's over 600 epochs of `SoakLight`, so the band of a window average is far
+  wider than its error and leaves 18 of 32 `LIMIT_EXCEEDED` rises of that run open.
 - Some rules are checked in the unit benches only, because a top-level test cannot reach them in
   its time or at all: the 32-bit timestamp and 23-bit start-time wraps, `DVFS_TIMEOUT_COUNT`
   saturation, the energy counter wrap at 2^64, energy requests refused while the limit stage holds

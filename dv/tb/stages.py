@@ -148,11 +148,10 @@ class EpochStages:
     def _vcodes(self, cycle):
         """Rail and core codes of cycle 319, which the boundary edge samples.
 
-        The power run takes V'_k of every core at its own code and the leakage
-        at the highest core code of the cluster (power.rst), so the core codes
-        are sampled beside the rail codes, from the DVFS status of the model.
-        The core code is P_n, the payload of core n, which a step shows from
-        the cycle its request rises, before the regulator has answered.
+        Each core current uses the core's own code and the leakage the highest
+        core code of the cluster. The core code is P_n, the payload of core n,
+        which a step shows from the cycle its request rises, before the
+        regulator has answered.
         """
         tb = self.tb
         dvfs = tb.dvfs

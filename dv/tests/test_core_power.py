@@ -832,7 +832,7 @@ class CoreStatusTest(ChbTest):
 # ============================================================================
 IRQ_EXCEEDED       = 1 << IRQ_LIMIT_EXCEEDED
 # With L = 5 in an epoch with a power run, the short and long exceeded bits are high from
-# cycles 160 and 161 and exceeded_rise pulses in 161 and 162 (limit.rst, status), so the
+# cycles 160 and 161 and exceeded_rise pulses in 161 and 162, so the
 # LIMIT_EXCEEDED source is first seen in IRQ_STATUS in cycle 162
 EXCEEDED_RISE      = 161
 # The status of a run epoch is read after both bits have settled and before the next run
@@ -846,8 +846,8 @@ class CoreLimitExceededTest(ChbTest):
     """LIMIT_EXCEEDED from averages of the die power with every core at its own code.
 
     A dropout and trims put the cores well below their rails, so a die power taken with the
-    cores at the rail code is far above the one the power model gives (power.rst, V'_k of
-    the code of core k and the leakage at the highest core code). A limit halfway between
+    cores at the rail code is far above the one the power model gives (V'_k of the code of
+    core k and the leakage at the highest core code). A limit halfway between
     the two must leave both exceeded bits and LIMIT_EXCEEDED clear. A limit under the die
     power then raises LIMIT_EXCEEDED once, seen from cycle 162 of its first run epoch, and
     the bits that stay high raise it no more. The interrupt scoreboard compares the irq pin,

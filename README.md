@@ -190,6 +190,7 @@ The figures below were measured on this tree. Each names the make target that pr
 | Longest run of epochs with the short window more than 5% over its limit, settings below | 20 epochs | 8 epochs | `make top-epoch` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
+| Soak profile `SoakLight` at 600 epochs, every checker on, seed names `soak_light` and `soak_storm` (outside CI, which runs 300 epochs) | pass | pass, pass | `make top-soak-light SOAK_EPOCHS=600`, with `SOAK_SEED=soak_storm` |
 | Release rule and emergency latency proofs, two clusters | unbounded | pass | `make formal` |
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering with core rails, request and core-step bounds across timeout changes, and the table-bank hold (table, trims, dropout) during a rail lower, a frequency raise or a core step, two clusters of two cores, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |

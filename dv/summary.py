@@ -129,8 +129,9 @@ def main():
     if not passed and not failed:
         print("no test ran")
         return 1
-    print(f"{len(passed)} passed, {len(failed)} failed, {len(failed) - len(unexpected)} of them "
-          f"known issues")
+    # The count line stands alone, in the form CI reads as the closing line of a run
+    print(f"known issues among the failed: {len(failed) - len(unexpected)}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if unexpected or missing else 0
 
 

@@ -21,11 +21,12 @@ PKG          := rtl/chb_pkg.sv
 # ============================================================================
 UNIT_BENCHES  := bench-regs bench-power bench-limit bench-epoch bench-margin bench-droop bench-thermal \
                  bench-conv bench-activity bench-lns bench-dvfs bench-telemetry bench-ram
-TOP_BENCHES   := top-control top-epoch top-telemetry top-seed5 top-commit top-spec top-edges \
+TOP_BENCHES   := top-control top-epoch top-loop top-telemetry top-seed5 top-commit top-spec top-edges \
                  top-soak-light top-soak-storm top-review top-storage top-cores top-core-power
 TOP_CONTROL   := dv/tests/test_regs.py dv/tests/test_reset.py dv/tests/test_fast_path.py \
                  dv/tests/test_dvfs.py dv/tests/test_power.py dv/tests/test_publish.py
-TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_closed_loop.py dv/tests/test_limit_law.py
+TOP_EPOCH     := dv/tests/test_limit.py dv/tests/test_limit_law.py
+TOP_LOOP      := dv/tests/test_closed_loop.py
 TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
@@ -103,7 +104,12 @@ LOOP_ARGS = $(strip $(if $(LOOP_LIMIT_SHORT),+loop_limit_short=$(LOOP_LIMIT_SHOR
 # The limit request handshake is forceable, so a test can starve the limit stage into an overrun
 top-epoch:
 	$(SIM) --top $(TOP) --sources $(FILELIST) dv/tb/limit_abort.vlt --tests $(TOP_EPOCH) \
-	  --build $(TEST_DIR)/top_epoch $(if $(LOOP_ARGS),--plusargs $(LOOP_ARGS))
+	  --build $(TEST_DIR)/top_epoch
+
+# The closed-loop tests are a bench of their own, so make test runs them beside the limit tests
+top-loop:
+	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_LOOP) --build $(TEST_DIR)/top_loop \
+	  $(if $(LOOP_ARGS),--plusargs $(LOOP_ARGS))
 
 # Seed 5 randomizes a rising clock edge into time zero, ahead of any testbench drive
 top-seed5:

@@ -62,7 +62,7 @@ was written. The following table gives each finding with the test or run that co
      - high
      - log f per cluster is controller state, and the posted ratio is its antilog rounded to
        nearest.
-     - ``test_closed_loop.ClosedLoopStepTest``, ``make top-epoch``
+     - ``test_closed_loop.ClosedLoopStepTest``, ``make top-loop``
    * - DR-06
      - A current-capped cluster was the only unclamped cluster and received the whole returned
        pool, so its frequency rose while over the current limit.

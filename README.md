@@ -89,12 +89,13 @@ That and the other known weaknesses are listed at the end.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. The last complete run on a clean clone with an empty home folder, on the tree before the
-per-core domains, took 31 minutes on an 8-core machine that was also running synthesis and other
-simulations. On this tree the targets that each change touched were run as it was made (lint,
-elab, formal, the DVFS, power, limit, register, telemetry and register-file benches, and the
-top-level targets of the changed tests), and the whole command was started on a clean clone but
-had not finished when this README was written. `make test` ends with `dv/summary.py`, which passes
+target. The last complete run on a clean clone with an empty home folder passed in 39 minutes on
+an 8-core machine that ran two 600-epoch soak simulations beside it for its first 15 minutes (lint
+18 s, test 1,626 s, elab 4 s, coverage 1 s, formal 120 s, mutants 542 s). Its longest bench was
+`top-epoch`, with 1,225 s of tests, whose closed-loop tests have since moved to the bench
+`top-loop` so that the two run in parallel. That change, the summary's closing line and the
+documents came after the run, and the whole command was not run again, while `make top-epoch`,
+`make top-loop` and `dv/summary_cases.py` were. `make test` ends with `dv/summary.py`, which passes
 a failing test only when every line of its failure message (`checker: kind: detail`, one line per
 failure kind of each checker) is listed for that test in `dv/known_failures.txt`, and
 `dv/summary_cases.py` first checks that rule on the result files in `dv/tests/cases/summary/`.
@@ -186,8 +187,8 @@ The figures below were measured on this tree. Each names the make target that pr
 | Function tables, all units | 8,192 bits | 4,326 bits | `make tables` |
 | Power stage finish cycle | 200 | 198 | `make bench-epoch` |
 | Limit stage finish cycle | before 319 | 303 | `make bench-epoch` |
-| Long-window average within 2% of its limit after a 40% to 100% activity step, settings below | 200 epochs | 55 epochs | `make top-epoch` |
-| Longest run of epochs with the short window more than 5% over its limit, settings below | 20 epochs | 8 epochs | `make top-epoch` |
+| Long-window average within 2% of its limit after a 40% to 100% activity step, settings below | 200 epochs | 55 epochs | `make top-loop` |
+| Longest run of epochs with the short window more than 5% over its limit, settings below | 20 epochs | 8 epochs | `make top-loop` |
 | Short and long averages against the die power 200 epochs after a 40% power step, alpha 1/32 | 0.3% | -0.063%, -0.063% | `make top-epoch` |
 | Model power against plant power at ratios 20 and 32 | | +0.00%, +0.05% | `make top-control` |
 | Soak profile `SoakLight` at 600 epochs, every checker on, seed names `soak_light` and `soak_storm` (outside CI, which runs 300 epochs) | pass | pass, pass | `make top-soak-light SOAK_EPOCHS=600`, with `SOAK_SEED=soak_storm` |
@@ -195,9 +196,9 @@ The figures below were measured on this tree. Each names the make target that pr
 | Release rule and emergency latency, bounded run | | pass, 40 steps (20 cycles) | `make formal` |
 | DVFS ordering with core rails, request and core-step bounds across timeout changes, and the table-bank hold (table, trims, dropout) during a rail lower, a frequency raise or a core step, two clusters of two cores, tick of two visits, 2-bit timer | unbounded | pass (k-induction over 8 cycles) | `make formal` |
 | DVFS bound of every drain wait, after a core step too, same size | unbounded | pass (k-induction over 8 cycles) | `make formal` |
-| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.1% (lowest file 90.9%, 96.0%) | `make coverage` |
+| RTL lines and branches covered, after the listed exclusions | 90% per file | 99.3%, 99.2% (lowest file 90.9%, 96.0%) | `make coverage` |
 | Cover points hit | all | 16 of 16 | `make coverage` |
-| Deliberate one-line faults of the mutant table (58 rows) killed, proved equivalent or waived | at most 2 waived | new rows M61 to M64, drawn on the lines of the ratio rules of the limit law, all killed by `make bench-limit`; rows M53 to M60 all killed; the 46 older rows gave 40 killed, 4 proved equivalent, 2 waived on the tree before the per-core domains | `make mutants` |
+| Deliberate one-line faults of the mutant table (58 rows) killed, proved equivalent or waived | at most 2 waived | 52 killed, 4 proved equivalent, 2 waived, 10 of 10 baselines passed (rows M61 to M64 drawn on the changed lines of the limit law) | `make mutants` |
 | Whole block, standard cells (flops) and register-file macros | | 41,307 (8,458) and 11 | `make synth` |
 | Whole block, cells with macros | 40,000 | 41,318 (missed, known issues) | `make synth` |
 | Per-core voltage domains, cells added to the release-1.0 features (35,782), on the tree before the limit-law fixes | 2,500 (estimate) | 5,014 | `make synth` |
@@ -235,7 +236,7 @@ end of that window.
 
 `LOOP_LIMIT_SHORT` and `LOOP_LIMIT_LONG` (watts), `LOOP_ALPHA_SHORT` and `LOOP_ALPHA_LONG` (such as
 1/4), and `LOOP_GAIN_COEF` and `LOOP_GAIN_SHIFT` run the same test at other settings, for example
-`make top-epoch TESTCASE=ClosedLoopStepTest LOOP_LIMIT_SHORT=100`. The test checks both targets at
+`make top-loop TESTCASE=ClosedLoopStepTest LOOP_LIMIT_SHORT=100`. The test checks both targets at
 any setting. The long limit must stay above about 72 W, because the plant is capped before the step
 below that. With the long limit at 80 W, the short-window target held in all 21 runs measured (at
 most 18 epochs). The settling target held as given in the following table, and its misses are
@@ -337,7 +338,7 @@ Each line below is a missed target or a known weakness.
   200 epochs when the short limit leaves the long window in control and the gain is high. The long
   average then keeps swinging about its limit with a period of 60 to 100 epochs (75 to 86 W up to
   epoch 340 with `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=32`). Each case below is
-  `make top-epoch TESTCASE=ClosedLoopStepTest` with the variables given. With the default alphas,
+  `make top-loop TESTCASE=ClosedLoopStepTest` with the variables given. With the default alphas,
   `LOOP_LIMIT_SHORT=90 LOOP_GAIN_COEF=32` settles only in epoch 239 and
   `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=32` does not settle. With `LOOP_ALPHA_SHORT=1/4` added,
   `LOOP_LIMIT_SHORT=100` settles in epoch 231, and `LOOP_LIMIT_SHORT=100 LOOP_GAIN_COEF=16`,

@@ -89,13 +89,10 @@ That and the other known weaknesses are listed at the end.
 The test command is `make lint test elab coverage formal mutants`. CI runs it through `.ci/run`,
 which installs the pinned Python packages from `dv/requirements.txt`, installs Verilator and Yosys
 from Debian if they are missing, stops on any other missing tool, and prints the time of each
-target. The last complete run on a clean clone with an empty home folder passed in 39 minutes on
-an 8-core machine that ran two 600-epoch soak simulations beside it for its first 15 minutes (lint
-18 s, test 1,626 s, elab 4 s, coverage 1 s, formal 120 s, mutants 542 s). Its longest bench was
-`top-epoch`, with 1,225 s of tests, whose closed-loop tests have since moved to the bench
-`top-loop` so that the two run in parallel. That change, the summary's closing line and the
-documents came after the run, and the whole command was not run again, while `make top-epoch`,
-`make top-loop` and `dv/summary_cases.py` were. `make test` ends with `dv/summary.py`, which passes
+target. The last complete run on a clean clone of this tree with an empty home folder passed in
+31 minutes on an 8-core machine (lint 12 s, test 1,156 s, elab 3 s, coverage 1 s, formal 102 s,
+mutants 552 s), over the 30 minutes aimed at. Its test target ran 417 tests with one known
+failure. `make test` ends with `dv/summary.py`, which passes
 a failing test only when every line of its failure message (`checker: kind: detail`, one line per
 failure kind of each checker) is listed for that test in `dv/known_failures.txt`, and
 `dv/summary_cases.py` first checks that rule on the result files in `dv/tests/cases/summary/`.

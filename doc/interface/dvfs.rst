@@ -79,8 +79,24 @@ Visit schedule
 Let N be ``CFG.num_clusters`` (8 in the product). Cluster c is visited in every cycle t with
 t >= 2 and t mod N = c, counting cycles from 0 in the first cycle after reset. Nothing is visited in
 cycles 0 and 1, so the synchronized acknowledges are valid before the engine first looks at them. A
-visit samples the inputs of cycle t and loads its results on edge t, so a request, payload or
-status field of cluster c changes only in cycle t + 1 of one of its visits.
+visit in cycle t takes the acknowledges, ``commit_pending_i`` and ``epoch_last_i`` of cycle t and
+every other input of cycle t - 1, which are the active settings (the table bank included), the
+source target, ``hot_i``, ``critical_i``, ``ext_active_i`` and the fault clears. It loads its
+results on edge t, so a request, payload or status field of cluster c changes only in cycle t + 1
+of one of its visits.
+
+The state of a cluster changes only on the edges of its own visits, so the engine reads it one
+cycle early. In cycle t - 1 it forms the effective target, the table lookup, the core targets and
+bounds and every comparison that the decision rules need, and registers them. In cycle t it handles
+the acknowledges and the timer and chooses the rule. The lookup and the decision are therefore
+never on one path.
+
+A table-bank commit that takes effect on edge t - 1 leaves the visit in cycle t with the lookups
+of the old bank, so that visit raises no request. It takes none of rules 1 to 4, and a drain wait
+that sees its acknowledge low, or a ready cluster, stays as it is with E unchanged until the next
+visit, which also decides a pending retry. Acknowledges, timeouts and expiries are handled as at
+any other visit. Epoch cycles count from reset like t, so in the product this is only ever the
+visit of cluster 0 in cycle 0 of an epoch.
 
 Acknowledges reach the sequencer through two synchronizer flops in ``chb_top``. An acknowledge that
 rises on the ``freq_lock`` or ``volt_done`` pin in cycle k is seen by visits in cycle k + 2 and
@@ -96,7 +112,7 @@ Effective target
 
 Let F be the fault flag of the visited cluster after any clear of the same visit (see faults). The
 effective target T of cluster c is recomputed at every visit as the smallest of the values in the
-following table that apply in the visit cycle.
+following table that apply in cycle t - 1.
 
 .. list-table::
    :header-rows: 1
@@ -118,8 +134,8 @@ following table that apply in the visit cycle.
      - always
 
 Caps are applied afresh at each visit and never replace S, so a cap that clears restores the
-source target at the next visit. A change of ``target_ratio_i[c]`` in the cycle of a visit is
-used at that visit.
+source target at the next visit. A change of ``target_ratio_i[c]`` in cycle t - 1 of a visit is
+used at that visit, and a change in the visit cycle itself at the next visit.
 
 Operating-point table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -127,7 +143,8 @@ Operating-point table
 The table holds 16 entries (``OP_RATIO[i]``, ``OP_VCODE[i]``). The code needed by a ratio x,
 need(x), is ``OP_VCODE[i]`` of the smallest index i < 15 with ``OP_RATIO[i]`` >= x, and
 ``OP_VCODE[15]`` when there is none. The table is read afresh at every visit, so a change is used
-from the first visit after the boundary that makes it active. One lookup is made per visit.
+from the first visit whose cycle t - 1 follows the boundary that makes it active. One lookup is
+made per visit.
 
 Firmware must keep both columns in non-descending order, so that need(max(a, b)) is the larger of
 need(a) and need(b). The decisions below rely on this, and the ordering invariants hold only for
@@ -340,8 +357,9 @@ and the core rails of the cluster can hold. It still issues frequency requests b
 voltage and keeps retrying while its PLL does not lock. ``status_o.fault_rise`` is high in
 cycle t + 1 when the fault flag of any cluster rises on edge t.
 
-A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster, or applied at once when
-it comes in a visit cycle. The visit clears fault, stuck and the cause bits of the cluster before
+A pulse on ``fault_clear_i[c]`` is held until the next visit of the cluster whose cycle t - 1 is at
+or after the pulse, so a pulse in cycle t - 1 of a visit applies at that visit and a pulse in the
+visit cycle at the next one. The visit clears fault, stuck and the cause bits of the cluster before
 anything else, and events of the same visit can set them again, so a stuck acknowledge that is
 still high sets stuck again when the next drain wait expires. When a clear and a new fault meet in
 one visit, the fault flag stays high and ``fault_rise`` does not pulse, so firmware reads

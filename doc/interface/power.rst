@@ -3,12 +3,12 @@ Power sequencer
 
 The power sequencer (``chb_power_seq``) turns the activity sums of one window into cluster and die
 power. It is the only client of the log converter, converts every activity sum as it arrives, and
-writes the log activities into a register file. At the boundary that starts a run it samples the
-rail voltage codes, the core voltage codes and the filtered temperatures, and it converts the
-voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
+writes the log activities into a register file. A run reads the rail voltage codes, the core
+voltage codes and the filtered temperatures at its inputs in the cycles that form the requests
+using them, and it converts the voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
 epoch cycles, ahead of the limit stage. Every value the run computes is written to one of two
 operand register files, one for operand A and one for operand B of the requests, and each request
-reads at most one word of each. The boundary samples, the log requests
+reads at most one word of each. The log requests
 and the search for the highest core code are held in ``chb_power_conv``, and the register files, the
 result register and the flops per cluster in ``chb_power_store``. The cluster and die powers are
 published at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the
@@ -197,9 +197,12 @@ Run start
 ~~~~~~~~~
 
 A run starts at a boundary when at least one activity sum has been received since reset and the
-previous run has completed. The boundary samples ``vcode_i``, ``core_vcode_i`` and
-``temperature_i`` for every cluster and core, and the first LNS request is presented in epoch cycle
-14. The log activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store
+previous run has completed, and the first LNS request is presented in epoch cycle 14. No copy of
+the codes or temperatures is taken at the boundary. ``vcode_i[c]`` and ``core_vcode_i[k]`` are read
+in the cycle before their conversion cycle in the table of voltage conversions, so each code is
+read exactly once per run and ``m_c`` is the highest of the core codes so read. ``temperature_i[c]``
+is read once per run, in the cycle that forms the temperature SCALE request of cluster c. A code or
+temperature that changes during the run is therefore taken as it is in that cycle. The log activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store
 by cycle 7, long before the first core current is requested in cycle 73.
 
 The log activity of core k is written to bits 15:0 of word k of the activity store when it returns
@@ -476,7 +479,7 @@ power and is not written to a store.
 A request that is presented in cycle P is fetched in cycle P - 2 and formed in cycle P - 1. In the
 fetch cycle the sequencer reads operand A from store A, operand B from store B, one word of the
 activity store and a setting from the settings file, each at most once. In the next cycle the read
-data, the boundary samples and the settings in ``cfg_i`` form the request, which is registered on
+data, the codes and temperatures of that cycle and the settings in ``cfg_i`` form the request, which is registered on
 the edge that ends that cycle. The schedule counters therefore run one cycle ahead of the request
 they describe.
 

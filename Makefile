@@ -268,8 +268,8 @@ synth:
 	  STA_LIBS="$$($(FLOW_FLAT) -s --no-print-directory print-$${corner}_LIB_FILES | sed 's/^.*_LIB_FILES: //')" \
 	  STA_NETLIST=$(SYNTH_NETLIST) STA_SDC=syn/constraint.sdc STA_CORNER=$$corner \
 	  sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v '^Warning'; \
-	done
-	$(PYTHON) syn/synth_report.py flat $(BUILD)/flow
+	done | tee $(BUILD)/flow/sta_synth.log
+	$(PYTHON) syn/synth_report.py flat $(BUILD)/flow $(BUILD)/flow/sta_synth.log
 
 # Hierarchical synthesis, for the cells and flops per unit only
 synth-units:

@@ -2,11 +2,13 @@
 # ============================================================================
 # synth_report.py : cell counts of the flat and hierarchical runs
 # ============================================================================
-"""Usage: synth_report.py flat FLOW_WORK_HOME | units FLOW_WORK_HOME"""
+"""Usage: synth_report.py flat FLOW_WORK_HOME STA_LOG | units FLOW_WORK_HOME"""
 
 import re
 import sys
 from pathlib import Path
+
+from pnr_report import CORNERS, slacks
 
 GUIDANCE = [
     ("Register block, APB4 slave", ("u_regs", "u_apb_slave"), 3000),
@@ -49,7 +51,7 @@ def blocks(work_home):
     return found
 
 
-def flat(work_home):
+def flat(work_home, sta_log):
     found = blocks(work_home)
     if list(found) != ["chb_top"]:
         raise SystemExit(f"synth_report.py: flat run holds {sorted(found)}, not chb_top alone")
@@ -61,7 +63,17 @@ def flat(work_home):
           f"register-file macros")
     print(f"Whole block, flat: {cells} cells with macros, limit {TOTAL_LIMIT}{over}")
     print(f"Whole block, flat: {area:.1f} um^2 of standard cells and macros")
-    return 1 if over else 0
+
+    # Setup is signed off here on ideal clocks. Hold waits for the clock tree
+    # and the layout's hold repair, so it is printed but checked by make pnr.
+    timing = slacks(sta_log)
+    late = False
+    for corner in CORNERS:
+        setup, hold = timing[(corner, "max")], timing[(corner, "min")]
+        late |= setup < 0
+        print(f"Whole block, flat: {corner} worst setup slack {setup:.1f} ps"
+              f"{'  violated' if setup < 0 else ''}, worst hold slack {hold:.1f} ps before layout")
+    return 1 if over or late else 0
 
 
 def units(work_home):
@@ -90,6 +102,8 @@ def units(work_home):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 3 or sys.argv[1] not in ("flat", "units"):
-        raise SystemExit(__doc__)
-    sys.exit(flat(sys.argv[2]) if sys.argv[1] == "flat" else units(sys.argv[2]))
+    if sys.argv[1:2] == ["flat"] and len(sys.argv) == 4:
+        sys.exit(flat(sys.argv[2], sys.argv[3]))
+    if sys.argv[1:2] == ["units"] and len(sys.argv) == 3:
+        sys.exit(units(sys.argv[2]))
+    raise SystemExit(__doc__)

@@ -76,7 +76,7 @@ no copy of it.
 Visit schedule
 ~~~~~~~~~~~~~~
 
-Let N be ``CFG.num_clusters`` (8 in the product). Cluster c is visited in every cycle t with
+Let N be ``CFG.num_clusters`` (8 in the product, and at least 2). Cluster c is visited in every cycle t with
 t >= 2 and t mod N = c, counting cycles from 0 in the first cycle after reset. Nothing is visited in
 cycles 0 and 1, so the synchronized acknowledges are valid before the engine first looks at them. A
 visit in cycle t takes the acknowledges, ``commit_pending_i`` and ``epoch_last_i`` of cycle t and
@@ -92,11 +92,13 @@ the acknowledges and the timer and chooses the rule. The lookup and the decision
 never on one path.
 
 A table-bank commit that takes effect on edge t - 1 leaves the visit in cycle t with the lookups
-of the old bank, so that visit raises no request. It takes none of rules 1 to 4, and a drain wait
-that sees its acknowledge low, or a ready cluster, stays as it is with E unchanged until the next
-visit, which also decides a pending retry. Acknowledges, timeouts and expiries are handled as at
-any other visit. Epoch cycles count from reset like t, so in the product this is only ever the
-visit of cluster 0 in cycle 0 of an epoch.
+of the old bank, so that visit raises no request. It takes none of rules 1 to 4 and raises no
+retry. A drain wait that sees its acknowledge low ends as at any other visit when no retry is
+pending, and the cluster is ready from its next visit. With a retry pending the drain wait restarts
+instead, with E cleared, and the retry is decided at the next visit, where an acknowledge that is
+high again keeps the new wait running. Fault clears, acknowledges, timeouts and expiries are
+handled as at any other visit. Epoch cycles count from reset like t, so in the product this is
+only ever the visit of cluster 0 in cycle 0 of an epoch.
 
 Acknowledges reach the sequencer through two synchronizer flops in ``chb_top``. An acknowledge that
 rises on the ``freq_lock`` or ``volt_done`` pin in cycle k is seen by visits in cycle k + 2 and
@@ -297,7 +299,7 @@ Timeouts, retry and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A wait is checked against its bound B, given in visits in the following table and evaluated at
-every tick visit with the active settings. At a tick visit in which the awaited event has not
+every tick visit with the settings active in cycle t - 1. At a tick visit in which the awaited event has not
 happened, the wait expires when E x 2^K >= B or E = 2^W - 1, and otherwise E increases by one.
 Other visits leave E unchanged. The acknowledge is checked at every visit.
 
@@ -325,7 +327,7 @@ tick and never early. In the product B is at most 98,175 visits and Bt at most 3
 limit of 2^W - 1 ticks is never reached.
 
 A commit can change a timeout setting while a wait runs. The wait is then checked against the new
-bound from the next tick visit, and E is not restarted. Its length still lies within the limits
+bound from the first tick visit whose cycle t - 1 follows the commit, and E is not restarted. Its length still lies within the limits
 above when Bt is taken as the smallest bound in force since the wait started for the lower limit
 and as the largest one for the upper limit. A wait whose E x 2^K is at or above its new bound B
 expires at the next tick visit. The bound of a core step also falls when the core with the largest step
@@ -400,11 +402,11 @@ commit is pending. The wait is therefore bounded by the lifetime (request, timeo
 second timeout) of the held transactions in flight when ``COMMIT`` is written and of at most one
 restoring step per cluster, and one epoch.
 
-Rule 1 raises the rail, and rule 2 the cores, at the first visits after the commit if the new bank
+Rule 1 raises the rail, and rule 2 the cores, at the first visits that read the new bank if it
 needs it, before any frequency raise. A trim or dropout commit therefore never meets a core step in
 flight, and its outcome is the same as that of a table commit. A trim or table commit that raises a
 need at the running ratio of a cluster with T equal to R raises the rail and then the cores at the
-first visits after the commit, whether or not a further commit is pending.
+first visits that read the new bank, whether or not a further commit is pending.
 
 A cluster with T above R steps its cores to need(T) + t\ :sub:`n` instead, and that step does not
 restore a need. A further commit written before the step starts therefore keeps the cores below

@@ -731,7 +731,7 @@ following table.
    * - ``target_ratio_o``, 8 x 8
      - 64
      - yes
-     - Posted ratios, held between posts and read live by the DVFS sequencer at each visit
+     - Posted ratios, held between posts and read by the DVFS sequencer in the cycle before each visit
    * - Posting pulse, antilog count, finish cycle
      - 14
      - no

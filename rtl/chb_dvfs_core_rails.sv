@@ -1,5 +1,5 @@
 // ============================================================================
-// chb_dvfs_core_rails.sv : core rail targets and steps of one cluster
+// chb_dvfs_core_rails.sv : core rail targets and bounds of one cluster
 // ============================================================================
 
 module chb_dvfs_core_rails
@@ -12,10 +12,8 @@ module chb_dvfs_core_rails
   input logic [                     DROPOUT_W-1:0]              dropout_i,
   input logic [                       VCODE_W-1:0]              need_i,
   input logic [                       VCODE_W-1:0]              vcode_i,
-  input logic [CFG.num_cores/CFG.num_clusters-1:0]              done_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_i,
-  input logic [CFG.num_cores/CFG.num_clusters-1:0]              request_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_i,
   input logic                                                   rail_retry_i,
@@ -23,24 +21,18 @@ module chb_dvfs_core_rails
 
   // Rule inputs
   output logic [                       VCODE_W-1:0] rail_target_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0] unsettled_o,
+  output logic                                      rail_above_o,
+  output logic                                      rail_below_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0] settled_o,
   output logic                                      fits_o,
   output logic                                      supported_o,
   output logic                                      raising_o,
   output logic                                      rail_covers_o,
   output logic [                       VCODE_W-1:0] spread_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0] remaining_o,
 
-  // Updates, at most one of step, serve and retry
-  input  logic                                                   step_i,
-  input  logic                                                   serve_i,
-  input  logic                                                   expire_i,
-  input  logic                                                   retry_i,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              request_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_o
+  // Payloads of a core step, and the cores it would lower
+  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] step_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0]              falls_o
 );
 
   localparam int unsigned CORES = CFG.num_cores / CFG.num_clusters;
@@ -142,39 +134,28 @@ module chb_dvfs_core_rails
     end
   end
 
+  // The rail code against its target, compared beside the dropout adder
+  // rather than after it. The target is at most 255, so a code of 255 is
+  // never below it.
+  assign rail_below_o = (vcode_i < need_i)
+                        || ((vcode_i != CODE_MAX) && (signed'({2'b00, top_most}) > headroom));
+  assign rail_above_o = (vcode_i > need_i) && (headroom > signed'({2'b00, top_most}));
+
   // A top core that fits under the rail less the dropout also keeps every
   // core target inside the code range, so the saturated targets compare exactly
-  assign unsettled_o = ~settled;
+  assign settled_o = settled;
   assign fits_o = &(settled | fits);
   assign supported_o = &within_low && (sum_top <= headroom);
   assign raising_o = !(&within_low);
   assign rail_covers_o = (!headroom[SUM_W-1] && (high_top <= headroom[VCODE_W-1:0]))
                          || (rail_code_i == CODE_MAX);
-  assign remaining_o = request_i & ~done_i;
-
-  // ==========================================================================
-  // Core state after the visit
-  // ==========================================================================
-  // O moves only to P. A step leaves O at lo, which differs from O only for
-  // a core still falling from an earlier lower.
-  logic [CORES-1:0] stepping;
-  logic [CORES-1:0] served;
-  logic [CORES-1:0] expiring;
-
-  assign stepping = {CORES{step_i}} & ~settled;
-  assign served   = {CORES{serve_i}} & request_i & done_i;
-  assign expiring = {CORES{serve_i && expire_i}} & remaining_o;
 
   always_comb begin
     for (int n = 0; n < CORES; n++) begin
-      payload_o[n] = stepping[n] ? step[n] : payload_i[n];
-      old_o[n]     = ((stepping[n] && falling_i[n]) || served[n]) ? payload_i[n] : old_i[n];
+      step_o[n]  = step[n];
+      falls_o[n] = !uncertain_i[n] && below_high[n];
     end
   end
-
-  assign request_o   = retry_i ? uncertain_i : (request_i | stepping) & ~served & ~expiring;
-  assign uncertain_o = (uncertain_i & ~served) | expiring;
-  assign falling_o   = (stepping & ~uncertain_i & below_high) | (~stepping & falling_i & ~served);
 
   // ==========================================================================
   // Assertions
@@ -183,6 +164,15 @@ module chb_dvfs_core_rails
   initial begin
     assert (CORES >= 1 && CORES * CFG.num_clusters == CFG.num_cores)
     else $error("chb_dvfs_core_rails: cores must divide evenly into clusters");
+  end
+
+  // The early compares give the same answers as the rail target. A retried
+  // rail request moves the headroom to its own code, and decides no rule.
+  always_comb begin
+    if (!rail_retry_i) begin
+      assert (rail_below_o == (vcode_i < rail_target_o));
+      assert (rail_above_o == (vcode_i > rail_target_o));
+    end
   end
 `endif
 

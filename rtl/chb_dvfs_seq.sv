@@ -7,32 +7,37 @@ module chb_dvfs_seq
 #(
   parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
 ) (
-  input  logic                                                 clk,
-  input  logic                                                 rst_n,
-  input  chb_dvfs_cfg_t                                        cfg_i,
-  input  logic             [CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
-  input  logic                                                 commit_pending_i,
-  input  logic                                                 epoch_last_i,
-  output logic                                                 commit_hold_o,
-  input  logic             [CFG.num_clusters-1:0]              hot_i,
-  input  logic             [CFG.num_clusters-1:0]              critical_i,
-  input  logic                                                 ext_active_i,
-  input  logic             [CFG.num_clusters-1:0]              fault_clear_i,
-  output logic             [CFG.num_clusters-1:0][RATIO_W-1:0] freq_ratio_o,
-  output logic             [CFG.num_clusters-1:0]              freq_req_o,
-  input  logic             [CFG.num_clusters-1:0]              freq_lock_i,
-  output logic             [CFG.num_clusters-1:0][VCODE_W-1:0] volt_target_o,
-  output logic             [CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
-  output logic             [CFG.num_clusters-1:0]              volt_req_o,
-  input  logic             [CFG.num_clusters-1:0]              volt_done_i,
-  output logic             [   CFG.num_cores-1:0][VCODE_W-1:0] core_vtarget_o,
-  output logic             [   CFG.num_cores-1:0]              core_vreq_o,
-  input  logic             [   CFG.num_cores-1:0]              core_vdone_i,
-  output chb_dvfs_status_t                                     status_o
+  input  logic                                                               clk,
+  input  logic                                                               rst_n,
+  input  chb_dvfs_cfg_t                                                      cfg_i,
+  output logic             [      $clog2(CFG.num_clusters)-1:0]              trim_cluster_o,
+  input  logic             [CFG.num_cores/CFG.num_clusters-1:0][ TRIM_W-1:0] trim_i,
+  input  logic             [              CFG.num_clusters-1:0][RATIO_W-1:0] target_ratio_i,
+  input  logic                                                               commit_pending_i,
+  input  logic                                                               epoch_last_i,
+  output logic                                                               commit_hold_o,
+  input  logic             [              CFG.num_clusters-1:0]              hot_i,
+  input  logic             [              CFG.num_clusters-1:0]              critical_i,
+  input  logic                                                               ext_active_i,
+  input  logic             [              CFG.num_clusters-1:0]              fault_clear_i,
+  output logic             [              CFG.num_clusters-1:0][RATIO_W-1:0] freq_ratio_o,
+  output logic             [              CFG.num_clusters-1:0]              freq_req_o,
+  input  logic             [              CFG.num_clusters-1:0]              freq_lock_i,
+  output logic             [              CFG.num_clusters-1:0][VCODE_W-1:0] volt_target_o,
+  output logic             [              CFG.num_clusters-1:0][ SLEW_W-1:0] volt_slew_o,
+  output logic             [              CFG.num_clusters-1:0]              volt_req_o,
+  input  logic             [              CFG.num_clusters-1:0]              volt_done_i,
+  output logic             [                 CFG.num_cores-1:0][VCODE_W-1:0] core_vtarget_o,
+  output logic             [                 CFG.num_cores-1:0]              core_vreq_o,
+  input  logic             [                 CFG.num_cores-1:0]              core_vdone_i,
+  output logic             [      $clog2(CFG.num_clusters)-1:0]              code_cluster_o,
+  output logic             [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] code_payload_o,
+  output chb_dvfs_status_t                                                   status_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned CORES = CFG.num_cores / CFG.num_clusters;
+  localparam int unsigned INDEX_W = $clog2(NCL);
   localparam int unsigned TICK_SHIFT = CFG.dvfs_tick_shift;
   localparam int unsigned PHASE_W = (TICK_SHIFT > 0) ? TICK_SHIFT : 1;
   localparam int unsigned TIMER_W = CFG.dvfs_timer_w;
@@ -109,6 +114,43 @@ module chb_dvfs_seq
     cores_t             cores;
   } pins_t;
 
+  // Fields of the pins that a visit keeps or rewrites
+  typedef struct packed {
+    logic [RATIO_W-1:0] freq_ratio;
+    logic [VCODE_W-1:0] volt_target;
+    logic [SLEW_W-1:0]  volt_slew;
+    logic [RATIO_W-1:0] ratio;
+    logic [VCODE_W-1:0] vcode;
+    logic               fault;
+    logic               stuck;
+    logic               holding;
+    cores_t             cores;
+  } kept_t;
+
+  // Look-ahead results for the visit of the next cycle. The visit needs only
+  // the outcome of most compares, so booleans are kept where a value is not
+  // loaded into the pins.
+  typedef struct packed {
+    kept_t                         visited;
+    logic [RATIO_W-1:0]            target;
+    logic [VCODE_W-1:0]            rail_target;
+    logic [SLEW_W-1:0]             volt_slew;
+    logic [CORES-1:0][VCODE_W-1:0] step;
+    logic [CORES-1:0]              settled;
+    logic [CORES-1:0]              falls;
+    logic                          tick;
+    logic                          expired;
+    logic                          clear;
+    logic                          stale;
+    logic                          again;
+    logic                          raise;
+    logic                          cores;
+    logic                          restore;
+    logic                          freq_up;
+    logic                          freq_down;
+    logic                          lower;
+  } ahead_t;
+
   localparam int unsigned CONTROL_W = $bits(control_t);
 
   localparam control_t CONTROL_RESET = '{
@@ -134,6 +176,20 @@ module chb_dvfs_seq
       holding: 1'b0,
       cores: '{payload: {CORES{BOOT_CORE_VCODE}}, request: '0, uncertain: '0, cause: '0}
   };
+
+  localparam kept_t KEPT_RESET = '{
+      freq_ratio: BOOT_RATIO,
+      volt_target: BOOT_VCODE,
+      volt_slew: '0,
+      ratio: BOOT_RATIO,
+      vcode: BOOT_VCODE,
+      fault: 1'b0,
+      stuck: 1'b0,
+      holding: 1'b0,
+      cores: '{payload: {CORES{BOOT_CORE_VCODE}}, request: '0, uncertain: '0, cause: '0}
+  };
+
+  localparam ahead_t AHEAD_RESET = '{visited: KEPT_RESET, default: '0};
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
   function automatic logic [CONTROL_W-1:0] stage_polarity(input int unsigned stage);
@@ -162,19 +218,31 @@ module chb_dvfs_seq
     min_ratio = (a < b) ? a : b;
   endfunction
 
+  function automatic logic [INDEX_W-1:0] index_of(input logic [NCL-1:0] one_hot);
+    index_of = '0;
+    for (int c = 0; c < NCL; c++) begin
+      index_of |= one_hot[c] ? INDEX_W'(c) : '0;
+    end
+  endfunction
+
   // ==========================================================================
   // Visit schedule and timebase
   // ==========================================================================
   // Acknowledges come through two synchronizer flops that leave reset low, so
-  // the visits of the first two cycles change nothing.
+  // the visits of the first two cycles change nothing. The phase register
+  // holds the tick phase of the next cycle, for the look-ahead.
   logic [        1:0] warmup_q;
   logic               engine_on;
+  logic               ahead_on;
   logic [    NCL-1:0] visiting;
+  logic [    NCL-1:0] coming;
+  logic [    NCL-1:0] trimmed;
   logic [PHASE_W-1:0] phase;
-  logic               tick;
+  logic               tick_ahead;
 
-  assign engine_on = warmup_q[1];
-  assign tick      = (TICK_SHIFT == 0) || (phase == '0);
+  assign engine_on  = warmup_q[1];
+  assign ahead_on   = warmup_q[0];
+  assign tick_ahead = (TICK_SHIFT == 0) || (phase == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,64 +252,39 @@ module chb_dvfs_seq
     end else begin
       warmup_q <= {warmup_q[0], 1'b1};
       visiting <= {visiting[NCL-2:0], visiting[NCL-1]};
-      if (visiting[NCL-1]) begin
+      if (coming[NCL-1]) begin
         phase <= phase + 1'b1;
       end
     end
   end
 
+  // Visits of the next cycle and of the one after
+  always_comb begin
+    for (int c = 0; c < NCL; c++) begin
+      coming[(c+1)%NCL]  = visiting[c];
+      trimmed[(c+2)%NCL] = visiting[c];
+    end
+  end
+
+  assign trim_cluster_o = index_of(trimmed);
+  assign code_cluster_o = index_of(visiting);
+
   // ==========================================================================
   // Cluster state
   // ==========================================================================
   // Control state rotates one place per cycle, so the visited cluster is always
-  // at the head. Fields the pins hold anyway are read back from them.
-  logic     [CONTROL_W-1:0]             ring           [NCL];
-  control_t                             head;
-  control_t                             tail;
-  engine_t                              current;
-  engine_t                              next;
-  pins_t                                pins           [NCL];
-  pins_t                                pins_next;
-  pins_t                                visited;
-  logic     [  RATIO_W-1:0]             manual_visited;
-  logic     [  RATIO_W-1:0]             target_visited;
-  logic     [    CORES-1:0][TRIM_W-1:0] trim_visited;
-  logic     [    CORES-1:0]             done_visited;
-  logic     [      NCL-1:0]             clear_pending;
-  logic     [      NCL-1:0]             holding;
+  // at the head, and the one visited next is one stage behind it.
+  logic     [CONTROL_W-1:0] ring           [NCL];
+  control_t                 head;
+  control_t                 coming_control;
+  control_t                 tail;
+  pins_t                    pins           [NCL];
+  pins_t                    pins_next;
+  logic     [      NCL-1:0] clear_pending;
+  logic     [      NCL-1:0] holding;
 
-  assign head = control_t'(ring[0] ^ stage_polarity(0));
-
-  // One-hot selects map to AND-OR trees, far smaller than a binary index here
-  always_comb begin
-    visited        = '0;
-    manual_visited = '0;
-    target_visited = '0;
-    trim_visited   = '0;
-    done_visited   = '0;
-    for (int c = 0; c < NCL; c++) begin
-      visited |= visiting[c] ? pins[c] : '0;
-      manual_visited |= visiting[c] ? cfg_i.manual_ratio[c] : '0;
-      target_visited |= visiting[c] ? target_ratio_i[c] : '0;
-      trim_visited |= visiting[c] ? cfg_i.core_trim[c*CORES+:CORES] : '0;
-      done_visited |= visiting[c] ? core_vdone_i[c*CORES+:CORES] : '0;
-    end
-  end
-
-  always_comb begin
-    current.state       = head.state;
-    current.elapsed     = head.elapsed;
-    current.retry       = head.retry;
-    current.uncertain   = head.uncertain;
-    current.fault       = visited.fault;
-    current.stuck       = visited.stuck;
-    current.holding     = visited.holding;
-    current.ratio       = visited.ratio;
-    current.vcode       = visited.vcode;
-    current.freq_ratio  = visited.freq_ratio;
-    current.volt_target = visited.volt_target;
-    current.volt_slew   = visited.volt_slew;
-  end
+  assign head           = control_t'(ring[0] ^ stage_polarity(0));
+  assign coming_control = control_t'(ring[1] ^ stage_polarity(1));
 
   // Each stage stores the complement of the one behind it, so the inverted
   // flop output feeds the next stage directly
@@ -285,12 +328,13 @@ module chb_dvfs_seq
     assign pins[c]    = ~pins_inverted;
     assign holding[c] = pins[c].holding;
 
-    // Clears are one-cycle pulses and visits come every NCL cycles
+    // Clears are one-cycle pulses and visits come every NCL cycles. The
+    // look-ahead takes a pending clear one cycle before the visit.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         clear_pending[c] <= 1'b0;
       end else begin
-        clear_pending[c] <= (clear_pending[c] || fault_clear_i[c]) && !(visiting[c] && engine_on);
+        clear_pending[c] <= (clear_pending[c] || fault_clear_i[c]) && !(coming[c] && ahead_on);
       end
     end
   end
@@ -298,34 +342,47 @@ module chb_dvfs_seq
   assign commit_hold_o = |holding;
 
   // ==========================================================================
-  // Engine
+  // Look-ahead stage
   // ==========================================================================
-  logic               ack_volt;
-  logic               ack_freq;
-  logic               ack_core;
-  logic               clear;
-  logic               fault_now;
+  // The state of a cluster changes only on the edges of its own visits, so
+  // the cycle before a visit already holds it. Everything that depends on the
+  // settings and the table is formed here and registered for the visit.
+  pins_t               coming_pins;
+  logic  [RATIO_W-1:0] manual_coming;
+  logic  [RATIO_W-1:0] target_coming;
+
+  // One-hot selects map to AND-OR trees, far smaller than a binary index here
+  always_comb begin
+    coming_pins   = '0;
+    manual_coming = '0;
+    target_coming = '0;
+    for (int c = 0; c < NCL; c++) begin
+      coming_pins |= coming[c] ? pins[c] : '0;
+      manual_coming |= coming[c] ? cfg_i.manual_ratio[c] : '0;
+      target_coming |= coming[c] ? target_ratio_i[c] : '0;
+    end
+  end
+
+  logic               clear_coming;
+  logic               fault_coming;
   logic [RATIO_W-1:0] source;
   logic [RATIO_W-1:0] cap;
   logic [RATIO_W-1:0] target;
 
-  assign ack_volt  = |(volt_done_i & visiting);
-  assign ack_freq  = |(freq_lock_i & visiting);
-  assign ack_core  = |done_visited;
-  assign clear     = |((clear_pending | fault_clear_i) & visiting);
-  assign fault_now = current.fault && !clear;
+  assign clear_coming = |((clear_pending | fault_clear_i) & coming);
+  assign fault_coming = coming_pins.fault && !clear_coming;
 
   // Effective target
   always_comb begin
-    source = cfg_i.manual_enable ? manual_visited : target_visited;
+    source = cfg_i.manual_enable ? manual_coming : target_coming;
     cap    = cfg_i.op_ratio[TOP_OP];
-    if (fault_now || |(critical_i & visiting)) begin
+    if (fault_coming || |(critical_i & coming)) begin
       cap = min_ratio(cap, cfg_i.safe_ratio);
     end
     if (ext_active_i) begin
       cap = min_ratio(cap, cfg_i.ext_ratio);
     end
-    if (|(hot_i & visiting)) begin
+    if (|(hot_i & coming)) begin
       cap = min_ratio(cap, cfg_i.hot_ratio);
     end
     target = min_ratio(source, cap);
@@ -334,81 +391,64 @@ module chb_dvfs_seq
   // Table lookup, one per visit
   logic               volt_retry;
   logic               freq_retry;
-  logic               core_retry;
   logic [RATIO_W-1:0] lookup_ratio;
   logic [VCODE_W-1:0] need;
 
-  assign volt_retry = (current.state == ST_VOLT_DRAIN) && current.retry;
-  assign freq_retry = (current.state == ST_FREQ_DRAIN) && current.retry;
-  assign core_retry = (current.state == ST_CORE_DRAIN) && current.retry;
+  assign volt_retry = (coming_control.state == ST_VOLT_DRAIN) && coming_control.retry;
+  assign freq_retry = (coming_control.state == ST_FREQ_DRAIN) && coming_control.retry;
 
   // With the table in ascending order need(max(R, T)) is the larger of the two needs
   always_comb begin
     if (volt_retry) begin
-      lookup_ratio = current.ratio;
+      lookup_ratio = coming_pins.ratio;
     end else if (freq_retry) begin
-      lookup_ratio = current.freq_ratio;
-    end else if (fault_now) begin
+      lookup_ratio = coming_pins.freq_ratio;
+    end else if (fault_coming) begin
       lookup_ratio = target;
     end else begin
-      lookup_ratio = (target > current.ratio) ? target : current.ratio;
+      lookup_ratio = (target > coming_pins.ratio) ? target : coming_pins.ratio;
     end
   end
 
   assign need = need_code(cfg_i.op_ratio, cfg_i.op_vcode, lookup_ratio);
 
-  // Core rails of the visited cluster
-  logic                            core_step;
-  logic                            core_serve;
-  logic                            core_expire;
-  logic                            core_again;
+  // Core rails of the cluster visited next
   logic [VCODE_W-1:0]              rail_target;
-  logic [  CORES-1:0]              unsettled;
+  logic                            rail_above;
+  logic                            rail_below;
+  logic [  CORES-1:0]              settled;
   logic                            cores_fit;
   logic                            cores_supported;
   logic                            cores_raising;
   logic                            rail_covers;
   logic [VCODE_W-1:0]              spread;
-  logic [  CORES-1:0]              remaining;
-  logic [  CORES-1:0][VCODE_W-1:0] payload_next;
-  logic [  CORES-1:0][VCODE_W-1:0] old_next;
-  logic [  CORES-1:0]              request_next;
-  logic [  CORES-1:0]              uncertain_next;
-  logic [  CORES-1:0]              falling_next;
-  logic [  CORES-1:0]              cause_next;
+  logic [  CORES-1:0][VCODE_W-1:0] step_payload;
+  logic [  CORES-1:0]              falls;
 
   chb_dvfs_core_rails #(
     .CFG(CFG)
   ) u_core_rails (
-    .trim_i       (trim_visited),
+    .trim_i       (trim_i),
     .dropout_i    (cfg_i.dropout),
     .need_i       (need),
-    .vcode_i      (current.vcode),
-    .done_i       (done_visited),
-    .payload_i    (visited.cores.payload),
-    .old_i        (head.old),
-    .request_i    (visited.cores.request),
-    .uncertain_i  (visited.cores.uncertain),
-    .falling_i    (head.falling),
+    .vcode_i      (coming_pins.vcode),
+    .payload_i    (coming_pins.cores.payload),
+    .old_i        (coming_control.old),
+    .uncertain_i  (coming_pins.cores.uncertain),
+    .falling_i    (coming_control.falling),
     .rail_retry_i (volt_retry),
-    .rail_code_i  (current.volt_target),
+    .rail_code_i  (coming_pins.volt_target),
     .rail_target_o(rail_target),
-    .unsettled_o  (unsettled),
+    .rail_above_o (rail_above),
+    .rail_below_o (rail_below),
+    .settled_o    (settled),
     .fits_o       (cores_fit),
     .supported_o  (cores_supported),
     .raising_o    (cores_raising),
     .rail_covers_o(rail_covers),
     .spread_o     (spread),
-    .remaining_o  (remaining),
-    .step_i       (core_step),
-    .serve_i      (core_serve),
-    .expire_i     (core_expire),
-    .retry_i      (core_again),
-    .payload_o    (payload_next),
-    .old_o        (old_next),
-    .request_o    (request_next),
-    .uncertain_o  (uncertain_next),
-    .falling_o    (falling_next)
+    .step_o       (step_payload),
+    .falls_o      (falls)
   );
 
   // Wait bounds in visits, elapsed time in ticks. The volt and core steps share
@@ -420,11 +460,10 @@ module chb_dvfs_seq
   logic [  BOUND_W-1:0] bound;
   logic [COMPARE_W-1:0] scaled;
   logic                 expired;
-  logic [  TIMER_W-1:0] counted;
 
   always_comb begin
-    difference = {1'b0, current.volt_target} - {1'b0, current.vcode};
-    if (current.uncertain) begin
+    difference = {1'b0, coming_pins.volt_target} - {1'b0, coming_pins.vcode};
+    if (coming_control.uncertain) begin
       distance = '1;
     end else if (difference[VCODE_W]) begin
       distance = ~difference[VCODE_W-1:0] + 1'b1;
@@ -432,10 +471,10 @@ module chb_dvfs_seq
       distance = difference[VCODE_W-1:0];
     end
 
-    unique case (current.state)
+    unique case (coming_control.state)
       ST_VOLT_REQ: begin
         base  = cfg_i.volt_timeout;
-        shift = current.volt_slew;
+        shift = coming_pins.volt_slew;
       end
       ST_CORE_REQ: begin
         base     = cfg_i.core_timeout;
@@ -457,47 +496,163 @@ module chb_dvfs_seq
   end
 
   // A full timer also expires, which only a reduced proof configuration reaches
-  assign scaled  = COMPARE_W'(current.elapsed) << TICK_SHIFT;
-  assign expired = tick && ((scaled >= COMPARE_W'(bound)) || (current.elapsed == '1));
-  assign counted = current.elapsed + TIMER_W'(tick);
+  assign scaled  = COMPARE_W'(coming_control.elapsed) << TICK_SHIFT;
+  assign expired = tick_ahead && ((scaled >= COMPARE_W'(bound)) || (coming_control.elapsed == '1));
 
-  // Decision rules, taken in this order by a ready cluster
-  logic freq_up;
-  logic freq_down;
+  // Decision rules, less the inputs of the visit cycle itself. A frequency
+  // lower only adds margin, so it needs no check of the rails. A faulted
+  // cluster then reaches the safe ratio under any committed table.
+  //
+  // A table-bank commit on the edge that ends this cycle leaves the visit
+  // with the lookups of the old bank, so that visit takes no rule and raises
+  // no retry.
+  logic   freq_up;
+  logic   freq_down;
+  logic   again;
+  logic   stale;
+  logic   rail_rules;
+  logic   rail_lower;
+  ahead_t ahead_d;
+  ahead_t ahead_q;
+
+  assign freq_up   = target > coming_pins.ratio;
+  assign freq_down = target < coming_pins.ratio;
+
+  // A retry is raised again only while it still holds in the active bank
+  always_comb begin
+    unique case (coming_control.state)
+      ST_VOLT_DRAIN: again = !fault_coming && (coming_pins.volt_target >= need) && rail_covers;
+      ST_FREQ_DRAIN:
+      again = (coming_pins.freq_ratio < coming_pins.ratio)
+              || ((need <= coming_pins.vcode) && cores_supported);
+      default: again = 1'b1;
+    endcase
+  end
+
+  assign stale = epoch_last_i && commit_pending_i && !commit_hold_o;
+  assign rail_rules = !stale && !fault_coming;
+  assign rail_lower = rail_rules && !freq_up && !freq_down && (settled == '1)
+                      && (rail_above || coming_control.uncertain);
+
+  always_comb begin
+    ahead_d.visited = '{
+        freq_ratio: coming_pins.freq_ratio,
+        volt_target: coming_pins.volt_target,
+        volt_slew: coming_pins.volt_slew,
+        ratio: coming_pins.ratio,
+        vcode: coming_pins.vcode,
+        fault: coming_pins.fault,
+        stuck: coming_pins.stuck,
+        holding: coming_pins.holding,
+        cores: coming_pins.cores
+    };
+    ahead_d.target = target;
+    ahead_d.rail_target = rail_target;
+    ahead_d.volt_slew = cfg_i.volt_slew;
+    ahead_d.step = step_payload;
+    ahead_d.settled = settled;
+    ahead_d.falls = falls;
+  end
+
+  always_comb begin
+    ahead_d.tick      = tick_ahead;
+    ahead_d.expired   = expired;
+    ahead_d.clear     = clear_coming;
+    ahead_d.stale     = stale;
+    ahead_d.again     = again;
+    ahead_d.raise     = rail_rules && rail_below;
+    ahead_d.cores     = rail_rules && !freq_down && (settled != '1) && cores_fit;
+    ahead_d.restore   = (target == coming_pins.ratio) && cores_raising;
+    ahead_d.freq_up   = !stale && freq_up && (need <= coming_pins.vcode) && cores_supported;
+    ahead_d.freq_down = freq_down;
+    ahead_d.lower     = rail_lower;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= AHEAD_RESET;
+    end else begin
+      ahead_q <= ahead_d;
+    end
+  end
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+  kept_t                 visited;
+  engine_t               current;
+  engine_t               next;
+  logic    [  CORES-1:0] done_visited;
+  logic                  ack_volt;
+  logic                  ack_freq;
+  logic                  ack_core;
+  logic                  clear;
+  logic                  fault_now;
+  logic    [TIMER_W-1:0] counted;
+
+  assign visited = ahead_q.visited;
+
+  always_comb begin
+    done_visited = '0;
+    for (int c = 0; c < NCL; c++) begin
+      done_visited |= visiting[c] ? core_vdone_i[c*CORES+:CORES] : '0;
+    end
+  end
+
+  always_comb begin
+    current.state       = head.state;
+    current.elapsed     = head.elapsed;
+    current.retry       = head.retry;
+    current.uncertain   = head.uncertain;
+    current.fault       = visited.fault;
+    current.stuck       = visited.stuck;
+    current.holding     = visited.holding;
+    current.ratio       = visited.ratio;
+    current.vcode       = visited.vcode;
+    current.freq_ratio  = visited.freq_ratio;
+    current.volt_target = visited.volt_target;
+    current.volt_slew   = visited.volt_slew;
+  end
+
+  assign ack_volt  = |(volt_done_i & visiting);
+  assign ack_freq  = |(freq_lock_i & visiting);
+  assign ack_core  = |done_visited;
+  assign clear     = ahead_q.clear;
+  assign fault_now = current.fault && !clear;
+  assign counted   = current.elapsed + TIMER_W'(ahead_q.tick);
+
+  // Decision rules, taken in this order by a ready cluster. A core step that
+  // restores a need at the running ratio may start under a pending commit,
+  // but never in the last cycle of an epoch. The hold it sets is registered
+  // and would come too late for a commit on that edge.
   logic rule_raise;
   logic rule_cores;
   logic rule_freq;
   logic rule_lower;
-  logic restore;
 
-  // A frequency lower only adds margin, so it needs no check of the rails. A
-  // faulted cluster then reaches the safe ratio under any committed table.
-  assign freq_up = target > current.ratio;
-  assign freq_down = target < current.ratio;
-
-  // A core step that restores a need at the running ratio may start under a
-  // pending commit, but never in the last cycle of an epoch. The hold it sets
-  // is registered and would come too late for a commit on that edge.
-  assign restore = (target == current.ratio) && cores_raising && !epoch_last_i;
-  assign rule_raise = !fault_now && (current.vcode < rail_target);
-  assign rule_cores = !fault_now && !freq_down && (unsettled != '0) && cores_fit
-                    && (!commit_pending_i || restore);
-  assign rule_freq  = freq_down || (freq_up && (need <= current.vcode) && cores_supported
-                                    && !commit_pending_i);
-  assign rule_lower = !fault_now && !commit_pending_i && !freq_up && !freq_down && (unsettled == '0)
-                    && (current.vcode > rail_target || current.uncertain);
+  assign rule_raise = ahead_q.raise;
+  assign rule_cores = ahead_q.cores && (!commit_pending_i || (ahead_q.restore && !epoch_last_i));
+  assign rule_freq = (ahead_q.freq_down && !ahead_q.stale) || (ahead_q.freq_up && !commit_pending_i);
+  assign rule_lower = ahead_q.lower && !commit_pending_i;
 
   // A done stuck high would hold a stuck cluster above the safe ratio, so the
   // cluster may still lower its PLL while its regulator or core dones are high
   logic lower_past_done;
 
-  assign lower_past_done = current.stuck && !clear && !ack_freq && freq_down;
+  assign lower_past_done = current.stuck && !clear && !ack_freq && ahead_q.freq_down;
 
   // Next state of the visited cluster
-  logic timeout_event;
-  logic stuck_event;
-  logic ready;
-  logic drained;
+  logic             timeout_event;
+  logic             stuck_event;
+  logic             ready;
+  logic             drained;
+  logic             core_step;
+  logic             core_serve;
+  logic             core_expire;
+  logic             core_again;
+  logic [CORES-1:0] remaining;
+
+  assign remaining = visited.cores.request & ~done_visited;
 
   always_comb begin
     next          = current;
@@ -529,7 +684,7 @@ module chb_dvfs_seq
           next.retry     = 1'b0;
           next.state     = ST_VOLT_DRAIN;
           next.elapsed   = '0;
-        end else if (expired) begin
+        end else if (ahead_q.expired) begin
           timeout_event = 1'b1;
           next.vcode = (current.volt_target < current.vcode) ? current.volt_target : current.vcode;
           next.uncertain = 1'b1;
@@ -548,7 +703,7 @@ module chb_dvfs_seq
           next.retry   = 1'b0;
           next.state   = ST_FREQ_DRAIN;
           next.elapsed = '0;
-        end else if (expired) begin
+        end else if (ahead_q.expired) begin
           timeout_event = 1'b1;
           next.ratio    = (current.freq_ratio > current.ratio) ? current.freq_ratio : current.ratio;
           next.retry    = !current.retry;
@@ -567,7 +722,7 @@ module chb_dvfs_seq
           next.retry   = 1'b0;
           next.state   = ST_CORE_DRAIN;
           next.elapsed = '0;
-        end else if (expired) begin
+        end else if (ahead_q.expired) begin
           timeout_event = 1'b1;
           core_expire   = 1'b1;
           next.retry    = !current.retry;
@@ -579,29 +734,30 @@ module chb_dvfs_seq
         end
       end
 
+      // A retry after a table commit waits for the next visit in a new drain wait
       ST_VOLT_DRAIN, ST_FREQ_DRAIN, ST_CORE_DRAIN: begin
         if (drained) begin
           next.retry = 1'b0;
           next.state = ST_IDLE;
           if (!current.retry) begin
             ready = 1'b1;
-          end else if (volt_retry && !fault_now && (current.volt_target >= need) && rail_covers)
-          begin
+          end else if (ahead_q.stale) begin
             next.retry   = 1'b1;
-            next.state   = ST_VOLT_REQ;
+            next.state   = current.state;
             next.elapsed = '0;
-          end else if (freq_retry && (current.freq_ratio < current.ratio
-                                      || (need <= current.vcode && cores_supported))) begin
+          end else if (ahead_q.again) begin
             next.retry   = 1'b1;
-            next.state   = ST_FREQ_REQ;
             next.elapsed = '0;
-          end else if (core_retry) begin
-            core_again   = 1'b1;
-            next.retry   = 1'b1;
-            next.state   = ST_CORE_REQ;
-            next.elapsed = '0;
+            unique case (current.state)
+              ST_VOLT_DRAIN: next.state = ST_VOLT_REQ;
+              ST_FREQ_DRAIN: next.state = ST_FREQ_REQ;
+              default: begin
+                core_again = 1'b1;
+                next.state = ST_CORE_REQ;
+              end
+            endcase
           end
-        end else if (expired) begin
+        end else if (ahead_q.expired) begin
           stuck_event = 1'b1;
           next.fault  = 1'b1;
           next.stuck  = 1'b1;
@@ -630,8 +786,8 @@ module chb_dvfs_seq
         next.state   = ST_FREQ_DRAIN;
         next.elapsed = '0;
       end else if (rule_raise) begin
-        next.volt_target = rail_target;
-        next.volt_slew   = cfg_i.volt_slew;
+        next.volt_target = ahead_q.rail_target;
+        next.volt_slew   = ahead_q.volt_slew;
         next.holding     = 1'b0;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
@@ -641,13 +797,13 @@ module chb_dvfs_seq
         next.state   = ST_CORE_REQ;
         next.elapsed = '0;
       end else if (rule_freq) begin
-        next.freq_ratio = target;
-        next.holding    = freq_up;
+        next.freq_ratio = ahead_q.target;
+        next.holding    = !ahead_q.freq_down;
         next.state      = ST_FREQ_REQ;
         next.elapsed    = '0;
       end else if (rule_lower) begin
-        next.volt_target = rail_target;
-        next.volt_slew   = cfg_i.volt_slew;
+        next.volt_target = ahead_q.rail_target;
+        next.volt_slew   = ahead_q.volt_slew;
         next.holding     = 1'b1;
         next.state       = ST_VOLT_REQ;
         next.elapsed     = '0;
@@ -668,6 +824,35 @@ module chb_dvfs_seq
       core_again    = 1'b0;
     end
   end
+
+  // Core rails after the visit. O moves only to P. A step leaves O at lo,
+  // which differs from O only for a core still falling from an earlier lower.
+  logic [CORES-1:0]              stepping;
+  logic [CORES-1:0]              served;
+  logic [CORES-1:0]              expiring;
+  logic [CORES-1:0][VCODE_W-1:0] payload_next;
+  logic [CORES-1:0][VCODE_W-1:0] old_next;
+  logic [CORES-1:0]              request_next;
+  logic [CORES-1:0]              uncertain_next;
+  logic [CORES-1:0]              falling_next;
+  logic [CORES-1:0]              cause_next;
+
+  assign stepping = {CORES{core_step}} & ~ahead_q.settled;
+  assign served   = {CORES{core_serve}} & visited.cores.request & done_visited;
+  assign expiring = {CORES{core_serve && core_expire}} & remaining;
+
+  always_comb begin
+    for (int n = 0; n < CORES; n++) begin
+      payload_next[n] = stepping[n] ? ahead_q.step[n] : visited.cores.payload[n];
+      old_next[n]     = ((stepping[n] && head.falling[n]) || served[n]) ? visited.cores.payload[n]
+                                                                         : head.old[n];
+    end
+  end
+
+  assign request_next   = core_again ? visited.cores.uncertain
+                                     : (visited.cores.request | stepping) & ~served & ~expiring;
+  assign uncertain_next = (visited.cores.uncertain & ~served) | expiring;
+  assign falling_next = (stepping & ahead_q.falls) | (~stepping & head.falling & ~served);
 
   // Cause bits clear with the fault and name the cores of the latest timeout or stuck done
   always_comb begin
@@ -702,6 +887,8 @@ module chb_dvfs_seq
         cause: cause_next
     };
   end
+
+  assign code_payload_o = payload_next;
 
   // Control state back onto the ring
   always_comb begin
@@ -757,13 +944,10 @@ module chb_dvfs_seq
       end
     end
   end
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  localparam int unsigned INDEX_W = (NCL > 1) ? $clog2(NCL) : 1;
-
   initial begin
     assert (NCL >= 2 && NCL <= NUM_CLUSTERS)
     else $error("chb_dvfs_seq: two to eight clusters");
@@ -783,18 +967,80 @@ module chb_dvfs_seq
     end
   endfunction
 
-  // Requests are decided on the table of the cycle before they rise
-  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio_past;
-  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode_past;
-  logic [    NUM_CORES-1:0][ TRIM_W-1:0] core_trim_past;
-  logic [    DROPOUT_W-1:0]              dropout_past;
+  // Requests are decided on the table of the cycle before the visit, two
+  // cycles before they rise. Trims are kept per cluster as the engine reads them.
+  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0]             op_ratio_past;
+  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0]             op_vcode_past;
+  logic [    DROPOUT_W-1:0]                          dropout_past;
+  logic [NUM_OP_POINTS-1:0][RATIO_W-1:0]             op_ratio_decided;
+  logic [NUM_OP_POINTS-1:0][VCODE_W-1:0]             op_vcode_decided;
+  logic [    DROPOUT_W-1:0]                          dropout_decided;
+  logic [          NCL-1:0][RATIO_W-1:0]             source_past;
+  logic [      RATIO_W-1:0]                          safe_past;
+  logic [      RATIO_W-1:0]                          ext_ratio_past;
+  logic [      RATIO_W-1:0]                          hot_ratio_past;
+  logic [          NCL-1:0]                          hot_past;
+  logic [          NCL-1:0]                          critical_past;
+  logic                                              ext_past;
+  logic [          NCL-1:0]                          clear_pulse_past;
+  logic [          NCL-1:0][  CORES-1:0][TRIM_W-1:0] trim_seen;
+  logic [          NCL-1:0]                          trims_changed;
 
   always_ff @(posedge clk) begin
-    op_ratio_past  <= cfg_i.op_ratio;
-    op_vcode_past  <= cfg_i.op_vcode;
-    core_trim_past <= cfg_i.core_trim;
-    dropout_past   <= cfg_i.dropout;
+    op_ratio_past    <= cfg_i.op_ratio;
+    op_vcode_past    <= cfg_i.op_vcode;
+    dropout_past     <= cfg_i.dropout;
+    op_ratio_decided <= op_ratio_past;
+    op_vcode_decided <= op_vcode_past;
+    dropout_decided  <= dropout_past;
+    for (int c = 0; c < NCL; c++) begin
+      source_past[c] <= cfg_i.manual_enable ? cfg_i.manual_ratio[c] : target_ratio_i[c];
+    end
+    safe_past        <= cfg_i.safe_ratio;
+    ext_ratio_past   <= cfg_i.ext_ratio;
+    hot_ratio_past   <= cfg_i.hot_ratio;
+    hot_past         <= hot_i;
+    critical_past    <= critical_i;
+    ext_past         <= ext_active_i;
+    clear_pulse_past <= fault_clear_i;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_seen <= '0;
+    end else begin
+      for (int c = 0; c < NCL; c++) begin
+        if (coming[c]) begin
+          trim_seen[c] <= trim_i;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NCL; c++) begin
+      trims_changed[c] = coming[c] && (trim_i != trim_seen[c]);
+    end
+  end
+
+  // Effective target of a cluster, written apart from the look-ahead stage
+  function automatic logic [RATIO_W-1:0] effective_target(input logic [RATIO_W-1:0] source_ratio,
+                                                          input logic fault, input logic hot,
+                                                          input logic critical, input logic ext);
+    effective_target = source_ratio;
+    if (op_ratio_past[TOP_OP] < effective_target) begin
+      effective_target = op_ratio_past[TOP_OP];
+    end
+    if ((fault || critical) && safe_past < effective_target) begin
+      effective_target = safe_past;
+    end
+    if (ext && ext_ratio_past < effective_target) begin
+      effective_target = ext_ratio_past;
+    end
+    if (hot && hot_ratio_past < effective_target) begin
+      effective_target = hot_ratio_past;
+    end
+  endfunction
 
   // Code a core needs at a table code, not limited to the code range
   function automatic int core_need(input logic [VCODE_W-1:0] code, input logic [TRIM_W-1:0] trim);
@@ -815,12 +1061,7 @@ module chb_dvfs_seq
 
   logic [INDEX_W-1:0] visit;
 
-  always_comb begin
-    visit = '0;
-    for (int c = 0; c < NCL; c++) begin
-      visit |= visiting[c] ? INDEX_W'(c) : '0;
-    end
-  end
+  assign visit = code_cluster_o;
 
   // Helper invariants, also stated in the proof harness for k-induction
   // Wait bound in visits of a cluster that is not at the engine
@@ -857,11 +1098,17 @@ module chb_dvfs_seq
 
   // The table invariants of a request in flight assume the register block
   // commits no table under the hold. A unit bench that writes the table freely
-  // turns them off for that request only.
+  // turns them off for that request only. Trims are compared as they are read.
   logic table_changed;
 
   assign table_changed = (cfg_i.op_ratio != op_ratio_past) || (cfg_i.op_vcode != op_vcode_past)
-                         || (cfg_i.core_trim != core_trim_past) || (cfg_i.dropout != dropout_past);
+                         || (cfg_i.dropout != dropout_past);
+
+  // A drain wait that restarts after a table commit
+  logic restart;
+
+  assign restart = engine_on && ahead_q.stale && drained && current.retry
+                   && (current.state inside {ST_VOLT_DRAIN, ST_FREQ_DRAIN, ST_CORE_DRAIN});
 
   a_visit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(visiting));
@@ -877,6 +1124,12 @@ module chb_dvfs_seq
                                                               : BOUND_W'(rounded);
   endfunction
 
+  // The trims are read for the cluster visited two cycles after it is named
+  a_trim_cluster :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_on |-> code_cluster_o == $past(
+      trim_cluster_o, 2
+  ));
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     current.state inside {ST_IDLE, ST_VOLT_REQ, ST_FREQ_REQ, ST_VOLT_DRAIN, ST_FREQ_DRAIN,
@@ -891,19 +1144,61 @@ module chb_dvfs_seq
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         freq_req_o[c]
     ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
-        op_ratio_past, op_vcode_past
+        op_ratio_decided, op_vcode_decided
     ) |-> table_need(
-        op_ratio_past, op_vcode_past, freq_ratio_o[c]
+        op_ratio_decided, op_vcode_decided, freq_ratio_o[c]
     ) <= status_o.vcode[c]);
 
     a_volt_sufficient :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         volt_req_o[c]
     ) && table_ordered(
-        op_ratio_past, op_vcode_past
+        op_ratio_decided, op_vcode_decided
     ) |-> volt_target_o[c] >= table_need(
-        op_ratio_past, op_vcode_past, status_o.ratio[c]
+        op_ratio_decided, op_vcode_decided, status_o.ratio[c]
     ));
+
+    // The look-ahead registers hold the state and the target formed for the
+    // cluster visited next
+    a_ahead_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      visiting[c] |-> visited.cores == pins[c].cores && visited.fault == pins[c].fault
+                      && visited.stuck == pins[c].stuck && visited.holding == pins[c].holding
+                      && visited.ratio == pins[c].ratio && visited.vcode == pins[c].vcode
+                      && visited.freq_ratio == pins[c].freq_ratio
+                      && visited.volt_target == pins[c].volt_target
+                      && visited.volt_slew == pins[c].volt_slew);
+
+    a_ahead_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] |-> ahead_q.target == effective_target(
+        source_past[c], visited.fault && !ahead_q.clear, hot_past[c], critical_past[c], ext_past
+    ));
+
+    // A clear pulse in the cycle before a visit applies at it, one in the
+    // visit cycle at the next visit
+    a_clear_before_visit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && clear_pulse_past[c] |-> ahead_q.clear);
+
+    a_clear_in_visit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_on && visiting[c] && fault_clear_i[c] |=> clear_pending[c]);
+
+    // A visit after a table-bank commit raises nothing
+    a_stale_visit_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_on && visiting[c] && $past(
+        epoch_last_i && commit_pending_i && !commit_hold_o
+    ) |=> !$rose(
+        volt_req_o[c]
+    ) && !$rose(
+        freq_req_o[c]
+    ) && !$rose(
+        |core_vreq_o[c*CORES+:CORES]
+    ));
+
+    c_stale_restart :
+    cover property (@(posedge clk) disable iff (!rst_n) visiting[c] && restart);
 
     a_one_rail :
     assert property (@(posedge clk) disable iff (!rst_n) !(freq_req_o[c] && volt_req_o[c]));
@@ -942,22 +1237,26 @@ module chb_dvfs_seq
     // Bounded waits
     a_volt_request_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_on && visiting[c] && (current.state == ST_VOLT_REQ) && !volt_done_i[c] && expired
+      engine_on && visiting[c] && (current.state == ST_VOLT_REQ) && !volt_done_i[c]
+      && ahead_q.expired
       |=> !volt_req_o[c]);
 
     a_freq_request_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_on && visiting[c] && (current.state == ST_FREQ_REQ) && !freq_lock_i[c] && expired
+      engine_on && visiting[c] && (current.state == ST_FREQ_REQ) && !freq_lock_i[c]
+      && ahead_q.expired
       |=> !freq_req_o[c]);
 
     a_volt_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_on && visiting[c] && (current.state == ST_VOLT_DRAIN) && volt_done_i[c] && expired
+      engine_on && visiting[c] && (current.state == ST_VOLT_DRAIN) && volt_done_i[c]
+      && ahead_q.expired
       |=> status_o.stuck[c]);
 
     a_freq_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_on && visiting[c] && (current.state == ST_FREQ_DRAIN) && freq_lock_i[c] && expired
+      engine_on && visiting[c] && (current.state == ST_FREQ_DRAIN) && freq_lock_i[c]
+      && ahead_q.expired
       |=> status_o.stuck[c]);
 
     // Pins match the control state wherever it is on the ring
@@ -1008,13 +1307,15 @@ module chb_dvfs_seq
     logic table_kept_q;
     logic table_kept;
 
-    assign table_kept = table_kept_q && !table_changed;
+    // A change in the cycle before the hold starts counts too, because the
+    // visit decided on the table of that cycle
+    assign table_kept = table_kept_q && !table_changed && !trims_changed[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         table_kept_q <= 1'b1;
       end else begin
-        table_kept_q <= !holding[c] || table_kept;
+        table_kept_q <= (!holding[c] && !table_changed && !trims_changed[c]) || table_kept;
       end
     end
 
@@ -1048,8 +1349,9 @@ module chb_dvfs_seq
     logic [BOUND_W-1:0] widest;
     logic [ WAIT_W-1:0] wait_cycles;
 
-    assign wait_start = engine_on && visiting[c] && (next.state != current.state)
-                        && (next.state != ST_IDLE);
+    // A drain wait that restarts after a table commit is a new wait
+    assign wait_start = engine_on && visiting[c]
+                        && (((next.state != current.state) && (next.state != ST_IDLE)) || restart);
     assign bound_ticks = ticks_of(
         held_bound(
             held_state,
@@ -1092,8 +1394,7 @@ module chb_dvfs_seq
       if (!rst_n) begin
         restore_started <= 1'b0;
       end else begin
-        restore_started <= engine_on && visiting[c] && core_step
-                           && (target == current.ratio) && cores_raising;
+        restore_started <= engine_on && visiting[c] && core_step && ahead_q.restore;
       end
     end
 
@@ -1143,7 +1444,8 @@ module chb_dvfs_seq
 
     a_core_drain_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_on && visiting[c] && (current.state == ST_CORE_DRAIN) && ack_core && expired
+      engine_on && visiting[c] && (current.state == ST_CORE_DRAIN) && ack_core
+      && ahead_q.expired
       |=> status_o.stuck[c]);
 
     for (genvar n = 0; n < CORES; n++) begin : g_assert_core
@@ -1167,43 +1469,43 @@ module chb_dvfs_seq
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           freq_req_o[c]
       ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
-          op_ratio_past, op_vcode_past
+          op_ratio_decided, op_vcode_decided
       ) |-> core_need(
-          table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]), core_trim_past[CORE]
+          table_need(op_ratio_decided, op_vcode_decided, freq_ratio_o[c]), trim_seen[c][n]
       ) <= int'(low));
 
       a_freq_cores_under_rail :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           freq_req_o[c]
       ) && (freq_ratio_o[c] > status_o.ratio[c]) && table_ordered(
-          op_ratio_past, op_vcode_past
+          op_ratio_decided, op_vcode_decided
       ) |-> core_need(
-          table_need(op_ratio_past, op_vcode_past, freq_ratio_o[c]), core_trim_past[CORE]
-      ) + int'(dropout_past) <= int'(status_o.vcode[c]));
+          table_need(op_ratio_decided, op_vcode_decided, freq_ratio_o[c]), trim_seen[c][n]
+      ) + int'(dropout_decided) <= int'(status_o.vcode[c]));
 
       // Step payloads between the need of the running ratio and the rail less the dropout
       a_core_payload_range :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           core_vreq_o[CORE]
       ) && table_ordered(
-          op_ratio_past, op_vcode_past
+          op_ratio_decided, op_vcode_decided
       ) && (!held_retry || table_kept) |-> (int'(core_vtarget_o[CORE]) >= core_need(
-          table_need(op_ratio_past, op_vcode_past, status_o.ratio[c]), core_trim_past[CORE]
+          table_need(op_ratio_decided, op_vcode_decided, status_o.ratio[c]), trim_seen[c][n]
       ) || core_vtarget_o[CORE] == '1) &&
-          (int'(core_vtarget_o[CORE]) + int'(dropout_past) <= int'(status_o.vcode[c])));
+          (int'(core_vtarget_o[CORE]) + int'(dropout_decided) <= int'(status_o.vcode[c])));
 
       // The rail keeps the dropout above every core, on retries too
       a_rail_above_core :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           volt_req_o[c]
-      ) |-> int'(volt_target_o[c]) >= int'(high) + int'(dropout_past) || volt_target_o[c] == '1);
+      ) |-> int'(volt_target_o[c]) >= int'(high) + int'(dropout_decided) || volt_target_o[c] == '1);
 
       a_core_step_in_bounds :
       assert property (@(posedge clk) disable iff (!rst_n)
         holding[c] && core_flight && in_step && table_kept && table_ordered(
           cfg_i.op_ratio, cfg_i.op_vcode
       ) |-> (int'(core_vtarget_o[CORE]) >= core_need(
-          table_need(cfg_i.op_ratio, cfg_i.op_vcode, status_o.ratio[c]), cfg_i.core_trim[CORE]
+          table_need(cfg_i.op_ratio, cfg_i.op_vcode, status_o.ratio[c]), trim_seen[c][n]
       ) || core_vtarget_o[CORE] == '1) &&
           (int'(core_vtarget_o[CORE]) + int'(cfg_i.dropout) <= int'(status_o.vcode[c])));
 
@@ -1225,7 +1527,7 @@ module chb_dvfs_seq
       a_core_request_ends :
       assert property (@(posedge clk) disable iff (!rst_n)
         engine_on && visiting[c] && (current.state == ST_CORE_REQ) && !core_vdone_i[CORE]
-        && expired |=> !core_vreq_o[CORE]);
+        && ahead_q.expired |=> !core_vreq_o[CORE]);
 
       a_core_rise_in_step :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(core_vreq_o[CORE]) |-> holding[c]);

@@ -55,6 +55,7 @@ module chb_top
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NS = CFG.num_sensors;
   localparam int unsigned NC = CFG.num_cores;
+  localparam int unsigned CLUSTER_W = $clog2(NCL);
 
   // ==========================================================================
   // Reset and synchronizers
@@ -559,12 +560,36 @@ module chb_top
     .rsp_o      (alog_rsp)
   );
 
+  // Trims of one cluster a cycle, selected from the active settings a cycle
+  // after the sequencer names the cluster
+  logic [        CLUSTER_W-1:0]             trim_cluster;
+  logic [        CLUSTER_W-1:0]             trim_cluster_q;
+  logic [CORES_PER_CLUSTER-1:0][TRIM_W-1:0] dvfs_trim;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      trim_cluster_q <= '0;
+    end else begin
+      trim_cluster_q <= trim_cluster;
+    end
+  end
+
+  always_comb begin
+    dvfs_trim = '0;
+    for (int c = 0; c < NCL; c++) begin
+      dvfs_trim |= (trim_cluster_q == CLUSTER_W'(c)) ?
+          dvfs_cfg.core_trim[c*CORES_PER_CLUSTER+:CORES_PER_CLUSTER] : '0;
+    end
+  end
+
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dvfs_seq (
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .cfg_i           (dvfs_cfg),
+    .trim_cluster_o  (trim_cluster),
+    .trim_i          (dvfs_trim),
     .target_ratio_i  (target_ratio),
     .commit_pending_i(commit_pending),
     .epoch_last_i    (epoch_last),
@@ -583,6 +608,8 @@ module chb_top
     .core_vtarget_o  (core_vtarget),
     .core_vreq_o     (core_vreq),
     .core_vdone_i    (core_vdone_sync),
+    .code_cluster_o  (),
+    .code_payload_o  (),
     .status_o        (dvfs_status)
   );
 

@@ -2,6 +2,7 @@
 # dvfs_model.py : cycle model of the DVFS sequencer
 # ============================================================================
 
+import copy
 from dataclasses import dataclass, field, replace
 
 NUM_OP_POINTS = 16
@@ -108,6 +109,9 @@ class DvfsModel:
                                     for _ in range(self.cores_per_cluster)])
                      for _ in range(self.clusters)]
         self.clear_pending = [0] * self.clusters
+        self.ahead = None
+        self.code_cluster = 0
+        self.code_payload = [0] * self.cores_per_cluster
         self.sync_first = (0, 0, 0)
         self.sync_second = (0, 0, 0)
         self.cycle_after_reset = 0
@@ -119,27 +123,38 @@ class DvfsModel:
     # One cycle
     # ------------------------------------------------------------------------
     def step(self, cfg: DvfsConfig, inputs: DvfsInputs, cycle=0):
+        """A visit in cycle t takes the acknowledges, commit_pending and epoch_last of cycle t
+        and every other input of cycle t - 1, which the previous step kept."""
         lock_sync, done_sync, core_sync = self.sync_second
         self.sync_second = self.sync_first
         self.sync_first = (inputs.freq_lock, inputs.volt_done, inputs.core_vdone)
+        hold = int(any(b.holding for b in self.bank))
 
         timeout_event = 0
         fault_rise = 0
-        visiting = None
+        visiting = self.cycle_after_reset % self.clusters
         if self.cycle_after_reset >= 2:
-            visiting = self.cycle_after_reset % self.clusters
             tick = (self.cycle_after_reset // self.clusters) % (1 << TICK_SHIFT) == 0
             first = visiting * self.cores_per_cluster
             core_done = [bit(core_sync, first + n) for n in range(self.cores_per_cluster)]
-            timeout_event, fault_rise = self._visit(cfg, inputs, visiting,
-                                                    bit(lock_sync, visiting),
+            early_cfg, early, clear, stale = self.ahead
+            timeout_event, fault_rise = self._visit(early_cfg, early, inputs, visiting, clear,
+                                                    stale, bit(lock_sync, visiting),
                                                     bit(done_sync, visiting), core_done,
                                                     cycle, tick)
+        self.code_cluster = visiting
+        self.code_payload = [core.payload for core in self.bank[visiting].cores]
         self.cycle_after_reset += 1
 
+        # Look-ahead for the visit of the next cycle
+        coming = self.cycle_after_reset % self.clusters
+        real = self.cycle_after_reset >= 2
+        clear = int(self.clear_pending[coming] or bit(inputs.fault_clear, coming))
         for cluster in range(self.clusters):
             pending = self.clear_pending[cluster] or bit(inputs.fault_clear, cluster)
-            self.clear_pending[cluster] = int(pending and cluster != visiting)
+            self.clear_pending[cluster] = int(pending and not (real and cluster == coming))
+        stale = int(inputs.epoch_last and inputs.commit_pending and not hold)
+        self.ahead = (copy.deepcopy(cfg), copy.deepcopy(inputs), clear, stale)
         self.timeout_pulse = timeout_event
         self.fault_rise = fault_rise
 
@@ -154,14 +169,15 @@ class DvfsModel:
             caps.append(cfg.hot_ratio)
         return min(caps)
 
-    def _visit(self, cfg, inputs, c, ack_freq, ack_volt, core_done, cycle, tick):
+    def _visit(self, cfg, inputs, late, c, clear, stale, ack_freq, ack_volt, core_done, cycle,
+               tick):
+        """cfg and inputs are of the cycle before the visit, late of the visit cycle."""
         now = self.bank[c]
         nxt = replace(now, cores=[replace(core) for core in now.cores])
         cores = nxt.cores
         first = c * self.cores_per_cluster
         trims = cfg.core_trim[first:first + self.cores_per_cluster]
         ack_core = any(core_done)
-        clear = self.clear_pending[c] or bit(inputs.fault_clear, c)
         fault = int(now.fault and not clear)
         nxt.fault = fault
         nxt.stuck = int(now.stuck and not clear)
@@ -265,6 +281,10 @@ class DvfsModel:
             if not ack:
                 if not now.retry:
                     ready = True
+                elif stale:
+                    # The lookups are of the old bank, so the retry waits in a new drain wait
+                    nxt.elapsed = 0
+                    self.events.append((cycle, c, "restart"))
                 else:
                     nxt.retry = 0
                     nxt.state = IDLE
@@ -317,7 +337,7 @@ class DvfsModel:
             fit = all(done or payload <= now.vcode_low - cfg.dropout
                       for done, payload in zip(settled, payloads))
             # A restoring step may start under a pending commit, except on the commit edge
-            restore = (target == now.ratio and not inputs.epoch_last
+            restore = (target == now.ratio and not late.epoch_last
                        and any(want > core.low for core, want in zip(now.cores, wants)))
             # A stuck cluster lowers its PLL past a regulator or core done stuck high, by rule 3
             lower_past_done = nxt.stuck and not ack_freq and target < now.ratio
@@ -330,10 +350,12 @@ class DvfsModel:
             elif ack_freq:
                 nxt.state = FREQ_DRAIN
                 nxt.elapsed = 0
+            elif stale:
+                pass
             elif not fault and now.vcode_low < rail:
                 self._volt_request(cfg, nxt, rail)
                 self.events.append((cycle, c, "volt_raise"))
-            elif (not fault and (not inputs.commit_pending or restore) and target >= now.ratio
+            elif (not fault and (not late.commit_pending or restore) and target >= now.ratio
                   and not all(settled) and fit):
                 for core, done, payload in zip(cores, settled, payloads):
                     if not done:
@@ -346,14 +368,14 @@ class DvfsModel:
                 self.events.append((cycle, c, "core_step"))
             elif target < now.ratio or (target > now.ratio and need <= now.vcode_low
                                         and supported(target)
-                                        and not inputs.commit_pending):
+                                        and not late.commit_pending):
                 nxt.freq_req = 1
                 nxt.freq_ratio = target
                 nxt.holding = int(target > now.ratio)
                 nxt.state = FREQ_REQ
                 nxt.elapsed = 0
                 self.events.append((cycle, c, "freq"))
-            elif (not fault and not inputs.commit_pending and target == now.ratio
+            elif (not fault and not late.commit_pending and target == now.ratio
                   and all(settled) and (now.vcode_low > rail or now.uncertain)):
                 self._volt_request(cfg, nxt, rail)
                 nxt.holding = 1
@@ -401,6 +423,8 @@ class DvfsModel:
             "status_core_req": [core.req for core in self.all_cores()],
             "status_core_uncertain": [core.uncertain for core in self.all_cores()],
             "status_core_cause": [core.cause for core in self.all_cores()],
+            "code_cluster": self.code_cluster,
+            "code_payload": list(self.code_payload),
         }
 
     def all_cores(self):

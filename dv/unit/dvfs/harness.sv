@@ -61,7 +61,11 @@ module chb_dvfs_harness
   output logic [   NUM_CORES-1:0]              status_core_uncertain,
   output logic [   NUM_CORES-1:0]              status_core_cause,
   output logic                                 status_timeout,
-  output logic                                 status_fault_rise
+  output logic                                 status_fault_rise,
+
+  // Core codes of the visit, a cycle late
+  output logic [                            2:0]              code_cluster,
+  output logic [CORES_PER_CLUSTER-1:0][VCODE_W-1:0] code_payload
 );
 
   // CHB_DVFS_SMALL builds the two-cluster, two-core size of the proof with the
@@ -84,6 +88,8 @@ module chb_dvfs_harness
 
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NCO = CFG.num_cores;
+  localparam int unsigned CORES = NCO / NCL;
+  localparam int unsigned CLUSTER_W = $clog2(NCL);
 
   chb_dvfs_cfg_t                                    cfg;
   chb_dvfs_status_t                                 status;
@@ -97,6 +103,11 @@ module chb_dvfs_harness
   logic             [NUM_CLUSTERS-1:0]              freq_lock_sync;
   logic             [NUM_CLUSTERS-1:0]              volt_done_sync;
   logic             [   NUM_CORES-1:0]              core_vdone_sync;
+  logic             [   CLUSTER_W-1:0]              trim_cluster;
+  logic             [   CLUSTER_W-1:0]              trim_cluster_q;
+  logic             [       CORES-1:0][ TRIM_W-1:0] trim;
+  logic             [   CLUSTER_W-1:0]              dut_code_cluster;
+  logic             [       CORES-1:0][VCODE_W-1:0] dut_code_payload;
 
   always_comb begin
     cfg               = '0;
@@ -145,12 +156,43 @@ module chb_dvfs_harness
     .q_o  (core_vdone_sync)
   );
 
+  // Trims of the named cluster a cycle later, as the register block serves them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_cluster_q <= '0;
+    end else begin
+      trim_cluster_q <= trim_cluster;
+    end
+  end
+
+  always_comb begin
+    trim = '0;
+    for (int c = 0; c < NCL; c++) begin
+      if (trim_cluster_q == CLUSTER_W'(c)) begin
+        trim = core_trim[c*CORES+:CORES];
+      end
+    end
+  end
+
+  // Registered so that the bench reads them beside the pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_cluster <= '0;
+      code_payload <= '0;
+    end else begin
+      code_cluster <= 3'(dut_code_cluster);
+      code_payload <= (CORES_PER_CLUSTER * VCODE_W)'(dut_code_payload);
+    end
+  end
+
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg_i           (cfg),
+    .trim_cluster_o  (trim_cluster),
+    .trim_i          (trim),
     .target_ratio_i  (target_ratio[NCL-1:0]),
     .commit_pending_i(commit_pending),
     .epoch_last_i    (epoch_last),
@@ -169,6 +211,8 @@ module chb_dvfs_harness
     .core_vtarget_o  (dut_core_vtarget),
     .core_vreq_o     (dut_core_vreq),
     .core_vdone_i    (core_vdone_sync[NCO-1:0]),
+    .code_cluster_o  (dut_code_cluster),
+    .code_payload_o  (dut_code_payload),
     .status_o        (status)
   );
 

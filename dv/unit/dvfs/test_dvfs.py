@@ -199,6 +199,8 @@ class Bench:
         seen["status_timeout"] = int(dut.status_timeout.value)
         seen["commit_hold"] = int(dut.commit_hold.value)
         seen["status_fault_rise"] = int(dut.status_fault_rise.value)
+        seen["code_cluster"] = int(dut.code_cluster.value)
+        seen["code_payload"] = unpack(int(dut.code_payload.value), 8, self.per_cluster)
         return seen
 
     async def run(self, cycles, stimulus=None):

@@ -96,9 +96,15 @@ module chb_dvfs_core_rails
   logic signed [ TRIM_W-1:0] trim_top;
   logic        [VCODE_W-1:0] high_top;
   logic signed [  SUM_W-1:0] sum_top;
-  logic        [VCODE_W-1:0] target_top;
-  logic        [VCODE_W-1:0] top_most;
-  logic        [  VCODE_W:0] rail_sum;
+  logic signed [  SUM_W-1:0] need_wide;
+  logic signed [  SUM_W-1:0] lift;
+  logic signed [  SUM_W-1:0] raised;
+  logic signed [  SUM_W-1:0] reach;
+  logic signed [  SUM_W-1:0] high_over;
+  logic signed [  SUM_W-1:0] high_lifted;
+  logic signed [  SUM_W-1:0] need_top;
+  logic signed [  SUM_W-1:0] rail_value;
+  logic                      high_wins;
 
   // The highest core target is the need plus the highest trim, which keeps
   // the adders of the single cores out of the rail target path.
@@ -113,33 +119,34 @@ module chb_dvfs_core_rails
     end
   end
 
-  always_comb begin
-    sum_top = signed'({2'b00, need_i}) + SUM_W'(trim_top);
-    if (sum_top < 0) begin
-      target_top = '0;
-    end else if (sum_top > signed'(SUM_W'(CODE_MAX))) begin
-      target_top = CODE_MAX;
-    end else begin
-      target_top = sum_top[VCODE_W-1:0];
-    end
-    top_most = (target_top > high_top) ? target_top : high_top;
+  assign need_wide = signed'({2'b00, need_i});
+  assign sum_top   = signed'({2'b00, need_i}) + SUM_W'(trim_top);
 
-    rail_sum = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
-    if (rail_sum[VCODE_W]) begin
-      rail_target_o = CODE_MAX;
-    end else if (rail_sum[VCODE_W-1:0] > need_i) begin
-      rail_target_o = rail_sum[VCODE_W-1:0];
-    end else begin
-      rail_target_o = need_i;
-    end
+  // The rail target is the largest of the need, the need plus the top trim
+  // and D, and hi plus D, limited to 255. Every term but the need is formed
+  // beside the table lookup, so one adder and compares of the need against
+  // those terms follow the lookup. A top core target limited to 0 changes
+  // nothing, because hi plus D is never below D.
+  always_comb begin
+    lift          = SUM_W'(trim_top) + signed'(SUM_W'(dropout_i));
+    high_lifted   = signed'({2'b00, high_top}) + signed'(SUM_W'(dropout_i));
+    high_over     = signed'({2'b00, high_top}) - SUM_W'(trim_top);
+    reach         = signed'({2'b00, vcode_i}) - lift;
+    raised        = need_wide + lift;
+
+    need_top      = lift[SUM_W-1] ? need_wide : raised;
+    high_wins     = lift[SUM_W-1] ? (high_lifted > need_wide) : (high_over > need_wide);
+    rail_value    = high_wins ? high_lifted : need_top;
+    rail_target_o = (rail_value > signed'(SUM_W'(CODE_MAX))) ? CODE_MAX : rail_value[VCODE_W-1:0];
   end
 
-  // The rail code against its target, compared beside the dropout adder
-  // rather than after it. The target is at most 255, so a code of 255 is
-  // never below it.
-  assign rail_below_o = (vcode_i < need_i)
-                        || ((vcode_i != CODE_MAX) && (signed'({2'b00, top_most}) > headroom));
-  assign rail_above_o = (vcode_i > need_i) && (headroom > signed'({2'b00, top_most}));
+  // The rail code against its target, from the same terms. The target is at
+  // most 255, so a code of 255 is never below it.
+  assign rail_below_o = (vcode_i != CODE_MAX)
+                        && ((need_wide > signed'({2'b00, vcode_i})) || (need_wide > reach)
+                            || (high_lifted > signed'({2'b00, vcode_i})));
+  assign rail_above_o = (need_wide < signed'({2'b00, vcode_i})) && (need_wide < reach)
+                        && (high_lifted < signed'({2'b00, vcode_i}));
 
   // A top core that fits under the rail less the dropout also keeps every
   // core target inside the code range, so the saturated targets compare exactly
@@ -166,13 +173,28 @@ module chb_dvfs_core_rails
     else $error("chb_dvfs_core_rails: cores must divide evenly into clusters");
   end
 
-  // The early compares give the same answers as the rail target. A retried
-  // rail request moves the headroom to its own code, and decides no rule.
+  // The rail target as the rule states it, and the early compares against it
+  logic [VCODE_W-1:0] target_top;
+  logic [VCODE_W-1:0] top_most;
+  logic [  VCODE_W:0] rail_sum;
+  logic [VCODE_W-1:0] rail_rule;
+
   always_comb begin
-    if (!rail_retry_i) begin
-      assert (rail_below_o == (vcode_i < rail_target_o));
-      assert (rail_above_o == (vcode_i > rail_target_o));
+    if (sum_top < 0) begin
+      target_top = '0;
+    end else if (sum_top > signed'(SUM_W'(CODE_MAX))) begin
+      target_top = CODE_MAX;
+    end else begin
+      target_top = sum_top[VCODE_W-1:0];
     end
+    top_most  = (target_top > high_top) ? target_top : high_top;
+    rail_sum  = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
+    rail_rule = rail_sum[VCODE_W] ? CODE_MAX : rail_sum[VCODE_W-1:0];
+    rail_rule = (rail_rule > need_i) ? rail_rule : need_i;
+
+    assert (rail_target_o == rail_rule);
+    assert (rail_below_o == (vcode_i < rail_rule));
+    assert (rail_above_o == (vcode_i > rail_rule));
   end
 `endif
 

@@ -366,25 +366,33 @@ module chb_dvfs_seq
   logic               clear_coming;
   logic               fault_coming;
   logic [RATIO_W-1:0] source;
-  logic [RATIO_W-1:0] cap;
   logic [RATIO_W-1:0] target;
 
   assign clear_coming = |((clear_pending | fault_clear_i) & coming);
   assign fault_coming = coming_pins.fault && !clear_coming;
 
-  // Effective target
+  // Effective target, as a tree of minimums. A cap that does not apply takes
+  // the top table ratio, which bounds the target anyway.
+  logic [RATIO_W-1:0] safe_cap;
+  logic [RATIO_W-1:0] ext_cap;
+  logic [RATIO_W-1:0] hot_cap;
+  logic [RATIO_W-1:0] cap;
+
   always_comb begin
-    source = cfg_i.manual_enable ? manual_coming : target_coming;
-    cap    = cfg_i.op_ratio[TOP_OP];
+    source   = cfg_i.manual_enable ? manual_coming : target_coming;
+    safe_cap = cfg_i.op_ratio[TOP_OP];
+    ext_cap  = cfg_i.op_ratio[TOP_OP];
+    hot_cap  = cfg_i.op_ratio[TOP_OP];
     if (fault_coming || |(critical_i & coming)) begin
-      cap = min_ratio(cap, cfg_i.safe_ratio);
+      safe_cap = cfg_i.safe_ratio;
     end
     if (ext_active_i) begin
-      cap = min_ratio(cap, cfg_i.ext_ratio);
+      ext_cap = cfg_i.ext_ratio;
     end
     if (|(hot_i & coming)) begin
-      cap = min_ratio(cap, cfg_i.hot_ratio);
+      hot_cap = cfg_i.hot_ratio;
     end
+    cap    = min_ratio(min_ratio(safe_cap, cfg_i.op_ratio[TOP_OP]), min_ratio(ext_cap, hot_cap));
     target = min_ratio(source, cap);
   end
 

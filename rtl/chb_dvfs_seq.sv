@@ -189,7 +189,7 @@ module chb_dvfs_seq
       cores: '{payload: {CORES{BOOT_CORE_VCODE}}, request: '0, uncertain: '0, cause: '0}
   };
 
-  localparam ahead_t AHEAD_RESET = '{visited: KEPT_RESET, default: '0};
+  localparam ahead_t AHEAD_RESET = '{visited: KEPT_RESET, tick: 1'b1, default: '0};
 
   // Ring stage i holds its control state inverted when NCL - 1 - i is odd
   function automatic logic [CONTROL_W-1:0] stage_polarity(input int unsigned stage);

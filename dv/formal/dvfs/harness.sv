@@ -180,23 +180,43 @@ module chb_dvfs_formal
     cfg.dropout       = dropout[table_select];
     cfg.core_slew     = core_slew;
     cfg.core_timeout  = 16'(core_timeout);
-    for (int n = 0; n < NCORE; n++) begin
-      cfg.core_trim[n] = trim[table_select][n];
-    end
   end
 
   // Commit as the register block makes it, at any boundary
+  logic commit_past;
+
   assign commit = commit_pending && boundary && !commit_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pending    <= 1'b0;
+      commit_past       <= 1'b0;
       table_select      <= 1'b0;
       table_select_past <= 1'b0;
     end else begin
       commit_pending    <= commit_write || (commit_pending && !commit);
+      commit_past       <= commit;
       table_select      <= table_select ^ commit;
       table_select_past <= table_select;
+    end
+  end
+
+  // Trims of the cluster named in the cycle before, from the active bank
+  logic                      trim_cluster;
+  logic                      trim_cluster_q;
+  logic [CPC-1:0][TRIM_W-1:0] trim_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_cluster_q <= 1'b0;
+    end else begin
+      trim_cluster_q <= trim_cluster;
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < CPC; m++) begin
+      trim_active[m] = trim[table_select][int'(trim_cluster_q)*CPC+m];
     end
   end
 
@@ -211,6 +231,8 @@ module chb_dvfs_formal
   logic           [NCORE-1:0][VCODE_W-1:0] core_vtarget;
   logic           [NCORE-1:0]              core_vreq;
   chb_dvfs_status_t                        status;
+  logic                                    code_cluster;
+  logic [CPC-1:0][VCODE_W-1:0]             code_payload;
 
   chb_dvfs_seq #(
     .CFG(CFG)
@@ -218,6 +240,8 @@ module chb_dvfs_formal
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg_i           (cfg),
+    .trim_cluster_o  (trim_cluster),
+    .trim_i          (trim_active),
     .target_ratio_i  (target_ratio),
     .commit_pending_i(commit_pending),
     .epoch_last_i    (boundary),
@@ -236,6 +260,8 @@ module chb_dvfs_formal
     .core_vtarget_o  (core_vtarget),
     .core_vreq_o     (core_vreq),
     .core_vdone_i    (core_vdone),
+    .code_cluster_o  (code_cluster),
+    .code_payload_o  (code_payload),
     .status_o        (status)
   );
 
@@ -328,14 +354,45 @@ module chb_dvfs_formal
     end
   end
 
-  // Position in the tick period, cluster c has its tick visit at slot c
-  assign slot = ($clog2(TICK))'(u_dut.phase * NCL + visit);
+  // Position in the tick period, cluster c has its tick visit at slot c. The
+  // phase register holds the phase of the next cycle.
+  assign slot = ($clog2(TICK))'(u_dut.phase * NCL + ((visit + 1) % NCL) - 1);
 
   always_ff @(posedge clk) begin
     if (rst_n && started) begin
       assert (u_dut.visiting != 0 && (u_dut.visiting & (u_dut.visiting - 1)) == 0);
       assert (u_dut.warmup_q != 2'b10);
       assert (past_valid == (u_dut.warmup_q != 2'b00));
+    end
+  end
+
+  // Look-ahead registers: the pins of the visited cluster as they stood a
+  // cycle before, the tick of the visit and the commit of the edge before
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      assert (u_dut.ahead_q.tick == (slot < NCL));
+      assert (!u_dut.ahead_q.expired || u_dut.ahead_q.tick);
+      if (past_valid) begin
+        assert (u_dut.ahead_q.stale == commit_past);
+      end
+      for (int c = 0; c < NCL; c++) begin
+        if (u_dut.visiting[c]) begin
+          assert (u_dut.ahead_q.visited.ratio == status.ratio[c]);
+          assert (u_dut.ahead_q.visited.vcode == status.vcode[c]);
+          assert (u_dut.ahead_q.visited.fault == status.fault[c]);
+          assert (u_dut.ahead_q.visited.stuck == status.stuck[c]);
+          assert (u_dut.ahead_q.visited.holding == u_dut.holding[c]);
+          assert (u_dut.ahead_q.visited.freq_ratio == freq_ratio[c]);
+          assert (u_dut.ahead_q.visited.volt_target == volt_target[c]);
+          assert (u_dut.ahead_q.visited.volt_slew == volt_slew_out[c]);
+          for (int m = 0; m < CPC; m++) begin
+            assert (u_dut.ahead_q.visited.cores.payload[m] == core_vtarget[c*CPC+m]);
+            assert (u_dut.ahead_q.visited.cores.request[m] == core_vreq[c*CPC+m]);
+            assert (u_dut.ahead_q.visited.cores.uncertain[m] == status.core_uncertain[c*CPC+m]);
+            assert (u_dut.ahead_q.visited.cores.cause[m] == status.core_cause[c*CPC+m]);
+          end
+        end
+      end
     end
   end
 
@@ -585,9 +642,25 @@ module chb_dvfs_formal
     assign core_ticks        = core_widest / TICK - 1;
 
     // Drain wait from the state of the cluster. A drain that ends can start
-    // one on another rail at the same visit, which changes the state.
+    // one on another rail at the same visit, which changes the state. A
+    // retry that meets a table commit on the edge before its visit restarts
+    // its drain wait on the visit edge, which is a new wait.
+    logic drained_now;
+    logic restart_now;
+    logic restart_q;
+
+    always_comb begin
+      unique case (held_state)
+        3'd3:    drained_now = !volt_done[c];
+        3'd6:    drained_now = core_vdone[c*CPC+:CPC] == '0;
+        default: drained_now = !freq_lock[c];
+      endcase
+    end
+
+    assign restart_now = u_dut.warmup_q[1] && u_dut.visiting[c] && commit_past && in_drain
+                         && held_retry && drained_now;
     assign in_drain    = (held_state == 3'd3) || (held_state == 3'd4) || (held_state == 3'd6);
-    assign drain_start = in_drain && (held_state != state_past);
+    assign drain_start = in_drain && ((held_state != state_past) || restart_q);
     assign wait_prior  = drain_start ? '0 : wait_count;
     assign wait_widest = (drain_start || drain_cycles > wait_widest_q) ? drain_cycles : wait_widest_q;
     assign wait_ticks  = wait_widest / TICK - 1;
@@ -595,10 +668,12 @@ module chb_dvfs_formal
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_past    <= 3'd0;
+        restart_q     <= 1'b0;
         wait_count    <= '0;
         wait_widest_q <= '0;
       end else begin
         state_past    <= held_state;
+        restart_q     <= restart_now;
         wait_count    <= in_drain ? wait_prior + 1'b1 : '0;
         wait_widest_q <= in_drain ? wait_widest : wait_widest_q;
       end

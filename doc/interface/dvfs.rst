@@ -470,7 +470,15 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
    * - ``cfg_i``
      - ``chb_dvfs_cfg_t``
      - in
-     - Active DVFS settings
+     - Active DVFS settings, of which the trims are not read
+   * - ``trim_cluster_o``
+     - log2 N
+     - out
+     - Cluster whose trims are read in the next cycle, which is the cluster visited two cycles later
+   * - ``trim_i``
+     - M x 4
+     - in
+     - Active trims t\ :sub:`n` of the cluster named by ``trim_cluster_o`` in the cycle before
    * - ``target_ratio_i``
      - N x 8
      - in
@@ -524,6 +532,14 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
      - C
      - in
      - Core regulator done acknowledge, synchronized
+   * - ``code_cluster_o``
+     - log2 N
+     - out
+     - Cluster whose pin and status registers load on the edge that ends the cycle
+   * - ``code_payload_o``
+     - M x 8
+     - out
+     - Core codes P\ :sub:`n` that those registers load, in every cycle
    * - ``status_o``
      - ``chb_dvfs_status_t``
      - out
@@ -587,6 +603,15 @@ no select. A falling flag per core, also on the ring, records that O\ :sub:`n` i
 P\ :sub:`n`, so that lo\ :sub:`n` and hi\ :sub:`n` are read through a multiplexer instead of a
 comparator.
 
+The look-ahead stage reads the control state one ring stage behind the head and the pin and status
+registers through a select with the visit of the next cycle. It registers what the visit needs
+from that cycle: a copy of the pin and status fields that the visit keeps or rewrites, the values
+that a request loads (T, the rail target V, ``VOLT_SLEW`` and the step payload of each core), and
+the outcome of every comparison as a flag. The copy costs fewer cells than a second select of the
+pins in the visit cycle. The flags are the settled and falling state of each core in a step, the
+conditions of rules 1 to 4 less the inputs of the visit cycle, whether a pending retry still holds,
+the expiry and tick of the wait, the fault clear and the commit on the edge before the visit.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 10 60
@@ -621,6 +646,19 @@ comparator.
    * - Timeout and fault-rise pulses
      - 2
      - Event pulses towards the register block
+   * - Copy of the pins and status of the cluster visited next (payloads and slew 19, R and VL 16,
+       fault, stuck and L 3, P\ :sub:`n`, q\ :sub:`n`, u\ :sub:`n` and cause\ :sub:`n` 44)
+     - 82
+     - Look-ahead, the values that the visit keeps
+   * - T, V and ``VOLT_SLEW``
+     - 8 + 8 + 3
+     - Look-ahead, the payloads of a frequency or voltage request
+   * - Step payload, settled and falling per core of the cluster visited next
+     - 4 x 10
+     - Look-ahead, the payloads and flags of a core step
+   * - Rule, retry, expiry, tick, fault clear and commit flags
+     - 11
+     - Look-ahead, the outcome of every comparison of the visit
    * - Total
-     - 1,129
+     - 1,281
      - ``make synth-units`` reports the flops of the hierarchical run

@@ -110,6 +110,7 @@ class DvfsModel:
                      for _ in range(self.clusters)]
         self.clear_pending = [0] * self.clusters
         self.ahead = None
+        self.stale_visits = 0
         self.code_cluster = 0
         self.code_payload = [0] * self.cores_per_cluster
         self.sync_first = (0, 0, 0)
@@ -138,6 +139,7 @@ class DvfsModel:
             first = visiting * self.cores_per_cluster
             core_done = [bit(core_sync, first + n) for n in range(self.cores_per_cluster)]
             early_cfg, early, clear, stale = self.ahead
+            self.stale_visits += stale
             timeout_event, fault_rise = self._visit(early_cfg, early, inputs, visiting, clear,
                                                     stale, bit(lock_sync, visiting),
                                                     bit(done_sync, visiting), core_done,

@@ -22,6 +22,7 @@ SEED_RANDOM_TRAFFIC = 0x5EED_0901
 SEED_RANDOM_MISBEHAVE = 0x5EED_0902
 SEED_RANDOM_RESET = 0x5EED_0903
 SEED_RANDOM_CORES = 0x5EED_0904
+SEED_RANDOM_COMMITS = 0x5EED_0905
 
 # Timeouts count ticks of 32 visits
 TICK_CYCLES = (1 << TICK_SHIFT) * CLUSTERS
@@ -1618,6 +1619,104 @@ async def test_volt_retry_under_dropout(dut):
     need = bench.cfg.need(40)
     assert codes[:2] == [need, need + 30], codes
     assert at_point(bench, 3, 40)
+
+
+class ScriptedAck:
+    """An acknowledge pin that is high in the given cycles, blind to the request."""
+
+    def __init__(self, bench, cycles):
+        self.bench = bench
+        self.cycles = cycles
+        self.mode = "scripted"
+        self.ack = 0
+
+    def tick(self, request, payload):
+        self.ack = int(self.bench.cycle in self.cycles)
+        return self.ack
+
+
+@cocotb.test()
+async def test_stale_visit(dut):
+    """The visit after a table-bank commit raises nothing. A pending retry restarts its drain
+    wait and is raised at the next visit, and a rail raise waits for the next visit."""
+    bench = Bench(dut)
+    bench.cfg.volt_timeout = 4
+    bench.cfg.volt_slew = 0
+    bench.cfg.drain_time = 500
+    await bench.start()
+    await bench.run(590)
+    firmware = TableCommit(bench.cfg.op_vcode)
+    targets = [BOOT_RATIO] * CLUSTERS
+
+    # Cluster 0 raises its rail to 56 on edge 608 and times out at the tick visit 1024. Its
+    # drain wait sees the done high until the visit of cycle 1280, the first after the commit
+    # on edge 1279.
+    def script(b, cycle):
+        if cycle == 600:
+            targets[0] = 24
+            b.set_targets(targets)
+            b.volt[0] = Responder(mode="never")
+        if cycle == 1020:
+            b.volt[0] = ScriptedAck(b, range(1026, 1277))
+        if cycle == 1200:
+            firmware.request(b, b.cfg.op_vcode)
+        if cycle == 1281:
+            b.volt[0] = Responder()
+        firmware(b, cycle)
+    mark = len(bench.model.events)
+    stale = bench.model.stale_visits
+    await bench.run(1300 - bench.cycle, script)
+    assert firmware.commits == [1280] and bench.model.stale_visits == stale + 1
+    events = [(cycle, name) for cycle, c, name in bench.model.events[mark:] if c == 0]
+    assert events[:4] == [(608, "volt_raise"), (1024, "volt_timeout"), (1280, "restart"),
+                          (1288, "volt_retry")], events
+    await bench.run(600)
+    assert at_point(bench, 0, 24) and not bench.read()["fault"][0]
+
+    # A target seen first by the look-ahead of the stale visit raises the rail one visit later
+    def late_target(b, cycle):
+        if cycle == 1915:
+            targets[0] = 40
+            b.set_targets(targets)
+            firmware.request(b, b.cfg.op_vcode)
+        if cycle == 2235:
+            targets[1] = 40
+            b.set_targets(targets)
+        firmware(b, cycle)
+    mark = len(bench.model.events)
+    await bench.run(2400 - bench.cycle, late_target)
+    assert firmware.commits == [1280, 1920] and bench.model.stale_visits == stale + 2
+    raises = [(cycle, c) for cycle, c, name in bench.model.events[mark:] if name == "volt_raise"]
+    assert raises == [(1928, 0), (2241, 1)], raises
+    await bench.run(800)
+    assert at_point(bench, 0, 40) and at_point(bench, 1, 40)
+
+
+@cocotb.test()
+async def test_random_commits(dut):
+    """Random traffic, responders and table-bank commits at the epoch boundaries, model
+    compared every cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(SEED_RANDOM_COMMITS)
+
+    due = []
+
+    def stimulus(b, cycle):
+        random_stimulus(b, rng, misbehave=True)
+        core_stimulus(b, rng)
+        if due:
+            b.inputs.commit_pending = 0
+            due.clear()
+        elif rng.random() < 0.02:
+            b.inputs.commit_pending = 1
+        if cycle % EPOCH_CYCLES == EPOCH_CYCLES - 1 and b.inputs.commit_pending:
+            if not b.read()["commit_hold"]:
+                due.append(cycle)
+    await bench.run(40000, stimulus)
+    assert bench.model.stale_visits >= 20, bench.model.stale_visits
+    for kind in ("core_step", "freq", "volt_lower", "volt_timeout", "freq_retry"):
+        assert event_count(bench, kind) > 0, kind
 
 
 @cocotb.test()

@@ -236,7 +236,7 @@ module chb_dvfs_seq
   logic               ahead_on;
   logic [    NCL-1:0] visiting;
   logic [    NCL-1:0] coming;
-  logic [    NCL-1:0] trimmed;
+  logic [    NCL-1:0] trim_visit;
   logic [PHASE_W-1:0] phase;
   logic               tick_ahead;
 
@@ -261,12 +261,12 @@ module chb_dvfs_seq
   // Visits of the next cycle and of the one after
   always_comb begin
     for (int c = 0; c < NCL; c++) begin
-      coming[(c+1)%NCL]  = visiting[c];
-      trimmed[(c+2)%NCL] = visiting[c];
+      coming[(c+1)%NCL]     = visiting[c];
+      trim_visit[(c+2)%NCL] = visiting[c];
     end
   end
 
-  assign trim_cluster_o = index_of(trimmed);
+  assign trim_cluster_o = index_of(trim_visit);
   assign code_cluster_o = index_of(visiting);
 
   // ==========================================================================
@@ -539,6 +539,7 @@ module chb_dvfs_seq
 
   assign stale = epoch_last_i && commit_pending_i && !commit_hold_o;
   assign rail_rules = !stale && !fault_coming;
+
   assign rail_lower = rail_rules && !freq_up && !freq_down && (settled == '1)
                       && (rail_above || coming_control.uncertain);
 
@@ -554,12 +555,15 @@ module chb_dvfs_seq
         holding: coming_pins.holding,
         cores: coming_pins.cores
     };
-    ahead_d.target = target;
+  end
+
+  always_comb begin
+    ahead_d.target      = target;
     ahead_d.rail_target = rail_target;
-    ahead_d.volt_slew = cfg_i.volt_slew;
-    ahead_d.step = step_payload;
-    ahead_d.settled = settled;
-    ahead_d.falls = falls;
+    ahead_d.volt_slew   = cfg_i.volt_slew;
+    ahead_d.step        = step_payload;
+    ahead_d.settled     = settled;
+    ahead_d.falls       = falls;
   end
 
   always_comb begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// chb_power_conv.sv : power model samples and log conversions
+// chb_power_conv.sv : power model log conversions
 // ============================================================================
 
 module chb_power_conv
@@ -20,12 +20,11 @@ module chb_power_conv
   input logic                        epoch_last_i,
   input logic                        run_start_i,
 
-  input logic                                       act_valid_i,
-  input logic [                 4:0]                act_core_i,
-  input logic [      ACTIVITY_W-1:0]                act_sum_i,
-  input logic [CFG.num_clusters-1:0][  VCODE_W-1:0] vcode_i,
-  input logic [   CFG.num_cores-1:0][  VCODE_W-1:0] core_vcode_i,
-  input logic [ CFG.num_sensors-1:0][THERMAL_W-1:0] temperature_i,
+  input logic                                     act_valid_i,
+  input logic [                 4:0]              act_core_i,
+  input logic [      ACTIVITY_W-1:0]              act_sum_i,
+  input logic [CFG.num_clusters-1:0][VCODE_W-1:0] vcode_i,
+  input logic [   CFG.num_cores-1:0][VCODE_W-1:0] core_vcode_i,
 
   output logic               log_req_valid_o,
   output chb_log_req_t       log_req_o,
@@ -36,40 +35,16 @@ module chb_power_conv
   output logic core_push_o,
   output logic rail_push_o,
 
-  output logic [CFG.num_clusters-1:0][THERMAL_W-1:0] temperature_o,
-  input  logic                                       high_core_pop_i,
-  output logic [                 1:0]                high_core_o,
-  output logic [         VCODE_W-1:0]                high_code_o,
-  output logic                                       volt_busy_o
+  input  logic               high_core_pop_i,
+  output logic [        1:0] high_core_o,
+  output logic [VCODE_W-1:0] high_code_o,
+  output logic               volt_busy_o
 );
 
   localparam int unsigned NCL = CFG.num_clusters;
   localparam int unsigned NC = CFG.num_cores;
 
   localparam logic [CONV_TAG_W-1:0] TAG_VOLT = CONV_TAG_W'(32);
-
-  // ==========================================================================
-  // Boundary samples
-  // ==========================================================================
-  logic                          sample_clk;
-  logic [NCL-1:0][  VCODE_W-1:0] vcode_q;
-  logic [ NC-1:0][  VCODE_W-1:0] core_vcode_q;
-  logic [NCL-1:0][THERMAL_W-1:0] temperature_q;
-
-  chb_clock_gate u_gate_sample (
-    .clk      (clk),
-    .en_i     (run_start_i || !rst_n),
-    .test_en_i(1'b0),
-    .clk_o    (sample_clk)
-  );
-
-  always_ff @(posedge sample_clk) begin
-    vcode_q       <= vcode_i;
-    core_vcode_q  <= core_vcode_i;
-    temperature_q <= temperature_i[NCL-1:0];
-  end
-
-  assign temperature_o = temperature_q;
 
   // ==========================================================================
   // Voltage conversion order
@@ -110,7 +85,8 @@ module chb_power_conv
   logic [VCODE_W-1:0] code_read;
   logic [  VCODE_W:0] volt_value;
 
-  assign code_read  = rail_issue_phase ? vcode_q[volt_index[2:0]] : core_vcode_q[volt_index];
+  // Each code is read from its port once, in the cycle its request is loaded
+  assign code_read  = rail_issue_phase ? vcode_i[volt_index[2:0]] : core_vcode_i[volt_index];
   assign volt_value = {1'b0, code_read} + {1'b0, volt_offset_i};
 
   // ==========================================================================
@@ -250,7 +226,7 @@ module chb_power_conv
   assert property (@(posedge clk) disable iff (!rst_n)
     rail_push_o |-> log_rsp_tag_i < TAG_VOLT + CONV_TAG_W'(NCL));
 
-  // Every voltage result of a run comes back before the next run samples its codes
+  // Every voltage result of a run comes back before the next run reads its codes
   a_volt_results_before_next_run :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_start_i |-> !volt_pending && !rail_result_phase);

@@ -152,16 +152,15 @@ module chb_power_seq
   end
 
   // ==========================================================================
-  // Samples and conversions
+  // Conversions
   // ==========================================================================
-  logic                              act_push;
-  logic                              core_push;
-  logic                              rail_push;
-  logic [    NCL-1:0][THERMAL_W-1:0] temperature_q;
-  logic [        1:0]                high_core;
-  logic [VCODE_W-1:0]                high_code;
-  logic                              high_core_pop;
-  logic                              volt_busy;
+  logic               act_push;
+  logic               core_push;
+  logic               rail_push;
+  logic [        1:0] high_core;
+  logic [VCODE_W-1:0] high_code;
+  logic               high_core_pop;
+  logic               volt_busy;
 
   chb_power_conv #(
     .CFG(CFG)
@@ -179,7 +178,6 @@ module chb_power_seq
     .act_sum_i      (act_sum_i),
     .vcode_i        (vcode_i),
     .core_vcode_i   (core_vcode_i),
-    .temperature_i  (temperature_i),
     .log_req_valid_o(log_req_valid_o),
     .log_req_o      (log_req_o),
     .log_rsp_valid_i(log_rsp_valid_i),
@@ -187,7 +185,6 @@ module chb_power_seq
     .act_push_o     (act_push),
     .core_push_o    (core_push),
     .rail_push_o    (rail_push),
-    .temperature_o  (temperature_q),
     .high_core_pop_i(high_core_pop),
     .high_core_o    (high_core),
     .high_code_o    (high_code),
@@ -514,7 +511,7 @@ module chb_power_seq
   assign form_even_word   = WORD_EVEN + 5'({form_cluster, form_lane[1]});
   assign form_odd_word    = WORD_ODD + 5'({form_cluster, form_lane[1]});
   assign form_pair        = form_cluster[1:0];
-  assign temperature_read = temperature_q[form_cluster];
+  assign temperature_read = temperature_i[form_cluster];
 
   always_comb begin
     request     = '0;
@@ -656,27 +653,35 @@ module chb_power_seq
 `ifndef SYNTHESIS
   localparam int unsigned NC = CFG.num_cores;
   localparam int unsigned REQUESTS_PER_RUN = 151;
+  localparam int unsigned VOLT_REQUESTS = NCL + NC;
+  localparam logic [EPOCH_CYCLE_W-1:0] VOLT_FIRST = EPOCH_CYCLE_W'(4);
 
   logic        [   4:0] next_core;
   logic        [NC-1:0] core_written;
   int unsigned          requests;
   logic        [   2:0] powers_seen;
+  int unsigned          volt_requests;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_core    <= '0;
-      core_written <= '0;
-      requests     <= 0;
-      powers_seen  <= '0;
+      next_core     <= '0;
+      core_written  <= '0;
+      requests      <= 0;
+      powers_seen   <= '0;
+      volt_requests <= 0;
     end else begin
       if (act_valid_i) begin
         next_core <= act_core_i + 1'b1;
       end
       if (run_start) begin
-        core_written <= '0;
-        requests     <= 0;
-        powers_seen  <= '0;
+        core_written  <= '0;
+        requests      <= 0;
+        powers_seen   <= '0;
+        volt_requests <= 0;
       end else begin
+        if (log_req_valid_o && log_req_o.tag[5]) begin
+          volt_requests <= volt_requests + 1;
+        end
         if (power_hit) begin
           powers_seen <= powers_seen + 1'b1;
         end
@@ -730,6 +735,18 @@ module chb_power_seq
   a_act_write_outside_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
     act_push |-> !(round inside {[RND_SOURCE : RND_DIVIDE]}));
+
+  // Each code is read in the cycle before its conversion request and each temperature in the
+  // cycle that forms its SCALE request
+  a_code_read_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_req_valid_o && log_req_o.tag[5] |-> volt_requests < VOLT_REQUESTS
+      && epoch_cycle_i == VOLT_FIRST + EPOCH_CYCLE_W'(volt_requests)
+      && int'(log_req_o.tag[4:0]) == (volt_requests < NCL ? volt_requests : volt_requests - NCL));
+
+  a_temperature_read_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form && form_round == RND_SOURCE |-> epoch_cycle_i == FIRST_FETCH + 1'b1 + EPOCH_CYCLE_W'(form_cluster));
 
   // Rail logs reach store B before any result does
   a_rail_before_results :

@@ -117,9 +117,11 @@ async def test_power_and_limit_on_real_arithmetic(dut):
         if core is not None:
             dut.act_core_i.value = core
             dut.act_sum_i.value = sums[window][core]
-        dut.vcode_i.value = pack_array(vcodes[epoch], 8)
-        dut.core_vcode_i.value = pack_array(core_vcodes[epoch], 8)
-        dut.temperature_i.value = pack_array(temperatures[epoch], 10)
+        # The run of a window reads its codes and temperatures in the epoch after it
+        codes_window = max(epoch - 1, 0)
+        dut.vcode_i.value = pack_array(vcodes[codes_window], 8)
+        dut.core_vcode_i.value = pack_array(core_vcodes[codes_window], 8)
+        dut.temperature_i.value = pack_array(temperatures[codes_window], 10)
         if offset == 0:
             published[epoch] = {
                 "cluster": unpack_array(int(dut.cluster_power_o.value), CLUSTERS, 17),

@@ -29,6 +29,12 @@ TAG_VOLT     = 32
 # Cycle of the first request of a run
 RUN_FIRST = 14
 
+# Cycles of the run epoch in which rail code c, core code k and temperature c are read: the
+# cycle before the conversion request of the code and the cycle that forms the SCALE of t_c
+RAIL_READ        = RAIL_REQUEST - 1
+CORE_READ        = CORE_REQUEST - 1
+TEMPERATURE_READ = RUN_FIRST - 1
+
 # Rounds in order: name, gap in front, clusters, slots per cluster
 ROUNDS = [
     ("source", 0, 8, ["t"]),

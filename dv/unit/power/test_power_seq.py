@@ -12,11 +12,12 @@ from unit.power.lns_float import (LOG_MAX, LOG_REQ_FIELDS, OP_DIV, OP_MUL, OP_SC
                                   LOG_RSP_FIELDS, ZERO_WORD, ConverterResponder, LnsResponder,
                                   from_float, log_convert, pack, pack_array, signed, split,
                                   unpack, unpack_array, word)
-from unit.power.power_reference import (CLUSTERS, CORES, DIE_REQUEST, LANES, REQUESTS,
-                                        ROUNDS, RUN_FIRST, SET_LEAK_A, SET_LOG_C, SET_SLOT_W,
-                                        SPEC_CYCLES, SUM_FIRST, TAG_VOLT, activity_requests,
-                                        highest_core, model_run, settings_reads,
-                                        spec_cycles_match, volt_requests)
+from unit.power.power_reference import (CLUSTERS, CORE_READ, CORES, DIE_REQUEST, LANES,
+                                        RAIL_READ, REQUESTS, ROUNDS, RUN_FIRST, SET_LEAK_A,
+                                        SET_LOG_C, SET_SLOT_W, SPEC_CYCLES, SUM_FIRST, TAG_VOLT,
+                                        TEMPERATURE_READ, activity_requests, highest_core,
+                                        model_run, settings_reads, spec_cycles_match,
+                                        volt_requests)
 
 EPOCH           = 320
 LNS_LATENCY_MAX = 8
@@ -86,7 +87,7 @@ class PowerBench:
         self.vcodes = {}
         self.core_codes = {}
         self.temperatures = {}
-        # Core codes driven in the first cycles of an epoch, away from the boundary sample
+        # Other codes and temperatures on the ports in every cycle but their read cycles
         self.code_noise = None
         self.cfg = self.random_cfg()
         self.commits = {}
@@ -150,11 +151,31 @@ class PowerBench:
     def window(self, epoch, sums):
         self.sums[epoch] = sums
 
-    def codes(self, epoch, vcodes, temperatures, core_codes):
-        """Codes on the ports during the given epoch."""
-        self.vcodes[epoch] = vcodes
-        self.temperatures[epoch] = temperatures
-        self.core_codes[epoch] = core_codes
+    def codes(self, window, vcodes, temperatures, core_codes):
+        """Codes and temperatures read by the run of the given window. They are on the ports
+        in the run epoch, window + 1."""
+        self.vcodes[window] = vcodes
+        self.temperatures[window] = temperatures
+        self.core_codes[window] = core_codes
+
+    def code_inputs(self, epoch, offset):
+        """Rail codes, core codes and temperatures on the ports in the given cycle."""
+        window = epoch - 1
+        vcodes = list(self.vcodes.get(window, [0] * CLUSTERS))
+        core_codes = list(self.core_codes.get(window, [0] * CORES))
+        temperatures = list(self.temperatures.get(window, [0] * CLUSTERS))
+        if self.code_noise is None:
+            return vcodes, core_codes, temperatures
+        noise = self.code_noise
+        for c in range(CLUSTERS):
+            if offset != RAIL_READ + c:
+                vcodes[c] = noise.randrange(0, 256)
+            if offset != TEMPERATURE_READ + c:
+                temperatures[c] = noise.randrange(0, 1024)
+        for k in range(CORES):
+            if offset != CORE_READ + k:
+                core_codes[k] = noise.randrange(0, 256)
+        return vcodes, core_codes, temperatures
 
     async def reset(self):
         dut = self.dut
@@ -222,12 +243,8 @@ class PowerBench:
             if activity is not None:
                 dut.act_core_i.value = activity[0]
                 dut.act_sum_i.value = activity[1]
-            vcodes = self.vcodes.get(epoch, [0] * CLUSTERS)
-            temperatures = self.temperatures.get(epoch, [0] * CLUSTERS)
+            vcodes, core_codes, temperatures = self.code_inputs(epoch, offset)
             dut.vcode_i.value = pack_array(vcodes, 8)
-            core_codes = self.core_codes.get(epoch, [0] * CORES)
-            if self.code_noise is not None and offset < 60:
-                core_codes = [self.code_noise.randrange(0, 256) for _ in range(CORES)]
             dut.core_vcode_i.value = pack_array(core_codes, 8)
             dut.temperature_i.value = pack_array(temperatures, 10)
             if int(dut.log_req_valid_o.value):
@@ -813,8 +830,8 @@ async def test_highest_code_and_offset(dut):
 
 @cocotb.test()
 async def test_highest_code_per_cluster(dut):
-    """A different highest core code in every cluster, while the core codes on the port change
-    in the first cycles of every epoch, after the boundary sample."""
+    """A different highest core code in every cluster, while every code and temperature port
+    holds a random value in every cycle but the one in which the run reads it."""
     rng = random.Random(SEED_HIGHEST)
     bench = PowerBench(dut, rng)
     bench.code_noise = random.Random(SEED_CODE_NOISE)

@@ -5,14 +5,14 @@ The power sequencer (``chb_power_seq``) turns the activity sums of one window in
 power. It is the only client of the log converter, converts every activity sum as it arrives, and
 writes the log activities into a register file. A run reads the rail voltage codes, the core
 voltage codes and the filtered temperatures at its inputs in the cycles that form the requests
-using them, and it converts the voltage codes early in the run. The run then issues a fixed list of 151 LNS operations at fixed
-epoch cycles, ahead of the limit stage. Every value the run computes is written to one of two
-operand register files, one for operand A and one for operand B of the requests, and each request
-reads at most one word of each. The log requests
-and the search for the highest core code are held in ``chb_power_conv``, and the register files, the
-result register and the flops per cluster in ``chb_power_store``. The cluster and die powers are
-published at the boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the
-power model settings file of the register block.
+using them, and it converts the voltage codes early in the run. The run then issues a fixed list
+of 151 LNS operations at fixed epoch cycles, ahead of the limit stage. Every value the run computes
+is written to one of two operand register files, one for operand A and one for operand B of the
+requests, and each request reads at most one word of each. The log requests and the search for the
+highest core code are held in ``chb_power_conv``, and the register files, the result register and
+the flops per cluster in ``chb_power_store``. The cluster and die powers are published at the
+boundary that ends the epoch of the run. ``LOG_C`` and ``LEAK_A`` are read from the power model
+settings file of the register block.
 
 Each core runs from its own linear regulator, which draws its output current from the cluster
 rail. The model therefore forms each core's term as a current, and the power taken from the
@@ -197,13 +197,37 @@ Run start
 ~~~~~~~~~
 
 A run starts at a boundary when at least one activity sum has been received since reset and the
-previous run has completed, and the first LNS request is presented in epoch cycle 14. No copy of
-the codes or temperatures is taken at the boundary. ``vcode_i[c]`` and ``core_vcode_i[k]`` are read
-in the cycle before their conversion cycle in the table of voltage conversions, so each code is
-read exactly once per run and ``m_c`` is the highest of the core codes so read. ``temperature_i[c]``
-is read once per run, in the cycle that forms the temperature SCALE request of cluster c. A code or
-temperature that changes during the run is therefore taken as it is in that cycle. The log activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store
-by cycle 7, long before the first core current is requested in cycle 73.
+previous run has completed, and the first LNS request is presented in epoch cycle 14. The log
+activities of cores 29 to 31, which arrive in cycles 0 to 2, are in the activity store by cycle 7,
+long before the first core current is requested in cycle 73.
+
+No copy of the codes or temperatures is taken at the boundary. The run reads each of them at its
+input exactly once, in the cycle of the run epoch given in the following table, and a value that
+changes during the run is taken as it is in that cycle. The inputs are ignored in every other
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Input
+     - Read in cycle
+     - Used by
+   * - ``vcode_i[c]``
+     - 3 + c
+     - Rail conversion of cluster c, presented in cycle 4 + c
+   * - ``core_vcode_i[k]``
+     - 11 + k
+     - Core conversion of core k, presented in cycle 12 + k, and the search for ``m_c`` and
+       ``n_c`` of its cluster
+   * - ``temperature_i[c]``
+     - 13 + c
+     - SCALE of ``t_c``, presented in cycle 14 + c
+
+The conversion of a core code and the search for the highest code take the same read, so ``m_c``
+is the highest of the four core codes of cluster c as they were in their read cycles, and
+``L_V'n_c`` is the log of that code. The run keeps ``L_V'k`` and ``m_c`` in the activity store and
+``n_c`` in the queue of core indices, and never the code itself.
 
 The log activity of core k is written to bits 15:0 of word k of the activity store when it returns
 from the converter. The sums must therefore arrive exactly once per core between two runs, as the
@@ -479,9 +503,9 @@ power and is not written to a store.
 A request that is presented in cycle P is fetched in cycle P - 2 and formed in cycle P - 1. In the
 fetch cycle the sequencer reads operand A from store A, operand B from store B, one word of the
 activity store and a setting from the settings file, each at most once. In the next cycle the read
-data, the codes and temperatures of that cycle and the settings in ``cfg_i`` form the request, which is registered on
-the edge that ends that cycle. The schedule counters therefore run one cycle ahead of the request
-they describe.
+data, the temperature input of that cycle and the settings in ``cfg_i`` form the request, which is
+registered on the edge that ends that cycle. The schedule counters therefore run one cycle ahead
+of the request they describe.
 
 A result that returns in cycle r is written on the edge that ends cycle r, and a fetch in cycle
 r + 1 reads it. A request whose operand returns in its fetch cycle, which can happen at L = 8 for a
@@ -596,8 +620,8 @@ The reset values of the outputs and the run state are listed in the following ta
      - Not reset, written by the first run before any publication
    * - Register files, publication entries and result register
      - Not reset. Every word is written by the run that reads it, as described above.
-   * - Boundary samples and highest-core flops
-     - Not reset. They are loaded at the run start and in cycles 11 to 43 before any use.
+   * - Highest-core flops
+     - Not reset. They are loaded in cycles 11 to 43 of the run epoch before any use.
    * - Window exponent
      - Not reset. It is first read in cycle 0 of epoch 1, after the boundary edge that ends epoch 0
        has loaded it.
@@ -631,12 +655,11 @@ Flop inventory
 ~~~~~~~~~~~~~~
 
 The log activities, the core logs, the highest core codes and every operand of the run are held in
-the three register files, which are one macro cell each. The core codes are sampled into one bank
-of flops behind a single clock gate, because all 32 must be taken on the boundary edge and the
-converter takes one per cycle. A register file cannot take them, since it writes one word per
-cycle. The bank is read by the conversion index through one 8-bit multiplexer, and nothing else
-reads it. The highest core code is found on the same read and written to the activity store, so
-only its core index stays in flops. The state left in flops is listed in the following table.
+the three register files, which are one macro cell each. The codes and temperatures are not held.
+The conversion index selects a rail or core code at the inputs through one 8-bit multiplexer, and
+the cluster of the request being formed selects a temperature through one 10-bit multiplexer. The
+highest core code is found on the code read and written to the activity store, so only its core
+index stays in flops. The state left in flops is listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -658,9 +681,6 @@ only its core index stays in flops. The state left in flops is listed in the fol
    * - Voltage logs
      - 128
      - ``L_V`` per cluster, read in parallel by the limit controller
-   * - Boundary samples
-     - 400
-     - Rail code, core codes and temperature per cluster, all sampled on one edge
    * - Highest core
      - 34
      - Running highest code and its core, the highest code of the last cluster until its core
@@ -685,7 +705,7 @@ only its core index stays in flops. The state left in flops is listed in the fol
      - Round, cluster, slot and gap counters of the fetch stage, finish cycle, run state,
        conversion index and rail result flag
    * - Total
-     - 1,017
+     - 617
      -
 
 Test cases
@@ -753,5 +773,5 @@ every LNS latency, it covers the cases listed in the following table.
      - Every core of one cluster at code 0 with ``VOLT_OFFSET`` 0, where the leakage division
        takes the zero word as its dividend and the cluster power is zero
    * - ``test_highest_code_per_cluster``
-     - A different highest core code in every cluster, with core codes that change after the
-       boundary sample
+     - A different highest core code in every cluster, while every code and temperature input holds
+       other values in every cycle but its read cycle

@@ -85,7 +85,7 @@ module chb_power_conv
   logic [VCODE_W-1:0] code_read;
   logic [  VCODE_W:0] volt_value;
 
-  // Each code is read from its port once, in the cycle its request is loaded
+  // Codes are read live, and the conversion and the highest-code search share this one read
   assign code_read  = rail_issue_phase ? vcode_i[volt_index[2:0]] : core_vcode_i[volt_index];
   assign volt_value = {1'b0, code_read} + {1'b0, volt_offset_i};
 

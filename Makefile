@@ -46,7 +46,8 @@ BENCH_DIRS    := $(subst -,_,$(TOP_BENCHES)) $(patsubst bench-%,%,$(UNIT_BENCHES
 
 REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv rtl/chb_apb_slave.sv \
             rtl/chb_regs_decode.sv rtl/chb_regs_settings.sv rtl/chb_regs_events.sv \
-            rtl/chb_regs_setfile.sv rtl/chb_regs_files.sv rtl/chb_regs.sv
+            rtl/chb_regs_setfile.sv rtl/chb_regs_trims.sv rtl/chb_regs_files.sv rtl/chb_regs_codes.sv \
+            rtl/chb_regs.sv
 
 LIMIT_RTL := rtl/chb_ram_1r1w.sv rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
 

@@ -10,7 +10,9 @@ rtl/chb_regs_decode.sv
 rtl/chb_regs_settings.sv
 rtl/chb_regs_events.sv
 rtl/chb_regs_setfile.sv
+rtl/chb_regs_trims.sv
 rtl/chb_regs_files.sv
+rtl/chb_regs_codes.sv
 rtl/chb_regs.sv
 rtl/chb_margin_agg.sv
 rtl/chb_droop_seq.sv

@@ -268,7 +268,6 @@ package chb_pkg;
   typedef struct packed {
     logic [NUM_OP_POINTS-1:0][RATIO_W-1:0] op_ratio;
     logic [NUM_OP_POINTS-1:0][VCODE_W-1:0] op_vcode;
-    logic [NUM_CORES-1:0][TRIM_W-1:0]      core_trim;
     logic [DROPOUT_W-1:0]                  dropout;
     logic [SLEW_W-1:0]                     volt_slew;
     logic [15:0]                           volt_timeout;

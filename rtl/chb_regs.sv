@@ -45,12 +45,20 @@ module chb_regs
   input  chb_set_addr_t limit_set_addr_i,
   output chb_set_data_t limit_set_data_o,
 
+  input  logic [      $clog2(CFG.num_clusters)-1:0]              trim_cluster_i,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0][ TRIM_W-1:0] trim_o,
+  input  logic [      $clog2(CFG.num_clusters)-1:0]              code_cluster_i,
+  input  logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] code_payload_i,
+
   input chb_margin_status_t  margin_status_i,
   input chb_droop_status_t   droop_status_i,
   input chb_thermal_status_t thermal_status_i,
   input chb_power_status_t   power_status_i,
   input chb_limit_status_t   limit_status_i,
+  // The core codes are read from their own copy
+  /* verilator lint_off UNUSEDSIGNAL */
   input chb_dvfs_status_t    dvfs_status_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input chb_lns_status_t     lns_status_i,
 
   output logic                  telemetry_setup_o,
@@ -103,8 +111,7 @@ module chb_regs
   localparam int unsigned S_DVFS_STATE = S_DVFS_VCODE + 2;
   localparam int unsigned S_CORE_REQ = S_DVFS_STATE + 1;
   localparam int unsigned S_CORE_UNCERTAIN = S_CORE_REQ + 1;
-  localparam int unsigned S_CORE_VCODE = S_CORE_UNCERTAIN + 1;
-  localparam int unsigned S_CORE_CAUSE = S_CORE_VCODE + NUM_CLUSTERS;
+  localparam int unsigned S_CORE_CAUSE = S_CORE_UNCERTAIN + 1;
   localparam int unsigned NUM_STATUS = S_CORE_CAUSE + 1;
 
   function automatic addr_t [NUM_STATUS-1:0] status_addresses();
@@ -127,7 +134,6 @@ module chb_regs
       address[S_LAST_EVENT+c]    = 12'h620 + addr_t'(4 * c);
       address[S_CLUSTER_POWER+c] = 12'h700 + addr_t'(4 * c);
       address[S_LOG_F+c]         = 12'h820 + addr_t'(4 * c);
-      address[S_CORE_VCODE+c]    = 12'h920 + addr_t'(4 * c);
     end
     for (int s = 0; s < NUM_SENSORS; s++) begin
       address[S_TEMPERATURE+s] = 12'h680 + addr_t'(4 * s);
@@ -153,6 +159,12 @@ module chb_regs
   logic                   files_late;
   data_t                  files_late_rdata;
   logic                   main_pending;
+  logic                   table_write;
+  logic                   table_commit;
+  logic                   codes_hit;
+  data_t                  codes_rdata;
+  logic                   codes_late;
+  data_t                  codes_late_rdata;
   logic                   events_hit;
   logic                   status_hit;
   logic                   writable_hit;
@@ -210,6 +222,8 @@ module chb_regs
     .commit_hold_i   (commit_hold_i),
     .commit_pending_o(commit_pending_o),
     .main_pending_o  (main_pending),
+    .table_write_i   (table_write),
+    .table_commit_o  (table_commit),
     .write_i         (write_accept),
     .page_i          (page_select),
     .block_i         (block_select),
@@ -229,18 +243,22 @@ module chb_regs
   // ==========================================================================
   // Settings in register files
   // ==========================================================================
-  chb_regs_files u_files (
+  chb_regs_files #(
+    .CFG(CFG)
+  ) u_files (
     .clk             (clk),
     .rst_n           (rst_n),
     .epoch_last_i    (epoch_last_i),
     .main_pending_i  (main_pending),
+    .table_commit_i  (table_commit),
     .setup_i         (bus_setup_i),
     .write_i         (write_accept),
     .page_i          (page_select),
     .block_i         (block_select),
     .word_i          (word_select),
-    .wdata_i         (bus_wdata_i[SET_SLOT_W-1:0]),
+    .wdata_i         (bus_wdata_i),
     .hit_o           (files_hit),
+    .table_write_o   (table_write),
     .late_o          (files_late),
     .late_rdata_o    (files_late_rdata),
     .power_set_read_i(power_set_read_i),
@@ -248,7 +266,29 @@ module chb_regs
     .power_set_data_o(power_set_data_o),
     .limit_set_read_i(limit_set_read_i),
     .limit_set_addr_i(limit_set_addr_i),
-    .limit_set_data_o(limit_set_data_o)
+    .limit_set_data_o(limit_set_data_o),
+    .trim_cluster_i  (trim_cluster_i),
+    .trim_o          (trim_o)
+  );
+
+  // ==========================================================================
+  // Core codes in a register file
+  // ==========================================================================
+  chb_regs_codes #(
+    .CFG(CFG)
+  ) u_codes (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .setup_i       (bus_setup_i),
+    .page_i        (page_select),
+    .block_i       (block_select),
+    .word_i        (word_select),
+    .hit_o         (codes_hit),
+    .rdata_o       (codes_rdata),
+    .late_o        (codes_late),
+    .late_rdata_o  (codes_late_rdata),
+    .code_cluster_i(code_cluster_i),
+    .code_payload_i(code_payload_i)
   );
 
   // ==========================================================================
@@ -256,8 +296,8 @@ module chb_regs
   // ==========================================================================
   // Sources whose data is registered in the setup phase drive prdata in the
   // access phase, past the read data flop of the slave
-  assign bus_late_o = files_late || telemetry_late_i;
-  assign bus_late_rdata_o = files_late_rdata
+  assign bus_late_o = files_late || codes_late || telemetry_late_i;
+  assign bus_late_rdata_o = files_late_rdata | codes_late_rdata
       | ({APB_DATA_W{telemetry_late_i}} & telemetry_late_rdata_i);
 
   // ==========================================================================
@@ -364,14 +404,10 @@ module chb_regs
     status_value[S_DVFS_STATE][24]    = dvfs_status_i.timeout_pulse;
     status_value[S_DVFS_STATE][25]    = dvfs_status_i.fault_rise;
 
-    // Core rails, four cores of a cluster to a word
+    // Core rails
     status_value[S_CORE_REQ]          = dvfs_status_i.core_req;
     status_value[S_CORE_UNCERTAIN]    = dvfs_status_i.core_uncertain;
     status_value[S_CORE_CAUSE]        = dvfs_status_i.core_cause;
-    for (int n = 0; n < NUM_CORES; n++) begin
-      status_value[S_CORE_VCODE+n/BYTES_PER_WORD][VCODE_W*(n%BYTES_PER_WORD)+:VCODE_W] =
-        dvfs_status_i.core_vcode[n];
-    end
   end
 
   chb_regs_decode #(
@@ -384,9 +420,9 @@ module chb_regs
     .select_o(status_select)
   );
 
-  assign status_hit = |status_select;
+  assign status_hit = (|status_select) || codes_hit;
 
-  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata
+  assign bus_rdata_o = settings_rdata | events_rdata | status_rdata | codes_rdata
                     | ({APB_DATA_W{telemetry_hit}} & telemetry_rdata_i);
 
   always_comb begin
@@ -410,6 +446,11 @@ module chb_regs
 
   a_late_in_read :
   assert property (@(posedge clk) disable iff (!rst_n) bus_late_o |-> bus_read_i);
+
+  a_one_late_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {files_late, codes_late, telemetry_late_i}
+  ));
 
   a_telemetry_late_in_read :
   assert property (@(posedge clk) disable iff (!rst_n) telemetry_late_i |-> telemetry_read_o);

@@ -16,6 +16,9 @@ module chb_regs_settings
   input  logic commit_hold_i,
   output logic commit_pending_o,
   output logic main_pending_o,
+  // A table-bank write held outside this block, and the commit of that bank
+  input  logic table_write_i,
+  output logic table_commit_o,
 
   input  logic                  write_i,
   input  logic [          15:0] page_i,
@@ -61,7 +64,6 @@ module chb_regs_settings
 
   // Computation words, programming and active copies. The table bank must stay
   // last, from C_OP_POINT on, because the two banks are split at that index.
-  localparam int unsigned NUM_TRIM_WORDS = NUM_CORES * TRIM_W / APB_DATA_W;
   localparam int unsigned C_ACT_MANTISSA = 0;
   localparam int unsigned C_ACT_SHIFT = 1;
   localparam int unsigned C_POWER_SCALE = 2;
@@ -79,12 +81,10 @@ module chb_regs_settings
   localparam int unsigned C_MANUAL_RATIO = C_CAP_RATIO + 1;
   localparam int unsigned C_DVFS_CORE = C_MANUAL_RATIO + 2;
   localparam int unsigned C_OP_POINT = C_DVFS_CORE + 1;
-  localparam int unsigned C_CORE_TRIM = C_OP_POINT + NUM_OP_POINTS;
-  localparam int unsigned C_DROPOUT = C_CORE_TRIM + NUM_TRIM_WORDS;
+  localparam int unsigned C_DROPOUT = C_OP_POINT + NUM_OP_POINTS;
   localparam int unsigned NUM_COMP = C_DROPOUT + 1;
 
   localparam int unsigned RATIOS_PER_WORD = APB_DATA_W / RATIO_W;
-  localparam int unsigned TRIMS_PER_WORD = APB_DATA_W / TRIM_W;
 
   // ==========================================================================
   // Masks and reset values
@@ -138,9 +138,6 @@ module chb_regs_settings
     words[C_DVFS_CORE] = '{addr: 12'h518, mask: 32'h0007_FFFF, reset: 32'h0000_0400};
     for (int i = 0; i < NUM_OP_POINTS; i++) begin
       words[C_OP_POINT+i] = '{addr: 12'h540 + addr_t'(4 * i), mask: 32'hFFFF, reset: OP_RESET};
-    end
-    for (int w = 0; w < NUM_TRIM_WORDS; w++) begin
-      words[C_CORE_TRIM+w] = '{addr: 12'h580 + addr_t'(4 * w), mask: '1, reset: '0};
     end
     words[C_DROPOUT] = '{addr: 12'h590, mask: 32'h0000_003F, reset: '0};
     return words;
@@ -260,7 +257,7 @@ module chb_regs_settings
   localparam int unsigned CTRL_TABLE = 1;
 
   assign commit_write = write_i && ctrl_select && wdata_i[CTRL_COMMIT];
-  assign table_write  = write_i && (|comp_select[NUM_COMP-1:C_OP_POINT]);
+  assign table_write  = (write_i && (|comp_select[NUM_COMP-1:C_OP_POINT])) || table_write_i;
 
   // The DVFS hold delays the table bank only
   assign main_commit  = main_pending && epoch_last_i;
@@ -301,6 +298,7 @@ module chb_regs_settings
 
   assign commit_pending_o = table_pending;
   assign main_pending_o   = main_pending;
+  assign table_commit_o   = table_commit;
 
   // ==========================================================================
   // Active copies
@@ -431,10 +429,6 @@ module chb_regs_settings
     for (int i = 0; i < NUM_OP_POINTS; i++) begin
       dvfs_cfg_o.op_ratio[i] = active_value[C_OP_POINT+i][7:0];
       dvfs_cfg_o.op_vcode[i] = active_value[C_OP_POINT+i][15:8];
-    end
-    for (int n = 0; n < NUM_CORES; n++) begin
-      dvfs_cfg_o.core_trim[n] =
-        active_value[C_CORE_TRIM+n/TRIMS_PER_WORD][TRIM_W*(n%TRIMS_PER_WORD)+:TRIM_W];
     end
   end
 

@@ -67,13 +67,17 @@ Port                       Dir    Description
 ``act_cfg_o``              out    Activity settings, active copy
 ``power_cfg_o``            out    Power model settings held in flops, active copy
 ``limit_cfg_o``            out    Limit controller settings held in flops, active copy
-``dvfs_cfg_o``             out    DVFS settings, active copy
+``dvfs_cfg_o``             out    DVFS settings held in flops, active copy
 ``power_set_read_i``       in     Power model sequencer reads a word of the power settings file
 ``power_set_addr_i``       in     Word number, 0 or 1 (``PSET_*``)
 ``power_set_data_o``       out    23-bit active slot of the word read in the previous cycle
 ``limit_set_read_i``       in     Limit controller reads a word of the limit settings file
 ``limit_set_addr_i``       in     Word number, 0 to 15 (``LSET_*``)
 ``limit_set_data_o``       out    23-bit active slot of the word read in the previous cycle
+``trim_cluster_i``         in     Cluster whose trims the DVFS engine takes in the next cycle
+``trim_o``                 out    Active trims of the cluster named in the previous cycle
+``code_cluster_i``         in     Cluster whose DVFS pins load on the edge that ends the cycle
+``code_payload_i``         in     Core codes that load on that edge
 ``sensor_clear_o``         out    One-cycle clear of the invalid state per sensor
 ``fault_clear_o``          out    One-cycle clear of the fault per cluster
 ``*_status_i``             in     Unit status, read through the status registers and counted
@@ -244,10 +248,12 @@ an applied write counts as an ``OP_POINT`` write, so a write refused with PSLVER
 clears both pending commits and the record of ``OP_POINT`` writes.
 
 A main commit takes place at the first boundary after the write. Every active copy of the main bank
-held in flops loads its programming copy on the boundary edge, and every word of the settings files
-with its written flag set changes its active slot on the same edge, so the units see the new values
-from cycle 0 of the next epoch. A table commit takes place at the first boundary at which
-``commit_hold_i`` is low in cycle 319, and the table bank is loaded on that boundary edge. While
+held in flops loads its programming copy on the boundary edge, and every word of the power and limit
+settings files with its written flag set changes its active slot on the same edge, so the units see
+the new values from cycle 0 of the next epoch. A table commit takes place at the first boundary at
+which ``commit_hold_i`` is low in cycle 319. The operating-point table and the dropout are loaded on
+that boundary edge, and every trim register with its written flag set changes its active slot on
+the same edge. While
 ``commit_hold_i`` is high in cycle 319 the table bank is not copied and the table commit stays
 pending, and the main commit is made as usual.
 
@@ -281,14 +287,18 @@ loaded in reset, and their words read as reset values through the flags that res
 Settings in register files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The power model and limit controller settings that their units read one at a time are held in
-register files (``chb_regs_files``), with the words, slots and commit rules given under settings in
-register files in the register-file storage section. There is one two-slot file per reader
-(``chb_regs_setfile``, 4 x 23 for the power model sequencer and 32 x 23 for the limit controller)
-and one APB read file of 18 x 23 that holds the programming copies. Each slot of a setting is a
-word of its own in its file, at word address ``2 * s + w`` for slot ``s`` of setting word ``w`` in
-the power file and ``16 * s + w`` in the limit file. Power words come first in the APB read file,
-followed by the 16 limit words.
+The power model and limit controller settings that their units read one at a time, and the core
+trims that the DVFS engine reads one cluster at a time, are held in register files
+(``chb_regs_files``), with the words, slots and commit rules given under settings in register files
+in the register-file storage section. There is one two-slot file per reader (``chb_regs_setfile``,
+4 x 23 for the power model sequencer and 32 x 23 for the limit controller, and ``chb_regs_trims``,
+8 x 32 for the DVFS engine) and one APB read file of 22 x 32 that holds the programming copies. Each
+slot of a power or limit setting is a word of its own in its file, at word address ``2 * s + w`` for
+slot ``s`` of setting word ``w`` in the power file and ``16 * s + w`` in the limit file. The trim
+file holds both slots of one cluster in each word. Power words come first in the APB read file,
+followed by the 16 limit words and the four trim registers. The rest of this section describes the
+power and limit files, and the trim file is described under core trims in the register-file storage
+section.
 
 Each setting word of a two-slot file has a slot select, a written flag and a valid flag in flops
 that reset clears. A write accepted in the access phase of an APB transfer is given the slot that
@@ -383,8 +393,9 @@ W1C of a ``LNS_STATUS`` bit and its source      The bit stays set
 Clear of a counter and its source               The counter is 0, and the event is not counted
 Write of ``COMMIT`` in cycle 319                As given in the settings commit rules
 Write of a programming copy in cycle 319        As given in the settings commit rules
-Write of a file word that its unit reads        The write is stored in the next cycle, in the slot that
+Write of a file word that its unit reads        The write is stored in a later cycle, in the slot that
                                                 the unit does not read
+Load of core codes and a read of that cluster   The read returns the codes from before the load
 =============================================== =========================================================
 
 Global registers
@@ -487,7 +498,7 @@ Register                   Bits           Field                Access Reset    S
 ``MANUAL_RATIO_HI``        8n-25:8n-32    ``RATIO_n``          RWS    16       ``dvfs_cfg.manual_ratio[n]``, n = 4 to 7
 ``OP_POINTi``              7:0            ``RATIO``            RWS    255      ``dvfs_cfg.op_ratio[i]``
 ``OP_POINTi``              15:8           ``VCODE``            RWS    64       ``dvfs_cfg.op_vcode[i]``
-``CORE_TRIMj``             4i+3:4i        ``TRIM_i``           RWS    0        ``dvfs_cfg.core_trim[8j+i]`` (signed)
+``CORE_TRIMj``             4i+3:4i        ``TRIM_i``           RWS    0        Trim of core 8j+i, trim file (signed)
 ``DVFS_DROPOUT``           5:0            ``DROPOUT``          RWS    0        ``dvfs_cfg.dropout``
 ========================== ============== ==================== ====== ======== =======================================
 
@@ -550,48 +561,59 @@ Register                   Bits           Field                Access Status
 ``DVFS_FAULT``             7:0            ``FAULT``            W1P    ``dvfs_status.fault``, clear pulse
 ``DVFS_CORE_REQ``          31:0           ``REQ``              RO     ``dvfs_status.core_req``, bit n core n
 ``DVFS_CORE_UNCERTAIN``    31:0           ``UNCERTAIN``        RO     ``dvfs_status.core_uncertain``
-``DVFS_CORE_VCODEn``       8i+7:8i        ``VCODE_i``          RO     ``dvfs_status.core_vcode[4n+i]``
+``DVFS_CORE_VCODEn``       8i+7:8i        ``VCODE_i``          RO     Present code of core 4n+i, core-code copy
 ``DVFS_CORE_CAUSE``        31:0           ``CAUSE``            RO     ``dvfs_status.core_cause``
 ========================== ============== ==================== ====== ===========================================
 
-The averages are in the extended format given in the status table of the limit controller. A write
-of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the one cycle after the
-access phase, and the thermal unit then clears the invalid state of sensor ``n``. ``DVFS_FAULT``
-drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit reads 1 until the unit
-has cleared its state.
+The core codes are read from a register-file copy that follows the loads of the DVFS engine's pins
+(see core codes in the register-file storage section), and they read exactly as the pins hold them
+in the setup phase. The averages are in the extended format given in the status table of the limit
+controller. A write of 1 to bit ``n`` of ``SENSOR_INVALID`` drives ``sensor_clear[n]`` high for the
+one cycle after the access phase, and the thermal unit then clears the invalid state of sensor
+``n``. ``DVFS_FAULT`` drives ``fault_clear[n]`` to the DVFS sequencer in the same way. Either bit
+reads 1 until the unit has cleared its state.
 
 Flop inventory
 ~~~~~~~~~~~~~~
 
 Every flop of ``chb_regs`` and ``chb_apb_slave`` holds state that firmware or a unit needs later.
 Settings whose registers define fewer than 32 bits keep only their defined bits. The state is
-listed in the following table, which holds 2,066 bits. ``make synth-units`` counts the flops of
+listed in the following table, which holds 1,886 bits. ``make synth-units`` counts the flops of
 ``chb_regs`` in the register block and those of ``chb_apb_slave`` with the top level, into which
-the slave is flattened. The 18 settings held in register files (301 bits of each copy) are not
-flops. They take three register-file macros, the power settings file (4 x 23), the limit settings
-file (32 x 23) and the APB read file (18 x 23).
+the slave is flattened. The 22 settings held in register files (429 bits of each copy) and the core
+codes are not flops. They take five register-file macros, the power settings file (4 x 23), the
+limit settings file (32 x 23), the trim file (8 x 32), the APB read file (22 x 32) and the core-code
+copy (8 x 32).
 
 =============================== ====== ==============================================================
 State                           Bits   Why it is held
 =============================== ====== ==============================================================
 Fast-path words                 209    Single-copy settings, read back and driven to the units
-Programming copies              725    Shadowed settings in flops as written, returned by reads
+Programming copies              597    Shadowed settings in flops as written, returned by reads
 Active copies, main bank        335    Main-bank settings in flops in force, loaded only by a main
                                        commit
-Active copies, table bank       390    Operating-point table, core trims and dropout in force, loaded
-                                       only by a table commit
+Active copies, table bank       262    Operating-point table and dropout in force, loaded only by a
+                                       table commit
 ``CTRL.COMMIT``                 1      Main commit request until the next boundary
 ``CTRL.TABLE``                  1      Table commit request until a boundary without a hold
 Table bank written              1      A table-bank write since the last table commit
-Settings file flags             54     Slot select, written and valid flag of each of the 18 file
+Settings file flags             66     Slot select, written and valid flag of each of the 22 file
                                        words
-Settings stores                 30     Data of the write accepted in the last cycle, shared by both
-                                       files, and per file a store flag and the word number (2 and 5
-                                       bits)
+Settings stores                 44     Data of the last accepted write (32), shared by the three
+                                       files, per settings file a store flag and the word number (2
+                                       and 5 bits), and for the trims the clusters still to store,
+                                       the register and the slot (5 bits)
 Settings read ports             48     Reset value of the word read at each read port, and whether
                                        the next cycle takes the file data instead
+Trim read port                  4      Cluster read in the last cycle and whether its trims were
+                                       still to be stored
 Late read select                7      A settings file read in the setup phase, its APB read file
                                        word and whether that word has been written since reset
+Core-code buffer                36     Cluster and codes of the last pin load, and whether a load has
+                                       been made since reset
+Core codes written              8      A word of the core-code copy written since reset
+Core-code late read             2      A core-code word read from the file in the setup phase, or
+                                       its boot codes
 ``IRQ_STATUS``, ``IRQ_ENABLE``  28     Sticky interrupt status and its enables
 ``irq``                         1      Registered interrupt output
 ``LNS_STATUS``                  2      Sticky overflow and underflow
@@ -602,5 +624,5 @@ Event counters                  176    Eleven saturating 16-bit counters
 Setup seen                      1      Setup phase seen out of reset, so a transfer across reset is
                                        refused
 Read data                       32     Word addressed in the setup phase, driven in the access phase
-Total                           2,066
+Total                           1,886
 =============================== ====== ==============================================================

@@ -59,17 +59,21 @@ Power model stores          see power     Per-cluster factors and partial sums  
 Limit controller bank       see limit     Per-cluster values beside ``log f``     See the limit controller
 Power model settings        4 x 23        One slot of one setting per word        Reset value of the setting
 Limit controller settings   32 x 23       One slot of one setting per word        Reset value of the setting
-Settings read by APB        18 x 23       Last written value of each setting      Reset value of the setting
+Core trims                  8 x 32        Both slots of one cluster's trims per   Reset value 0 through the valid
+                                          word, read by the DVFS engine           flag of the setting
+Settings read by APB        22 x 32       Last written value of each setting      Reset value of the setting
+Core codes                  8 x 32        Present codes of one cluster per word,  Boot codes through a written flag
+                                          written as the DVFS pins load           per word in reset flops
 =========================== ============= ======================================= ===================================
 
 Settings in register files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The computation settings that the power model sequencer and the limit controller read one at a time
-are held in two register files of the register block, one per reader. The following table lists the
-settings. Every other computation setting keeps its programming and active copies in flops, and so do
-the fast-path settings, the activity weights and the operating-point table, because their units read
-them in parallel.
+The computation settings that the power model sequencer, the limit controller and the DVFS engine
+read one part at a time are held in three register files of the register block, one per reader. The
+following table lists the settings. Every other computation setting keeps its programming and active
+copies in flops, and so do the fast-path settings, the activity weights, the operating-point table
+and the dropout, because their units read them in parallel.
 
 ================= ======= ================================ =========================================
 File              Number  Setting                          Slot bits
@@ -82,6 +86,7 @@ Limit controller  4, 5    ``KEEP_SHORT``, ``KEEP_LONG``    16:0
 Limit controller  6       ``CURRENT_MAX``                  16:0
 Limit controller  7       ``LIMIT_GAIN``                   11:0 (``COEF`` in 7:0, ``SHIFT`` in 11:8)
 Limit controller  8-15    ``WEIGHT0-7``                    16:0
+Core trims        0-3     ``CORE_TRIM0-3``                 31:0, clusters 2w and 2w + 1
 ================= ======= ================================ =========================================
 
 Each setting has two 23-bit slots, the active copy and the programming copy, held in two words of
@@ -119,7 +124,77 @@ Port                       Width  Dir    Description
 ========================== ====== ====== ============================================================
 
 Firmware reads the programming copy of a setting, which is the last value written since reset, or
-the reset value. These reads are served by a third register file that every accepted write of these
+the reset value. This is the written slot while the written flag is set and the active slot
+otherwise. These reads are served by a separate APB read file that every accepted write of these
 settings also updates, so the units' read ports are never blocked. The file is read in the setup
 phase of the transfer, and its data reaches ``prdata`` in the access phase, with the contents of the
 register in the setup phase as for every register. APB transfers keep zero wait states.
+
+Core trims
+~~~~~~~~~~
+
+The 32 core trims (``CORE_TRIM0-3``) are table-bank settings with the two-slot rules above, with one
+difference. The table commit, which waits for a boundary without ``commit_hold_i``, flips their
+selects instead of the main commit. The flags are kept per register, so a register and its two
+clusters always change slot together. The trim file holds one word per cluster, with the four trims
+of the cluster in bits 15:0 for slot 0 and bits 31:16 for slot 1, so one read gives both slots of
+a cluster. Trim ``i`` of a cluster (core ``4c + i``) is in bits ``4i + 3`` to ``4i`` of its slot.
+
+The DVFS engine reads the trims of one cluster per cycle through the ports in the following table.
+
+==================== ====== ====== ===============================================================
+Port                 Width  Dir    Description
+==================== ====== ====== ===============================================================
+``trim_cluster_i``   3      in     Cluster whose trims the engine takes in the next cycle
+``trim_o``           16     out    Active trims of the cluster named in the previous cycle
+==================== ====== ====== ===============================================================
+
+The cluster named in cycle ``s`` is read from the file in cycle ``s``, and ``trim_o`` gives its
+trims in cycle ``s + 1``. The slot is chosen by the flags of cycle ``s + 1``, so a table commit on
+edge ``s`` is seen by a read made in cycle ``s``. A register whose valid flag is clear gives 0 in
+every trim. The engine names the clusters in turn, one per cycle, which the stores below rely on,
+and the register block asserts that every write is stored within the two cycles that this order
+gives.
+
+An APB write of a trim register is given the slot that is not active after the edge that ends its
+access phase, and it is stored one cluster at a time in the two following cycles. The data comes
+from the store register that the settings files share, which loads only on an accepted write. A
+cluster is not stored in a cycle in which the engine reads it. The lower cluster of the register
+goes first unless it is read in that cycle. With the clusters read in turn, both are stored by the
+second cycle after acceptance, which is before the next APB write can be accepted, and the macro
+never sees a read and a write of one word in a cycle.
+
+A write accepted in cycle 318 while a table commit is pending joins that commit, and its second
+cluster may then be stored in cycle 0 after the edge that made its slot active. A read of that
+cluster in cycle 319 would find the old contents of the slot, so in cycle 0 the trims are taken
+from the store register instead of the file. The same bypass serves any read of a cluster that is
+still to be stored when its slot is active in the next cycle.
+
+Core codes
+~~~~~~~~~~
+
+Firmware reads the present core codes (``DVFS_CORE_VCODE0-7``) from a copy that the register block
+keeps in a register file, one word per cluster in the layout of the register. The DVFS engine loads
+the pins of one cluster on every clock edge out of reset, including the warm-up cycles, and gives
+the cluster and the codes that load on the edge through the ports in the following table.
+
+==================== ====== ====== ===============================================================
+Port                 Width  Dir    Description
+==================== ====== ====== ===============================================================
+``code_cluster_i``   3      in     Cluster whose pins load on the edge that ends the cycle
+``code_payload_i``   32     in     Codes that load, the present codes when nothing changes
+==================== ====== ====== ===============================================================
+
+Both ports are registered on the edge of the load, and the copy is written from this buffer in the
+next cycle. An APB read takes the contents of the register in its setup phase as follows:
+
+* A word that is in the buffer, which is the cluster loaded on the edge before the setup phase, is
+  taken from the buffer and is returned with the setup-phase read data.
+* Any other word written since reset is read from the file in the setup phase and goes out through
+  the late read path in the access phase.
+* A word not yet written since reset reads the boot codes (four times ``CFG.boot_core_vcode``),
+  which are also the reset state of the pins. A written flag per word in reset flops tells.
+
+A read never falls on the word that the buffer writes, so the file is not read in a cycle in which
+the same word is written. A read in the first cycle out of reset returns the boot codes, and a read
+set up in the cycle of a load returns the codes from before that load, as the pins show them.

@@ -5,7 +5,8 @@
 module chb_regs_harness
   import chb_pkg::*;
 #(
-  parameter chb_cfg_t CFG = CHB_CFG_DEFAULT
+  parameter chb_cfg_t    CFG   = CHB_CFG_DEFAULT,
+  parameter int unsigned CORES = CFG.num_cores / CFG.num_clusters
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
@@ -42,6 +43,11 @@ module chb_regs_harness
   input  logic                                limit_set_read,
   input  chb_set_addr_t                       limit_set_addr,
   output chb_set_data_t                       limit_set_data,
+
+  input  logic [$clog2(CFG.num_clusters)-1:0] trim_cluster,
+  output logic [CORES-1:0][TRIM_W-1:0]        trim,
+  input  logic [$clog2(CFG.num_clusters)-1:0] code_cluster,
+  input  logic [CORES-1:0][VCODE_W-1:0]       code_payload,
 
   input  chb_margin_status_t                  margin_status,
   input  chb_droop_status_t                   droop_status,
@@ -148,6 +154,10 @@ module chb_regs_harness
     .limit_set_read_i(limit_set_read),
     .limit_set_addr_i(limit_set_addr),
     .limit_set_data_o(limit_set_data),
+    .trim_cluster_i  (trim_cluster),
+    .trim_o          (trim),
+    .code_cluster_i  (code_cluster),
+    .code_payload_i  (code_payload),
     .margin_status_i (margin_status),
     .droop_status_i  (droop_status),
     .thermal_status_i(thermal_status),

@@ -14,7 +14,11 @@ NUM_SENSORS = 8
 NUM_EVENTS = 8
 NUM_OP_POINTS = 16
 NUM_CORES = 32
+CORES_PER_CLUSTER = 4
 TRIMS_PER_WORD = 8
+TRIM_BITS = 4
+VCODE_BITS = 8
+BOOT_CORE_VCODE = 64
 FULL_STROBE = 0xF
 
 BY_NAME = {register.name: register for register in regmap.REGISTERS}
@@ -64,7 +68,7 @@ POWER_CFG = Layout([("act_exponent", 6, 1), ("volt_offset", 8, 1), ("volt_expone
                     ("leak_c_shift", 4, 1)])
 LIMIT_CFG = Layout([("enable", 1, 1), ("log_f_min", 15, 1), ("log_f_max", 15, 1),
                     ("log_f_hot", 15, 1), ("log_f_ext", 15, 1), ("log_f_safe", 15, 1)])
-DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16), ("core_trim", 4, 32),
+DVFS_CFG = Layout([("op_ratio", 8, 16), ("op_vcode", 8, 16),
                    ("dropout", 6, 1), ("volt_slew", 3, 1), ("volt_timeout", 16, 1),
                    ("pll_timeout", 16, 1), ("drain_time", 16, 1), ("core_slew", 3, 1),
                    ("core_timeout", 16, 1), ("safe_ratio", 8, 1), ("hot_ratio", 8, 1),
@@ -187,8 +191,6 @@ def expected_settings(image):
         "op_vcode": [field(reg("OP_POINT", i), "OP_POINT", "VCODE") for i in range(NUM_OP_POINTS)],
         "core_timeout": field(reg("DVFS_CORE"), "DVFS_CORE", "CORE_TIMEOUT"),
         "core_slew": field(reg("DVFS_CORE"), "DVFS_CORE", "CORE_SLEW"),
-        "core_trim": [field(reg("CORE_TRIM", n // TRIMS_PER_WORD), "CORE_TRIM",
-                            f"TRIM{n % TRIMS_PER_WORD}") for n in range(NUM_CORES)],
         "dropout": field(reg("DVFS_DROPOUT"), "DVFS_DROPOUT", "DROPOUT"),
     }
     return {
@@ -200,6 +202,27 @@ def expected_settings(image):
         "limit_cfg": LIMIT_CFG.pack(limit),
         "dvfs_cfg": DVFS_CFG.pack(dvfs),
     }
+
+
+def expected_trims(image):
+    """Trims of every core that the given register image holds, as signed values."""
+    trims = []
+    for n in range(NUM_CORES):
+        value = field(image[BY_NAME["CORE_TRIM"].offset + 4 * (n // TRIMS_PER_WORD)], "CORE_TRIM",
+                      f"TRIM{n % TRIMS_PER_WORD}")
+        trims.append(value - (1 << TRIM_BITS) if value >> (TRIM_BITS - 1) else value)
+    return trims
+
+
+def cluster_trims(image, cluster):
+    """Packed trims of one cluster, core 0 of the cluster in the low bits, as the engine reads them."""
+    trims = expected_trims(image)[CORES_PER_CLUSTER * cluster:CORES_PER_CLUSTER * (cluster + 1)]
+    return sum((trim & ((1 << TRIM_BITS) - 1)) << (TRIM_BITS * m) for m, trim in enumerate(trims))
+
+
+def unpack_cluster_trims(word):
+    items = [(word >> (TRIM_BITS * m)) & ((1 << TRIM_BITS) - 1) for m in range(CORES_PER_CLUSTER)]
+    return [item - (1 << TRIM_BITS) if item >> (TRIM_BITS - 1) else item for item in items]
 
 
 # ============================================================================
@@ -220,12 +243,40 @@ def write_outcome(image, offset, data, strb=FULL_STROBE, spans_reset=False):
     return 0, updated
 
 
+def core_word(core_vcode, cluster):
+    """DVFS_CORE_VCODE word of one cluster from the present codes of every core."""
+    return sum(core_vcode[CORES_PER_CLUSTER * cluster + i] << (VCODE_BITS * i)
+               for i in range(CORES_PER_CLUSTER))
+
+
+class CorePins:
+    """Present core codes, as the DVFS engine's pins hold them.
+
+    Reset sets every code to the boot code. On every clock edge out of reset
+    the pins of one named cluster load the codes given for that cycle."""
+
+    def __init__(self):
+        self.assert_reset()
+
+    def assert_reset(self):
+        self.codes = [BOOT_CORE_VCODE] * NUM_CORES
+
+    def load(self, cluster, codes):
+        self.codes[CORES_PER_CLUSTER * cluster:CORES_PER_CLUSTER * (cluster + 1)] = list(codes)
+
+    def word(self, cluster):
+        return core_word(self.codes, cluster)
+
+
 FAST_STRUCTS = ("margin_cfg", "droop_cfg", "thermal_cfg")
 COMPUTATION_STRUCTS = ("act_cfg", "power_cfg", "limit_cfg", "dvfs_cfg")
 
 
-def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
-    """Offset to expected value of every read-only status register."""
+def expected_status_registers(margin, droop, thermal, power, limit, dvfs, core_vcode):
+    """Offset to expected value of every read-only status register.
+
+    core_vcode holds the present code of every core, which the DVFS engine's
+    pins hold and the register block copies as they load."""
     words = {}
 
     def put(name, index, value):
@@ -265,7 +316,7 @@ def expected_status_registers(margin, droop, thermal, power, limit, dvfs):
     put("DVFS_CORE_REQ", 0, dvfs["core_req"])
     put("DVFS_CORE_UNCERTAIN", 0, dvfs["core_uncertain"])
     for c in range(NUM_CLUSTERS):
-        put("DVFS_CORE_VCODE", c, sum(dvfs["core_vcode"][4 * c + i] << (8 * i) for i in range(4)))
+        put("DVFS_CORE_VCODE", c, core_word(core_vcode, c))
     put("DVFS_CORE_CAUSE", 0, dvfs["core_cause"])
     return words
 

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 import regs_model as model
@@ -32,6 +32,101 @@ SET_PORTS = ("power", "limit")
 STATUS_PORTS = ("margin_status", "droop_status", "thermal_status", "power_status", "limit_status",
                 "dvfs_status", "lns_status", "log_level", "log_drop")
 
+CODE_OFFSETS = tuple(BY_NAME["DVFS_CORE_VCODE"].offsets())
+
+
+# ============================================================================
+# DVFS engine side
+# ============================================================================
+class Engine:
+    """The DVFS engine's side of the trim file and the core-code copy.
+
+    In every cycle it names the cluster whose trims it takes in the next
+    cycle, and the cluster whose pins load on the edge that ends the cycle,
+    both in turn. It records the trims it takes, and checks every APB read of
+    DVFS_CORE_VCODE against the codes the pins held in the setup phase.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.pins = model.CorePins()
+        self.targets = list(self.pins.codes)
+        self.count = 0
+        self.trim_phase = 0
+        self.code_phase = 0
+        self.named = None
+        self.seen = [None] * model.NUM_CLUSTERS
+        self.trim_reads = 0
+        self.code_reads = 0
+
+    def trim_cluster(self, count):
+        return (count + self.trim_phase) % model.NUM_CLUSTERS
+
+    def code_cluster(self, count):
+        return (count + self.code_phase) % model.NUM_CLUSTERS
+
+    def set_codes(self, cluster, codes):
+        """Codes that the pins of the cluster load from its next load on."""
+        self.targets[model.CORES_PER_CLUSTER * cluster:model.CORES_PER_CLUSTER * (cluster + 1)] = \
+            list(codes)
+
+    def drive(self):
+        dut = self.dut
+        dut.trim_cluster.value = self.trim_cluster(self.count)
+        cluster = self.code_cluster(self.count)
+        codes = self.targets[model.CORES_PER_CLUSTER * cluster:model.CORES_PER_CLUSTER * (cluster + 1)]
+        dut.code_cluster.value = cluster
+        dut.code_payload.value = sum(code << (model.VCODE_BITS * i) for i, code in enumerate(codes))
+        return cluster, codes
+
+    async def run(self):
+        dut = self.dut
+        load = None
+        last_words = None
+        last_enable = 1
+        self.drive()
+        while True:
+            await FallingEdge(dut.clk)
+            in_reset = not int(dut.rst_n.value)
+
+            # Loads of the edge that ended the last cycle, or the reset state
+            if in_reset:
+                self.pins.assert_reset()
+            elif load is not None:
+                self.pins.load(*load)
+
+            # Trims of the cluster named in the last cycle
+            if self.named is not None and not in_reset:
+                self.seen[self.named] = model.unpack_cluster_trims(int(dut.trim.value))
+                self.trim_reads += 1
+
+            self.count += 1
+            self.named = None if in_reset else self.trim_cluster(self.count)
+            load = self.drive()
+            if in_reset:
+                load = None
+
+            # A read's data is the pins' codes in its setup phase, the cycle
+            # before its first access cycle
+            await ReadOnly()
+            access = int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value)
+            if (access and not last_enable and not int(dut.pwrite.value) and last_words is not None
+                    and not in_reset and int(dut.paddr.value) in CODE_OFFSETS):
+                offset = int(dut.paddr.value)
+                expected = last_words[CODE_OFFSETS.index(offset)]
+                data = int(dut.prdata.value)
+                assert data == expected, \
+                    f"0x{offset:03X} read in epoch cycle {int(dut.epoch_cycle.value)} gives " \
+                    f"0x{data:08X}, pins 0x{expected:08X} in the setup phase"
+                self.code_reads += 1
+            last_enable = int(dut.penable.value)
+            last_words = None if in_reset else [self.pins.word(c) for c in range(model.NUM_CLUSTERS)]
+
+    def trims(self):
+        """Trims of every core as last taken by the engine."""
+        assert None not in self.seen
+        return [trim for cluster in self.seen for trim in cluster]
+
 
 # ============================================================================
 # Bench
@@ -53,6 +148,8 @@ class Bench:
             getattr(dut, f"{port}_set_addr").value = 0
         for name in STATUS_PORTS:
             getattr(dut, name).value = 0
+        self.engine = Engine(dut)
+        cocotb.start_soon(self.engine.run())
         await self.reset()
 
     async def reset(self, cycles=4):
@@ -139,6 +236,13 @@ class Bench:
 
     async def limit(self, window):
         return await self.unit_read("limit", LSET_LIMIT + window)
+
+    async def engine_trims(self):
+        """Trims of every core as the engine takes them over the next round of clusters."""
+        self.engine.seen = [None] * model.NUM_CLUSTERS
+        await ClockCycles(self.dut.clk, model.NUM_CLUSTERS + 1)
+        await FallingEdge(self.dut.clk)
+        return self.engine.trims()
 
 
 def settings_offsets(access):
@@ -271,6 +375,7 @@ async def test_write_readback(dut):
     # Alternating patterns catch a field placed one bit off, random words the rest
     patterns = [lambda: 0x5555_5555, lambda: 0xAAAA_AAAA, lambda: 0xFFFF_FFFF,
                 lambda: rng.getrandbits(32), lambda: rng.getrandbits(32)]
+    committed_trims = model.expected_trims(model.reset_image())
     for pattern in patterns:
         image = model.reset_image()
         before = {name: bench.output(name) for name in model.COMPUTATION_STRUCTS}
@@ -292,11 +397,15 @@ async def test_write_readback(dut):
         for name in model.COMPUTATION_STRUCTS:
             assert bench.output(name) == before[name], f"{name} must wait for a commit"
 
+        assert await bench.engine_trims() == committed_trims, "trims must wait for a commit"
+
         error, _ = await bench.write(BY_NAME["CTRL"].offset, 1)
         assert error == 0
         await bench.wait_epoch_cycle(0)
         for name in model.COMPUTATION_STRUCTS:
             assert bench.output(name) == expected[name], f"{name} after commit"
+        committed_trims = model.expected_trims(image)
+        assert await bench.engine_trims() == committed_trims, "trims after commit"
         value, _ = await bench.read(BY_NAME["CTRL"].offset)
         assert value == 0, "COMMIT clears at the boundary"
 
@@ -470,7 +579,8 @@ async def test_status_registers(dut):
 
         expected = model.expected_status_registers(
             values["margin_status"], values["droop_status"], values["thermal_status"],
-            values["power_status"], values["limit_status"], values["dvfs_status"])
+            values["power_status"], values["limit_status"], values["dvfs_status"],
+            bench.engine.pins.codes)
         for offset, word in sorted(expected.items()):
             value, error = await bench.read(offset)
             assert error == 0
@@ -736,10 +846,12 @@ class CommitMonitor:
         self.files = {"power": model.SettingsFile(model.POWER_FILE_OFFSETS),
                       "limit": model.SettingsFile(model.LIMIT_FILE_OFFSETS)}
         self.expected_data = {port: None for port in SET_PORTS}
+        self.named = None
         self.cycles = 0
         self.ctrl_reads = 0
         self.settings_reads = 0
         self.unit_reads = 0
+        self.trim_reads = 0
 
     def check(self):
         dut = self.dut
@@ -772,6 +884,18 @@ class CommitMonitor:
                     "the two-slot model differs from the active copy of the commit model"
                 self.expected_data[port] = (word, value)
 
+    def check_trims(self, in_reset):
+        """Trims of the cluster named in the previous cycle, then the cluster named in this one."""
+        dut = self.dut
+        if self.named is not None and not in_reset:
+            data = int(dut.trim.value)
+            expected = model.cluster_trims(self.model.active, self.named)
+            assert data == expected, \
+                f"trims of cluster {self.named} read 0x{data:04X}, model 0x{expected:04X} " \
+                f"after {self.cycles} cycles"
+            self.trim_reads += 1
+        self.named = None if in_reset else int(dut.trim_cluster.value)
+
     def setup_value(self, offset):
         if offset == model.CTRL_OFFSET:
             return self.model.ctrl()
@@ -791,6 +915,7 @@ class CommitMonitor:
                     settings_file.assert_reset()
             self.check()
             self.check_unit_reads(in_reset)
+            self.check_trims(in_reset)
 
             # Read data is taken in the setup phase, one cycle before the access phase
             offset = None
@@ -1156,8 +1281,17 @@ def expected_dvfs(image):
     return model.DVFS_CFG.unpack(model.expected_settings(image)["dvfs_cfg"])
 
 
-def core_fields(fields):
-    return {name: fields[name] for name in ("core_trim", "dropout", "core_timeout", "core_slew")}
+async def engine_core_fields(bench):
+    """DVFS core fields from the settings output and the trims as the engine takes them."""
+    fields = bench.dvfs()
+    trims = await bench.engine_trims()
+    return {"core_trim": trims, **{name: fields[name] for name in ("dropout", "core_timeout", "core_slew")}}
+
+
+def core_fields(image):
+    fields = expected_dvfs(image)
+    return {"core_trim": model.expected_trims(image),
+            **{name: fields[name] for name in ("dropout", "core_timeout", "core_slew")}}
 
 
 async def write_image(bench, image, offset, data, strb=0xF):
@@ -1191,12 +1325,12 @@ async def test_core_trim_commit_held(dut):
                  for offset, value in reset.items()}
     for others in (True, False):
         await bench.hold_at_boundary(held=True, others=others)
-        assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(main_only))
+        assert await engine_core_fields(bench) == core_fields(main_only)
         assert await bench.pending() == 1
         assert await bench.ctrl_reads() == TABLE
 
     await bench.hold_at_boundary(held=False, others=True)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await engine_core_fields(bench) == core_fields(image)
     assert await bench.pending() == 0
     assert await bench.ctrl_reads() == 0
     for offset in TRIM_OFFSETS + [DROPOUT_OFFSET, DVFS_CORE_OFFSET]:
@@ -1218,7 +1352,7 @@ async def test_core_trim_counts_as_table_write(dut):
         await bench.write(ctrl, 1)
         assert await bench.pending() == 1, f"write to 0x{offset:03X} counts as a table write"
         await bench.hold_at_boundary(held=False)
-        assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+        assert await engine_core_fields(bench) == core_fields(image)
         assert await bench.pending() == 0
 
     # DVFS_CORE is in the main bank
@@ -1226,7 +1360,7 @@ async def test_core_trim_counts_as_table_write(dut):
     await bench.write(ctrl, 1)
     assert await bench.pending() == 0, "DVFS_CORE is not a table-bank register"
     await bench.hold_at_boundary(held=True)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await engine_core_fields(bench) == core_fields(image)
 
     # Refused writes change nothing and are not table writes
     for offset in (TRIM_OFFSETS[2], DROPOUT_OFFSET):
@@ -1235,7 +1369,7 @@ async def test_core_trim_counts_as_table_write(dut):
     await bench.write(ctrl, 1)
     assert await bench.pending() == 0, "a refused write is not a table write"
     await bench.hold_at_boundary(held=False)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await engine_core_fields(bench) == core_fields(image)
     for offset in (TRIM_OFFSETS[2], DROPOUT_OFFSET):
         assert await bench.read(offset) == (image[offset], 0)
 
@@ -1258,14 +1392,14 @@ async def test_core_trim_in_boundary_cycle(dut):
     await bench.write_in_cycle(319, trim, new)
     image[trim] = new
     assert await bench.cycle() == 0
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(old))
+    assert await engine_core_fields(bench) == core_fields(old)
     assert await bench.pending() == 0
     await bench.hold_at_boundary(held=False)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(old))
+    assert await engine_core_fields(bench) == core_fields(old)
     await bench.write(ctrl, 1)
     assert await bench.pending() == 1, "the trim written in cycle 319 counts as written"
     await bench.hold_at_boundary(held=False)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await engine_core_fields(bench) == core_fields(image)
 
     # Table commit held on the edge: the new dropout joins the pending commit
     committed = dict(image)
@@ -1278,10 +1412,10 @@ async def test_core_trim_in_boundary_cycle(dut):
     image[DROPOUT_OFFSET] = dropout
     assert await bench.cycle() == 0
     dut.commit_hold.value = 0
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(committed))
+    assert await engine_core_fields(bench) == core_fields(committed)
     assert await bench.pending() == 1
     await bench.hold_at_boundary(held=False)
-    assert core_fields(bench.dvfs()) == core_fields(expected_dvfs(image))
+    assert await engine_core_fields(bench) == core_fields(image)
     assert await bench.pending() == 0
     assert await bench.ctrl_reads() == 0
 
@@ -1302,12 +1436,20 @@ async def test_core_status_registers(dut):
                   "core_req": rng.getrandbits(32), "core_uncertain": rng.getrandbits(32),
                   "core_cause": rng.getrandbits(32)} for _ in range(3)]
     for pattern in patterns:
+        # The codes come from the pin loads, so the status field carries other values
+        codes = pattern["core_vcode"]
+        pattern["core_vcode"] = [code ^ 0xFF for code in codes]
         status = model.DVFS_STATUS.pack(pattern)
         bench.set_status("dvfs_status", status)
+        for cluster in range(model.NUM_CLUSTERS):
+            bench.engine.set_codes(cluster, codes[4 * cluster:4 * cluster + 4])
+        await ClockCycles(dut.clk, model.NUM_CLUSTERS + 1)
+        await FallingEdge(dut.clk)
+        assert bench.engine.pins.codes == codes
         idle = [layout.unpack(0) for layout in (model.MARGIN_STATUS, model.DROOP_STATUS,
                                                  model.THERMAL_STATUS, model.POWER_STATUS,
                                                  model.LIMIT_STATUS)]
-        expected = model.expected_status_registers(*idle, model.DVFS_STATUS.unpack(status))
+        expected = model.expected_status_registers(*idle, model.DVFS_STATUS.unpack(status), codes)
         for offset in offsets:
             value, error = await bench.read(offset)
             assert error == 0
@@ -1321,6 +1463,264 @@ async def test_core_status_registers(dut):
         value, _ = await bench.read(offset)
         assert value == expected[offset]
     bench.set_status("dvfs_status", 0)
+
+
+# ============================================================================
+# Core trim file and core-code copy
+# ============================================================================
+SEED_TRIM_FILE = 0x5EED_0C01
+SEED_CODE_COPY = 0x5EED_0C02
+
+CLUSTERS_PER_TRIM_WORD = model.TRIMS_PER_WORD // model.CORES_PER_CLUSTER
+BOOT_CODE_WORD = model.core_word([model.BOOT_CORE_VCODE] * model.NUM_CORES, 0)
+
+
+def trims_of(image, offset):
+    """Trims of the cores of one CORE_TRIM word."""
+    first = model.TRIMS_PER_WORD * TRIM_OFFSETS.index(offset)
+    return model.expected_trims(image)[first:first + model.TRIMS_PER_WORD]
+
+
+def word_trims(data):
+    image = model.reset_image()
+    image[TRIM_OFFSETS[0]] = data
+    return trims_of(image, TRIM_OFFSETS[0])
+
+
+async def setup_when(bench, ready):
+    """Return in the middle of the first cycle whose engine clusters satisfy ready(trim, code).
+
+    The clusters are those the engine names in that cycle, which becomes the
+    setup phase of a transfer started at once."""
+    dut = bench.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        if ready(int(dut.trim_cluster.value), int(dut.code_cluster.value)):
+            return
+
+
+async def trim_write_with_reads(bench, offset, data, access_named):
+    """Write a trim word whose access phase falls in a cycle in which the engine names access_named."""
+    await setup_when(bench, lambda trim, code: (trim + 1) % model.NUM_CLUSTERS == access_named)
+    _, error, _ = await bench.transfer(offset, True, data)
+    assert error == 0
+
+
+@cocotb.test()
+async def test_trim_slot_states(dut):
+    """A trim word read by firmware and by the engine in every state of its slots, over three commits."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_TRIM_FILE)
+    word, other = TRIM_OFFSETS[0], TRIM_OFFSETS[2]
+    untouched = (TRIM_OFFSETS[1], TRIM_OFFSETS[3])
+    values = [rng.getrandbits(32) for _ in range(5)]
+    zero = [0] * model.TRIMS_PER_WORD
+
+    async def expect(apb, engine, other_apb, other_engine):
+        trims = await bench.engine_trims()
+        assert await bench.read(word) == (apb, 0)
+        assert trims[:model.TRIMS_PER_WORD] == engine
+        assert await bench.read(other) == (other_apb, 0)
+        assert trims[2 * model.TRIMS_PER_WORD:3 * model.TRIMS_PER_WORD] == other_engine
+        for offset in untouched:
+            assert await bench.read(offset) == (0, 0), "a word never written reads 0"
+        assert trims[model.TRIMS_PER_WORD:2 * model.TRIMS_PER_WORD] == zero
+        assert trims[3 * model.TRIMS_PER_WORD:] == zero
+
+    # Not written since reset: both slots read the reset value
+    await expect(0, zero, 0, zero)
+
+    # Written, never committed: firmware reads the write, the engine the reset value
+    await bench.write(word, values[0])
+    await bench.write(other, values[1])
+    await expect(values[0], zero, values[1], zero)
+
+    # First commit, then written again: the engine keeps the committed slot
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    await expect(values[0], word_trims(values[0]), values[1], word_trims(values[1]))
+    await bench.write(word, values[2])
+    await expect(values[2], word_trims(values[0]), values[1], word_trims(values[1]))
+
+    # Second commit flips the word back to its first slot, the other word keeps its slot
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    await expect(values[2], word_trims(values[2]), values[1], word_trims(values[1]))
+
+    # Written twice before the third commit: the second write wins
+    await bench.write(word, values[3])
+    await bench.write(word, values[4])
+    await expect(values[4], word_trims(values[2]), values[1], word_trims(values[1]))
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    await expect(values[4], word_trims(values[4]), values[1], word_trims(values[1]))
+    assert bench.monitor.trim_reads > 3 * EPOCH_CYCLES
+
+
+@cocotb.test()
+async def test_trim_write_meets_engine_read(dut):
+    """A trim write whose access phase or store cycles fall on the engine's read of its clusters."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_TRIM_FILE + 1)
+    image = model.reset_image()
+
+    # Every cluster named in the access cycle, for every word, with the word
+    # active so that the stores meet reads of the slot in use
+    for offset in TRIM_OFFSETS:
+        image = await write_image(bench, image, offset, rng.getrandbits(32))
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    active = dict(image)
+    for offset in TRIM_OFFSETS:
+        for named in range(model.NUM_CLUSTERS):
+            data = rng.getrandbits(32)
+            await trim_write_with_reads(bench, offset, data, named)
+            image[offset] = data
+            assert await bench.read(offset) == (data, 0)
+    assert await engine_core_fields(bench) == core_fields(active), "the writes wait for a commit"
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await engine_core_fields(bench) == core_fields(image)
+
+    # Back-to-back writes of one word while the engine reads it
+    for named in range(model.NUM_CLUSTERS):
+        offset = TRIM_OFFSETS[named // CLUSTERS_PER_TRIM_WORD]
+        for _ in range(3):
+            image = await write_image(bench, image, offset, rng.getrandbits(32))
+        await trim_write_with_reads(bench, offset, 0, named)
+        image[offset] = 0
+    await commit_now(bench)
+    await bench.hold_at_boundary(held=False)
+    assert await engine_core_fields(bench) == core_fields(image)
+    assert bench.monitor.trim_reads > 3 * EPOCH_CYCLES
+
+
+@cocotb.test()
+async def test_trim_write_in_boundary_cycles(dut):
+    """Trim writes in cycles 318 and 319 of their commit, with the engine in every phase."""
+    bench = BankBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_TRIM_FILE + 2)
+    image = model.reset_image()
+
+    for phase in range(model.NUM_CLUSTERS):
+        offset = TRIM_OFFSETS[phase % len(TRIM_OFFSETS)]
+
+        # Written in cycle 318 with a table commit pending: the write joins the
+        # commit, and its second store falls after the edge that makes it active
+        image = await write_image(bench, image, offset, rng.getrandbits(32))
+        await commit_now(bench)
+        bench.engine.trim_phase = phase
+        late = rng.getrandbits(32)
+        await bench.write_in_cycle(318, offset, late)
+        image[offset] = late
+        assert await bench.cycle() == 319
+        assert await bench.cycle() == 0
+        assert await bench.pending() == 0
+        assert await engine_core_fields(bench) == core_fields(image), f"phase {phase}"
+
+        # Written in cycle 319 of a commit of the same word: the write waits
+        image = await write_image(bench, image, offset, rng.getrandbits(32))
+        await commit_now(bench)
+        boundary = rng.getrandbits(32)
+        await bench.write_in_cycle(319, offset, boundary)
+        assert await bench.cycle() == 0
+        assert await bench.pending() == 0
+        assert await engine_core_fields(bench) == core_fields(image), f"phase {phase}"
+        image[offset] = boundary
+        assert await bench.read(offset) == (boundary, 0)
+        await commit_now(bench)
+        await bench.hold_at_boundary(held=False)
+        assert await engine_core_fields(bench) == core_fields(image), f"phase {phase}"
+    assert bench.monitor.trim_reads > 8 * EPOCH_CYCLES
+
+
+@cocotb.test()
+async def test_core_codes_after_reset(dut):
+    """DVFS_CORE_VCODE read in the first cycles out of reset, before and after its first load."""
+    bench = Bench(dut)
+    await bench.start()
+    engine = bench.engine
+    for cluster in range(model.NUM_CLUSTERS):
+        engine.set_codes(cluster, [16 * cluster + i + 1 for i in range(model.CORES_PER_CLUSTER)])
+
+    async def reset_and_read(offset, setup_cycle):
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        for _ in range(setup_cycle + 1):
+            await FallingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        assert bench.epoch_cycle() == setup_cycle
+        loaded = [engine.code_cluster(engine.count - k) for k in range(1, setup_cycle + 1)]
+        data, error, _ = await bench.transfer(offset, False)
+        assert error == 0
+        return data, loaded
+
+    # Set up in cycle 0: boot codes, nothing has loaded yet
+    for cluster, offset in enumerate(CODE_OFFSETS):
+        data, loaded = await reset_and_read(offset, 0)
+        assert loaded == []
+        assert data == BOOT_CODE_WORD, f"cluster {cluster} in cycle 0"
+
+    # Set up in cycles 1 to 3: the clusters loaded so far read their new codes
+    reads = {"loaded": 0, "boot": 0}
+    for setup_cycle in (1, 2, 3):
+        for cluster, offset in enumerate(CODE_OFFSETS):
+            data, loaded = await reset_and_read(offset, setup_cycle)
+            if cluster in loaded:
+                assert data == model.core_word(engine.targets, cluster)
+                reads["loaded"] += 1
+            else:
+                assert data == BOOT_CODE_WORD
+                reads["boot"] += 1
+    assert reads["loaded"] == 6 and reads["boot"] == 18
+    assert engine.code_reads == 4 * model.NUM_CLUSTERS
+
+
+@cocotb.test()
+async def test_core_codes_around_load(dut):
+    """DVFS_CORE_VCODE read in the load cycle of its cluster and in the cycles after, codes changing."""
+    bench = Bench(dut)
+    await bench.start()
+    engine = bench.engine
+    rng = random.Random(SEED_CODE_COPY)
+
+    def new_codes():
+        return [rng.getrandbits(8) for _ in range(model.CORES_PER_CLUSTER)]
+
+    # Read each cluster with the load that changes its codes k cycles after
+    # the setup phase: in the access phase, in the setup phase (the load
+    # cycle) and one to three cycles before it
+    for cluster, offset in enumerate(CODE_OFFSETS):
+        for k in (1, 0, -1, -2, -3):
+            await setup_when(bench, lambda trim, code: (code + 1) % model.NUM_CLUSTERS == cluster)
+            before = engine.pins.word(cluster)
+            engine.set_codes(cluster, new_codes())
+            after = model.core_word(engine.targets, cluster)
+            for _ in range(1 - k):
+                await FallingEdge(dut.clk)
+                await Timer(1, unit="ns")
+            data, error, _ = await bench.transfer(offset, False)
+            assert error == 0
+            assert data == (before if k >= 0 else after), f"cluster {cluster}, load {k} cycles on"
+
+    # Random codes every cycle and back-to-back reads of random clusters
+    async def churn(cycles):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            engine.set_codes(rng.randrange(model.NUM_CLUSTERS), new_codes())
+
+    task = cocotb.start_soon(churn(4 * EPOCH_CYCLES))
+    for _ in range(600):
+        await FallingEdge(dut.clk)
+        await bench.transfer(rng.choice(CODE_OFFSETS), False)
+    await task
+    dut._log.info("%d core-code reads checked against the pins", engine.code_reads)
+    assert engine.code_reads == 5 * model.NUM_CLUSTERS + 600
 
 
 # ============================================================================

@@ -174,21 +174,41 @@ module chb_limit_law
   // zero word for an underflow and the sum alone would leave log_f where it was. The ratio
   // flags come first, so an overflowed ratio goes up whatever the sign of the gain.
   // Both clamps lie inside the Q5.10 range, so clamping the wide sum also saturates it.
+  logic sum_low;
+  logic sum_high;
+  logic clamps_crossed;
+  logic to_lower;
+  logic to_upper;
+
+  // The sum is compared with both clamps in parallel. A sum equal to a clamp takes the clamp,
+  // which is the same value.
+  assign sum_low        = law_sum <= law_lower;
+  assign sum_high       = law_sum >= law_upper;
+  assign clamps_crossed = lower > upper;
+
+  // The upper clamp wins when the two cross
   always_comb begin
-    law_target = law_sum;
+    to_lower = sum_low && !clamps_crossed;
+    to_upper = (sum_high && !sum_low) || (sum_low && clamps_crossed);
     if (!power_zero_i && !manual_q) begin
-      if (budget_empty_i) begin
-        law_target = law_lower;
-      end else if (ratio_overflow_i) begin
-        law_target = law_upper;
-      end else if (step_underflow_i) begin
-        law_target = law_lower;
-      end else if (step_overflow_i) begin
-        law_target = law_upper;
+      if (budget_empty_i || (!ratio_overflow_i && step_underflow_i)) begin
+        to_lower = !clamps_crossed;
+        to_upper = clamps_crossed;
+      end else if (ratio_overflow_i || step_overflow_i) begin
+        to_lower = 1'b0;
+        to_upper = 1'b1;
       end
     end
-    law_target = (law_target < law_lower) ? law_lower : law_target;
-    law_target = (law_target > law_upper) ? law_upper : law_target;
+  end
+
+  always_comb begin
+    if (to_lower) begin
+      law_target = law_lower;
+    end else if (to_upper) begin
+      law_target = law_upper;
+    end else begin
+      law_target = law_sum;
+    end
   end
 
   assign log_f_next = log_t'(law_target);

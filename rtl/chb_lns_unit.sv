@@ -185,7 +185,8 @@ module chb_lns_unit
         end else if (req_i.b.zero) begin
           s1_sign_d  = req_i.a.sign;
           s1_value_d = VALUE_W'(a_fine);
-        end else if (subtract && magnitude == '0) begin
+        end else if (subtract && a_fine == b_fine) begin
+          // Equal logs cancel exactly, tested on the operands instead of the difference
           s1_zero_d = 1'b1;
         end else begin
           s1_sign_d        = a_larger ? req_i.a.sign : b_sign;

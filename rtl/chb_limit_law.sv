@@ -158,7 +158,6 @@ module chb_limit_law
   // Frequency law
   // ==========================================================================
   logic signed [LNS_LOG_W:0] law_sum;
-  logic signed [LNS_LOG_W:0] law_target;
   logic signed [LNS_LOG_W:0] law_lower;
   logic signed [LNS_LOG_W:0] law_upper;
   log_t                      law_step;
@@ -203,15 +202,13 @@ module chb_limit_law
 
   always_comb begin
     if (to_lower) begin
-      law_target = law_lower;
+      log_f_next = lower;
     end else if (to_upper) begin
-      law_target = law_upper;
+      log_f_next = upper;
     end else begin
-      law_target = law_sum;
+      log_f_next = log_t'(law_sum);
     end
   end
-
-  assign log_f_next = log_t'(law_target);
 
   for (genvar c = 0; c < NCL; c++) begin : g_log_f
     logic log_f_clk;

@@ -50,8 +50,8 @@ REGS_RTL := $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv rtl/chb_apb_slave.s
 
 LIMIT_RTL := rtl/chb_ram_1r1w.sv rtl/chb_limit_seq.sv rtl/chb_limit_store.sv rtl/chb_limit_law.sv rtl/chb_limit_ctrl.sv
 
-ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv rtl/chb_log_table.sv \
-             rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
+ARITH_RTL := rtl/chb_arb_fixed.sv rtl/chb_full_adder.sv rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv \
+             rtl/chb_log_table.sv rtl/chb_log_conv.sv rtl/chb_alog_table.sv rtl/chb_alog_conv.sv
 
 bench-power:
 	$(SIM) --top chb_power_seq --sources $(PKG) rtl/chb_clock_gate.sv rtl/chb_ram_1r1w.sv \
@@ -86,8 +86,8 @@ bench-activity:
 	  --build $(TEST_DIR)/activity
 
 bench-lns:
-	$(SIM) --top chb_lns_unit --sources $(PKG) rtl/chb_lns_tables.sv rtl/chb_lns_unit.sv \
-	  --tests dv/unit/lns/test_lns_unit.py --build $(TEST_DIR)/lns
+	$(SIM) --top chb_lns_unit --sources $(PKG) rtl/chb_full_adder.sv rtl/chb_lns_tables.sv \
+	  rtl/chb_lns_unit.sv --tests dv/unit/lns/test_lns_unit.py --build $(TEST_DIR)/lns
 
 top-control:
 	$(SIM) --top $(TOP) --sources $(FILELIST) --tests $(TOP_CONTROL) --build $(TEST_DIR)/top_control

@@ -430,6 +430,71 @@ module chb_lns_unit
   logic        [   STEP_W-1:0] s4_product;
   logic signed [    VALUE_W:0] s4_value;
 
+  // Carry-save array on full adder cells, one row per offset bit. The cell inverts both outputs,
+  // so row j holds its sums and carries inverted when j is odd, and the next row takes its
+  // partial products and constants in that polarity. No inverter sits between the rows.
+  logic        [  SLOPE_W-1:0] row_sum       [OFFSET_W];
+  logic        [  SLOPE_W-1:0] row_carry     [OFFSET_W];
+  // The product fits its 19 bits, so the last column never carries out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    SLOPE_W:0] final_carry_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   STEP_W-1:0] product;
+
+  assign row_sum[0]   = s3_slope & {SLOPE_W{s3_offset[0]}};
+  assign row_carry[0] = '0;
+  assign product[0]   = row_sum[0][0];
+
+  for (genvar row = 1; row < OFFSET_W; row++) begin : g_row
+    localparam bit INVERTED = row % 2 == 0;
+
+    for (genvar column = 0; column < SLOPE_W; column++) begin : g_column
+      logic partial;
+      logic sum_in;
+
+      assign partial = (s3_slope[column] && s3_offset[row]) ^ INVERTED;
+      if (column + 1 < SLOPE_W) begin : g_inner
+        assign sum_in = row_sum[row-1][column+1];
+      end else begin : g_edge
+        assign sum_in = INVERTED;
+      end
+
+      chb_full_adder u_cell (
+        .a_i      (partial),
+        .b_i      (sum_in),
+        .carry_i  (row_carry[row-1][column]),
+        .carry_n_o(row_carry[row][column]),
+        .sum_n_o  (row_sum[row][column])
+      );
+    end
+
+    assign product[row] = row_sum[row][0] ^ !INVERTED;
+  end
+
+  // The last row is inverted, so the final ripple takes an inverted carry into every column
+  assign final_carry_n[0] = 1'b1;
+
+  for (genvar column = 0; column < SLOPE_W; column++) begin : g_final
+    logic sum_in;
+    logic carry;
+
+    if (column + 1 < SLOPE_W) begin : g_inner
+      assign sum_in = row_sum[OFFSET_W-1][column+1];
+    end else begin : g_edge
+      assign sum_in = 1'b1;
+    end
+
+    chb_full_adder u_cell (
+      .a_i      (sum_in),
+      .b_i      (row_carry[OFFSET_W-1][column]),
+      .carry_i  (final_carry_n[column]),
+      .carry_n_o(carry),
+      .sum_n_o  (product[OFFSET_W+column])
+    );
+
+    assign final_carry_n[column+1] = !carry;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s4_valid <= 1'b0;
     else s4_valid <= s3_valid;
@@ -442,7 +507,7 @@ module chb_lns_unit
     s4_zero    <= s3_zero;
     s4_sign    <= s3_sign;
     s4_use_db  <= s3_use_db;
-    s4_product <= s3_slope * s3_offset;
+    s4_product <= product;
     s4_value   <= s3_value;
   end
 

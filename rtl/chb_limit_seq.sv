@@ -466,9 +466,7 @@ module chb_limit_seq
   // Items 50 and 60 to 67 divide zero by a zero divisor, which sets no overflow flag, because
   // an empty unclamped weight sum and an idle cluster occur in normal runs. Items 15 and 16 keep
   // the flag, since a zero average shows an unprogrammed power model.
-  // The divisor of a ratio item is read from bank Y and that of a step item from the power port
-  assign dividend_zero = (phase == PH_RATIO && bank_y_data_i.zero)
-                         || (phase == PH_STEP && power_read_i.zero);
+  assign dividend_zero = (phase inside {PH_RATIO, PH_STEP}) && b_operand.zero;
 
   // ==========================================================================
   // Request register

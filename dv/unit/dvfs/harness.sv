@@ -122,7 +122,6 @@ module chb_dvfs_harness
     cfg.ext_ratio     = ext_ratio;
     cfg.manual_enable = manual_enable;
     cfg.manual_ratio  = manual_ratio;
-    cfg.core_trim     = core_trim;
     cfg.dropout       = dropout;
     cfg.core_slew     = core_slew;
     cfg.core_timeout  = core_timeout;

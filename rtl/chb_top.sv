@@ -159,54 +159,58 @@ module chb_top
   // ==========================================================================
   // Register block
   // ==========================================================================
-  logic                                   bus_setup;
-  logic                                   bus_write;
-  logic                                   bus_read;
-  logic                [  APB_ADDR_W-1:0] bus_addr;
-  logic                [  APB_DATA_W-1:0] bus_wdata;
-  logic                [APB_DATA_W/8-1:0] bus_wstrb;
-  logic                [  APB_DATA_W-1:0] bus_rdata;
-  logic                                   bus_late;
-  logic                [  APB_DATA_W-1:0] bus_late_rdata;
-  logic                                   bus_error;
+  logic                                                     bus_setup;
+  logic                                                     bus_write;
+  logic                                                     bus_read;
+  logic                [       APB_ADDR_W-1:0]              bus_addr;
+  logic                [       APB_DATA_W-1:0]              bus_wdata;
+  logic                [     APB_DATA_W/8-1:0]              bus_wstrb;
+  logic                [       APB_DATA_W-1:0]              bus_rdata;
+  logic                                                     bus_late;
+  logic                [       APB_DATA_W-1:0]              bus_late_rdata;
+  logic                                                     bus_error;
 
-  chb_margin_cfg_t                        margin_cfg;
-  chb_thermal_cfg_t                       thermal_cfg;
-  chb_act_cfg_t                           act_cfg;
-  chb_power_cfg_t                         power_cfg;
-  chb_limit_cfg_t                         limit_cfg;
-  chb_dvfs_cfg_t                          dvfs_cfg;
-  logic                [          NS-1:0] sensor_clear;
-  logic                [         NCL-1:0] fault_clear;
-  logic                                   commit_pending;
-  logic                                   commit_hold;
+  chb_margin_cfg_t                                          margin_cfg;
+  chb_thermal_cfg_t                                         thermal_cfg;
+  chb_act_cfg_t                                             act_cfg;
+  chb_power_cfg_t                                           power_cfg;
+  chb_limit_cfg_t                                           limit_cfg;
+  chb_dvfs_cfg_t                                            dvfs_cfg;
+  logic                [               NS-1:0]              sensor_clear;
+  logic                [              NCL-1:0]              fault_clear;
+  logic                                                     commit_pending;
+  logic                                                     commit_hold;
 
-  chb_margin_status_t                     margin_status;
-  chb_droop_status_t                      droop_status;
-  chb_thermal_status_t                    thermal_status;
-  chb_power_status_t                      power_status;
-  chb_limit_status_t                      limit_status;
-  chb_dvfs_status_t                       dvfs_status;
-  chb_lns_status_t                        lns_status;
+  chb_margin_status_t                                       margin_status;
+  chb_droop_status_t                                        droop_status;
+  chb_thermal_status_t                                      thermal_status;
+  chb_power_status_t                                        power_status;
+  chb_limit_status_t                                        limit_status;
+  chb_dvfs_status_t                                         dvfs_status;
+  chb_lns_status_t                                          lns_status;
 
-  logic                                   telemetry_setup;
-  logic                                   telemetry_read;
-  logic                                   telemetry_write;
-  logic                [  TEL_WORD_W-1:0] telemetry_word;
-  logic                [  APB_DATA_W-1:0] telemetry_wdata;
-  logic                [  APB_DATA_W-1:0] telemetry_rdata;
-  logic                                   telemetry_late;
-  logic                [  APB_DATA_W-1:0] telemetry_late_rdata;
-  logic                                   telemetry_error;
-  logic                                   log_level;
-  logic                                   log_drop;
+  logic                                                     telemetry_setup;
+  logic                                                     telemetry_read;
+  logic                                                     telemetry_write;
+  logic                [       TEL_WORD_W-1:0]              telemetry_word;
+  logic                [       APB_DATA_W-1:0]              telemetry_wdata;
+  logic                [       APB_DATA_W-1:0]              telemetry_rdata;
+  logic                                                     telemetry_late;
+  logic                [       APB_DATA_W-1:0]              telemetry_late_rdata;
+  logic                                                     telemetry_error;
+  logic                                                     log_level;
+  logic                                                     log_drop;
 
-  logic                                   power_set_read;
-  chb_set_addr_t                          power_set_addr;
-  chb_set_data_t                          power_set_data;
-  logic                                   limit_set_read;
-  chb_set_addr_t                          limit_set_addr;
-  chb_set_data_t                          limit_set_data;
+  logic                                                     power_set_read;
+  chb_set_addr_t                                            power_set_addr;
+  chb_set_data_t                                            power_set_data;
+  logic                [        CLUSTER_W-1:0]              trim_cluster;
+  logic                [CORES_PER_CLUSTER-1:0][ TRIM_W-1:0] dvfs_trim;
+  logic                [        CLUSTER_W-1:0]              code_cluster;
+  logic                [CORES_PER_CLUSTER-1:0][VCODE_W-1:0] code_payload;
+  logic                                                     limit_set_read;
+  chb_set_addr_t                                            limit_set_addr;
+  chb_set_data_t                                            limit_set_data;
 
   chb_apb_slave u_apb_slave (
     .clk             (clk),
@@ -268,6 +272,10 @@ module chb_top
     .power_set_addr_i      (power_set_addr),
     .power_set_data_o      (power_set_data),
     .limit_set_read_i      (limit_set_read),
+    .trim_cluster_i        (trim_cluster),
+    .trim_o                (dvfs_trim),
+    .code_cluster_i        (code_cluster),
+    .code_payload_i        (code_payload),
     .limit_set_addr_i      (limit_set_addr),
     .limit_set_data_o      (limit_set_data),
     .margin_status_i       (margin_status),
@@ -560,28 +568,6 @@ module chb_top
     .rsp_o      (alog_rsp)
   );
 
-  // Trims of one cluster a cycle, selected from the active settings a cycle
-  // after the sequencer names the cluster
-  logic [        CLUSTER_W-1:0]             trim_cluster;
-  logic [        CLUSTER_W-1:0]             trim_cluster_q;
-  logic [CORES_PER_CLUSTER-1:0][TRIM_W-1:0] dvfs_trim;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      trim_cluster_q <= '0;
-    end else begin
-      trim_cluster_q <= trim_cluster;
-    end
-  end
-
-  always_comb begin
-    dvfs_trim = '0;
-    for (int c = 0; c < NCL; c++) begin
-      dvfs_trim |= (trim_cluster_q == CLUSTER_W'(c)) ?
-          dvfs_cfg.core_trim[c*CORES_PER_CLUSTER+:CORES_PER_CLUSTER] : '0;
-    end
-  end
-
   chb_dvfs_seq #(
     .CFG(CFG)
   ) u_dvfs_seq (
@@ -608,8 +594,8 @@ module chb_top
     .core_vtarget_o  (core_vtarget),
     .core_vreq_o     (core_vreq),
     .core_vdone_i    (core_vdone_sync),
-    .code_cluster_o  (),
-    .code_payload_o  (),
+    .code_cluster_o  (code_cluster),
+    .code_payload_o  (code_payload),
     .status_o        (dvfs_status)
   );
 
@@ -686,8 +672,6 @@ module chb_top
       dvfs_cfg.op_ratio
   ) && $stable(
       dvfs_cfg.op_vcode
-  ) && $stable(
-      dvfs_cfg.core_trim
   ) && $stable(
       dvfs_cfg.dropout
   ));

@@ -181,12 +181,6 @@ module chb_top
   logic                                                     commit_pending;
   logic                                                     commit_hold;
 
-  // Trims of one cluster a cycle for the DVFS engine, and the core codes its visits load
-  logic                [        CLUSTER_W-1:0]              trim_cluster;
-  logic                [CORES_PER_CLUSTER-1:0][ TRIM_W-1:0] dvfs_trim;
-  logic                [        CLUSTER_W-1:0]              code_cluster;
-  logic                [CORES_PER_CLUSTER-1:0][VCODE_W-1:0] code_payload;
-
   chb_margin_status_t                                       margin_status;
   chb_droop_status_t                                        droop_status;
   chb_thermal_status_t                                      thermal_status;
@@ -210,6 +204,10 @@ module chb_top
   logic                                                     power_set_read;
   chb_set_addr_t                                            power_set_addr;
   chb_set_data_t                                            power_set_data;
+  logic                [        CLUSTER_W-1:0]              trim_cluster;
+  logic                [CORES_PER_CLUSTER-1:0][ TRIM_W-1:0] dvfs_trim;
+  logic                [        CLUSTER_W-1:0]              code_cluster;
+  logic                [CORES_PER_CLUSTER-1:0][VCODE_W-1:0] code_payload;
   logic                                                     limit_set_read;
   chb_set_addr_t                                            limit_set_addr;
   chb_set_data_t                                            limit_set_data;
@@ -274,12 +272,12 @@ module chb_top
     .power_set_addr_i      (power_set_addr),
     .power_set_data_o      (power_set_data),
     .limit_set_read_i      (limit_set_read),
-    .limit_set_addr_i      (limit_set_addr),
-    .limit_set_data_o      (limit_set_data),
     .trim_cluster_i        (trim_cluster),
     .trim_o                (dvfs_trim),
     .code_cluster_i        (code_cluster),
     .code_payload_i        (code_payload),
+    .limit_set_addr_i      (limit_set_addr),
+    .limit_set_data_o      (limit_set_data),
     .margin_status_i       (margin_status),
     .droop_status_i        (droop_status),
     .thermal_status_i      (thermal_status),

@@ -470,7 +470,7 @@ Per-cluster ports have N entries. The sequencer ports are listed in the followin
    * - ``cfg_i``
      - ``chb_dvfs_cfg_t``
      - in
-     - Active DVFS settings, of which the trims are not read
+     - Active DVFS settings
    * - ``trim_cluster_o``
      - log2 N
      - out

@@ -364,7 +364,9 @@ Each line below is a missed target or a known weakness.
 - The DVFS proofs run at two clusters of two cores, a tick of two visits and a 2-bit timer, with
   each operating-point table reduced to two steps, free trims and dropouts in two alternating table
   banks, timeouts of 0 to 3 visits and a slew of 0 or 1. The k-induction leans on helper
-  invariants that read the ring and the schedule inside the sequencer. The proof lets the timeouts
+  invariants that read the ring, the schedule and the look-ahead registers inside the sequencer.
+  The harness serves the trims through the trim port from its own table banks, and treats the
+  restart of a drain wait after a table commit as a new wait. The proof lets the timeouts
   change in any cycle, more often than a commit can. The bound on how long an acknowledge can stay
   high at a pin while its cluster has no request, which PDR proved at one core per cluster, did
   not close within 15 minutes at this size and is no longer proved. The drain task proves the

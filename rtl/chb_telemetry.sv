@@ -145,7 +145,13 @@ module chb_telemetry
   assign alog_req_valid_o = request_open;
   assign alog_req_o.src   = ALOG_SRC_TELEMETRY;
   assign alog_req_o.tag   = CONV_TAG_W'(request_cluster);
-  assign alog_req_o.value = chb_lns_t'(cluster_power_i[request_cluster]);
+  // Compares instead of an indexed multiplexer, which maps to about twice the cells
+  always_comb begin
+    alog_req_o.value = '0;
+    for (int c = 0; c < NCL; c++) begin
+      if (request_cluster == CLUSTER_W'(c)) alog_req_o.value |= chb_lns_t'(cluster_power_i[c]);
+    end
+  end
 
   // ==========================================================================
   // Counter read port
@@ -203,12 +209,13 @@ module chb_telemetry
     end
   end
 
-  // A half-word never written since reset reads as 0
+  // A half-word never written since reset reads as 0. The flag is picked with
+  // a decoded mask for the same reason as the request value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_written <= 1'b0;
     end else begin
-      read_written <= counter_read && written[counter_read_addr];
+      read_written <= counter_read && |(written & (ENERGY_WORDS'(1) << counter_read_addr));
     end
   end
 
@@ -218,19 +225,22 @@ module chb_telemetry
   // Shared adder
   // ==========================================================================
   // The addend register takes the response and then the low sum, which waits
-  // there when a bus read takes the port in the sum cycle
+  // there when a bus read takes the port in the sum cycle. With the high-half
+  // read it takes the carry, so the same adder also forms the high half.
   logic                     high_stage;
   logic                     adder_load;
   logic                     adder_clk;
   logic [       HALF_W-1:0] adder;
   logic                     carry;
+  logic                     carry_out;
   logic [         HALF_W:0] low_sum;
   logic                     counter_write;
   logic [ENERGY_ADDR_W-1:0] counter_write_addr;
   logic [       HALF_W-1:0] counter_write_data;
 
   assign low_sum    = {1'b0, stored} + {1'b0, adder};
-  assign adder_load = response_hit || (step == STEP_SUM);
+  assign carry_out  = (step == STEP_SUM) ? low_sum[HALF_W] : carry;
+  assign adder_load = response_hit || (step == STEP_SUM) || high_go;
 
   chb_clock_gate u_gate_adder (
     .clk      (clk),
@@ -242,6 +252,8 @@ module chb_telemetry
   always_ff @(posedge adder_clk) begin
     if (response_hit) begin
       adder <= alog_rsp_i.res[HALF_W-1:0];
+    end else if (high_go) begin
+      adder <= HALF_W'(carry_out);
     end else begin
       adder <= low_sum[HALF_W-1:0];
       carry <= low_sum[HALF_W];
@@ -286,15 +298,7 @@ module chb_telemetry
   assign counter_write      = high_go || high_stage;
   assign counter_write_addr = {update_cluster, high_stage ? HALF_HIGH : HALF_LOW};
 
-  always_comb begin
-    if (high_stage) begin
-      counter_write_data = stored + HALF_W'(carry);
-    end else if (step == STEP_SUM) begin
-      counter_write_data = low_sum[HALF_W-1:0];
-    end else begin
-      counter_write_data = adder;
-    end
-  end
+  assign counter_write_data = (high_stage || step == STEP_SUM) ? low_sum[HALF_W-1:0] : adder;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,7 +335,6 @@ module chb_telemetry
   logic              hold_clk;
   logic [HALF_W-1:0] hold_n;
   logic [HALF_W-1:0] hold;
-  logic [HALF_W-1:0] hold_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,8 +367,7 @@ module chb_telemetry
     end
   end
 
-  assign hold       = ~hold_n;
-  assign hold_value = hold_fill ? stored : hold;
+  assign hold = ~hold_n;
 
   // ==========================================================================
   // Droop log
@@ -525,6 +527,8 @@ module chb_telemetry
   // APB inputs to prdata
   logic late_low;
   logic late_high;
+  logic late_stored;
+  logic late_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,12 +540,16 @@ module chb_telemetry
     end
   end
 
-  assign bus_late_o = late_low || late_high;
+  assign bus_late_o  = late_low || late_high;
+
+  // A high-word read in the fetch cycle takes the fetched word, as the low one does
+  assign late_stored = late_low || (late_high && hold_fill);
+  assign late_held   = late_high && !hold_fill;
 
   always_comb begin
     bus_late_rdata_o = '0;
-    bus_late_rdata_o |= {APB_DATA_W{late_low}} & data_t'(stored);
-    bus_late_rdata_o |= {APB_DATA_W{late_high}} & data_t'(hold_value);
+    bus_late_rdata_o |= {APB_DATA_W{late_stored}} & data_t'(stored);
+    bus_late_rdata_o |= {APB_DATA_W{late_held}} & data_t'(hold);
   end
 
   // ==========================================================================

@@ -384,7 +384,7 @@ the drop counter. The flops are listed in the following table.
      - Schedules the reads and writes of one update
    * - Adder register and carry
      - 33
-     - Response, then the low sum until it is written, and the carry into the high half
+     - Response, then the low sum until it is written, then the carry added to the high half
    * - Counter written flags (16 x 1)
      - 16
      - A half-word never written since reset reads as 0

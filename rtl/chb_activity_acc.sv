@@ -39,7 +39,7 @@ module chb_activity_acc
   localparam int unsigned TOTAL_W     = ACTIVITY_W + 1;
 
   localparam logic [ACTIVITY_W-1:0] SUM_MAX         = '1;
-  localparam logic [   COUNT_W-1:0] STORED_INVERTED = 8'b0000_0010;
+  localparam logic [   COUNT_W-1:0] STORED_INVERTED = 8'b0101_0010;
   // verilog_format: on
 
   typedef logic [NUM_EVENTS-1:0][COUNT_W-1:0] core_counts_t;
@@ -66,9 +66,10 @@ module chb_activity_acc
     else starting <= 1'b0;
   end
 
-  // Bits 1 and 2 are full adders and bits 3 to 7 an increment by the carry.
-  // Bit 1 is stored inverted so that neither adder needs an inverter on its
-  // operand, and the read corrects it with STORED_INVERTED.
+  // Bits 1 and 2 are full adders and bits 3 to 7 an increment by the carry,
+  // also on full adder cells. Bits 1, 4 and 6 are stored inverted so that no
+  // adder needs an inverter on its operand, and the read corrects them with
+  // STORED_INVERTED.
   for (genvar core = 0; core < NC; core++) begin : g_core
     logic keep;
 
@@ -106,8 +107,43 @@ module chb_activity_acc
         .sum_n_o  (sum_2)
       );
 
-      assign high = (stored_q[COUNT_W-1:LOW_W] & {(COUNT_W - LOW_W) {keep}})
-                  + (COUNT_W - LOW_W)'(carry_3);
+      // A cleared visit leaves carry_3 low, so the carry chain needs no gating
+      // and only each sum bit takes the clear. Carries alternate in polarity
+      // like the stored bits, and the carry out of the top bit is not needed.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [COUNT_W-LOW_W:0] carry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign carry[0] = carry_3;
+
+      for (genvar k = 0; k < COUNT_W - LOW_W; k++) begin : g_high
+        logic carry_n;
+        logic sum_n;
+
+        if (k % 2 == 0) begin : g_true
+          chb_full_adder u_cell (
+            .a_i      (stored_q[LOW_W+k]),
+            .b_i      (1'b0),
+            .carry_i  (carry[k]),
+            .carry_n_o(carry_n),
+            .sum_n_o  (sum_n)
+          );
+
+          assign carry[k+1] = !carry_n;
+          assign high[k]    = !(sum_n || clear[core]);
+        end else begin : g_inverted
+          chb_full_adder u_cell (
+            .a_i      (stored_q[LOW_W+k]),
+            .b_i      (1'b1),
+            .carry_i  (!carry[k]),
+            .carry_n_o(carry_n),
+            .sum_n_o  (sum_n)
+          );
+
+          assign carry[k+1] = carry_n;
+          assign high[k]    = !(sum_n && keep);
+        end
+      end
 
       always_ff @(posedge clk) begin
         stored_q <= {high, sum_2, sum_1_n, sum_0};

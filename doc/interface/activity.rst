@@ -183,9 +183,11 @@ reset instead.
 
 The full adders of the counters, of the weighting sums and of the partial-sum update are ASAP7
 cells placed by hand, because the flow's mapper builds each of them from three or four gates and
-the unit written with plain adders costs 2,185 more cells in ``make synth``. Bit 1 of every counter
-is stored inverted, which lets both of its full adders take their operands without an inverter and
-saves 440 cells in ``make synth``.
+the unit written with plain adders costs 2,185 more cells in ``make synth``. Bits 3 to 7 of a
+counter, an increment by the carry out of bit 2, are also full adder cells with one operand tied,
+one cell and one gate per bit, which took ``make synth`` from 40,837 to 39,774 cells. A cleared
+visit leaves that carry low, so only the sum bits take the clear. Bits 1, 4 and 6 of every counter
+are stored inverted, which lets each full adder take its operands without an inverter.
 
 The state held by the unit is listed in the following table.
 

@@ -31,7 +31,7 @@ TOP_TELEMETRY := dv/tests/test_telemetry.py
 TOP_SEED5     := dv/tests/test_reset.py dv/tests/test_regs.py
 TOP_COMMIT    := dv/tests/test_dvfs_commit.py
 TOP_SPEC      := dv/tests/test_spec_fast.py dv/tests/test_spec_dvfs.py dv/tests/test_spec_power.py \
-                 dv/tests/test_window_settings.py
+                 dv/tests/test_window_settings.py dv/tests/test_dvfs_visit.py
 TOP_EDGES     := dv/tests/test_spec_edges.py
 TOP_SOAK      := dv/tests/test_soak.py
 TOP_REVIEW    := dv/tests/test_review_cases.py

@@ -129,6 +129,13 @@ class DvfsModel:
     of reset) and moves the state to cycle t + 1. The acknowledges passed in
     are the synchronized ones, that is the pin values of cycle t - 2.
     Waits count ticks of 2^TICK_SHIFT visits, taken at the tick visits only.
+
+    The visit in cycle t decides on the settings, caps, source targets and
+    fault clears of cycle t - 1, which the model keeps from the previous
+    step, and on the acknowledges, commit_pending and epoch_last of cycle t.
+    `table_loaded` marks a step whose cycle is the first with a newly
+    committed table bank. Its visit still reads the old bank and raises
+    nothing.
     """
 
     def __init__(self):
@@ -148,10 +155,12 @@ class DvfsModel:
         self.requests = []
         self.timeout_pulse = 0
         self.fault_rise = 0
+        self.ahead = None
 
-    def effective_target(self, settings, cluster, critical, hot, ext_active):
+    def effective_target(self, settings, cluster, critical, hot, ext_active, source=None):
         state = self.clusters[cluster]
-        target = settings["manual_ratio"][cluster] if settings["manual_enable"] else state.source
+        source = state.source if source is None else source
+        target = settings["manual_ratio"][cluster] if settings["manual_enable"] else source
         if state.fault or critical:
             target = min(target, settings["safe_ratio"])
         if ext_active:
@@ -162,23 +171,41 @@ class DvfsModel:
 
     def step(self, time, settings, volt_done, freq_lock, critical, hot, ext_active,
              fault_clear=0, target_valid=False, target_ratio=None, commit_pending=False,
-             core_done=None, epoch_last=False):
+             core_done=None, epoch_last=False, table_loaded=False):
         """`core_done` holds the synchronized core dones, bit n for core n, by default the
-        `core_done` attribute, which a scoreboard that knows nothing of cores leaves to its owner."""
+        `core_done` attribute, which a scoreboard that knows nothing of cores leaves to its owner.
+        A target given with `target_valid` is the source target from cycle t + 1 on."""
         core_done = self.core_done if core_done is None else core_done
         self.commit_pending = commit_pending
         self.epoch_last = epoch_last
         self.tick = (time // NUM_CLUSTERS) % (1 << TICK_SHIFT) == 0
         self.timeout_pulse = 0
         self.fault_rise = 0
-        for cluster in range(NUM_CLUSTERS):
-            if fault_clear >> cluster & 1:
-                self.clusters[cluster].clear_pending = True
+
+        # Inputs read one cycle ahead of the visit
+        ahead = self.ahead
+        self.ahead = {
+            "settings": settings,
+            "critical": list(critical),
+            "hot": list(hot),
+            "ext_active": ext_active,
+            "sources": [state.source for state in self.clusters],
+        }
+        if ahead is None:
+            ahead = self.ahead
+
         if time >= IDLE_CYCLES:
             cluster = time % NUM_CLUSTERS
             dones = core_done >> (CORES_PER_CLUSTER * cluster) & ((1 << CORES_PER_CLUSTER) - 1)
-            self._visit(time, cluster, settings, volt_done >> cluster & 1, freq_lock >> cluster & 1,
-                        dones, critical[cluster], hot[cluster], ext_active)
+            self._visit(time, cluster, ahead["settings"], volt_done >> cluster & 1,
+                        freq_lock >> cluster & 1, dones, ahead["critical"][cluster],
+                        ahead["hot"][cluster], ahead["ext_active"], ahead["sources"][cluster],
+                        table_loaded)
+
+        # A clear pulse of this cycle is seen from the next visit of its cluster
+        for cluster in range(NUM_CLUSTERS):
+            if fault_clear >> cluster & 1:
+                self.clusters[cluster].clear_pending = True
         if target_valid:
             for cluster in range(NUM_CLUSTERS):
                 self.clusters[cluster].source = target_ratio[cluster]
@@ -187,7 +214,9 @@ class DvfsModel:
     # One visit
     # ========================================================================
     def _visit(self, time, cluster, settings, volt_ack, freq_ack, core_acks, critical, hot,
-               ext_active):
+               ext_active, source, stale=False):
+        """One visit. `stale` marks the visit that still reads the table bank replaced on the
+        edge before it, which raises no request and no retry."""
         state = self.clusters[cluster]
 
         # A clear undone by an event of the same visit leaves the flag high over the edge, so it
@@ -199,7 +228,7 @@ class DvfsModel:
             for core in state.cores:
                 core.cause = False
             state.clear_pending = False
-        target = self.effective_target(settings, cluster, critical, hot, ext_active)
+        target = self.effective_target(settings, cluster, critical, hot, ext_active, source)
 
         if state.volt_req:
             self._wait_request(time, cluster, state, settings, VOLT, volt_ack)
@@ -212,7 +241,9 @@ class DvfsModel:
             if not ack:
                 rail = state.drain
                 state.drain = None
-                if state.retry:
+                if state.retry and stale:
+                    self._start_drain(state, rail)
+                elif state.retry:
                     if self._retry_holds(settings, cluster, state, rail):
                         self._raise(time, cluster, state, rail, retry=True)
                     else:
@@ -220,7 +251,7 @@ class DvfsModel:
                         state.holding = False
                 else:
                     self._ready(time, cluster, state, settings, target, volt_ack, freq_ack,
-                                core_acks)
+                                core_acks, stale)
             elif self._expired(state, settings["drain_time"]):
                 self._set_cause(state, core_acks if state.drain == CORE else 0)
                 state.fault = True
@@ -229,7 +260,8 @@ class DvfsModel:
                 state.holding = False
                 state.drain = None
         else:
-            self._ready(time, cluster, state, settings, target, volt_ack, freq_ack, core_acks)
+            self._ready(time, cluster, state, settings, target, volt_ack, freq_ack, core_acks,
+                        stale)
 
         if state.fault and not fault_before:
             self.fault_rise = 1
@@ -243,10 +275,11 @@ class DvfsModel:
         top = max(max(target, core.high) for target, core in zip(targets, state.cores))
         return targets, min(CODE_MAX, max(needed, top + settings["dropout"]))
 
-    def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack, core_acks):
+    def _ready(self, time, cluster, state, settings, target, volt_ack, freq_ack, core_acks,
+               stale=False):
         # A stuck cluster lowers its PLL past a regulator or core done stuck high
         past_done = state.stuck and not freq_ack and (volt_ack or core_acks)
-        if self.follow and past_done:
+        if self.follow and past_done and not stale:
             # A follower does not know T, so it starts the drain and lets a frequency lower seen
             # on the ports for this visit replace it
             self._start_drain(state, VOLT if volt_ack else CORE)
@@ -261,6 +294,10 @@ class DvfsModel:
             return
         if freq_ack:
             self._start_drain(state, FREQ)
+            return
+
+        # The lookups of the old bank raise nothing
+        if stale:
             return
 
         # A follower leaves the choice of a new request to the ports

@@ -100,7 +100,9 @@ class SupplyChecker(Scoreboard):
     it is exempt from the need check until its ports have been quiet for
     quiet_cycles after the clear. Its new PLL requests must stay at or below
     SAFE_RATIO instead, checked here for a model that follows the ports and
-    by the port comparison for one that decides them.
+    by the port comparison for one that decides them. The visit that raises
+    a request reads SAFE_RATIO in the cycle before it, two cycles before the
+    request is seen.
     """
 
     def attach(self, tb):
@@ -109,7 +111,7 @@ class SupplyChecker(Scoreboard):
         self.in_reset = True
         self.check_need = True
         self.freq_req_before = 0
-        self.safe_before = None
+        self.safe_before = [None, None]
         self.safe_checks = 0
         tb.clock.checkers.append(self._check)
 
@@ -124,7 +126,7 @@ class SupplyChecker(Scoreboard):
             self.in_reset = False
             self.plant.reset_supplies(cycle)
             self.freq_req_before = 0
-            self.safe_before = None
+            self.safe_before = [None, None]
         settings = tb.dvfs._settings()
         self.plant.set_bank(cycle, settings)
         dut = tb.dut
@@ -140,7 +142,8 @@ class SupplyChecker(Scoreboard):
         self.compared += 1
         rising = freq_req & ~self.freq_req_before
         self.freq_req_before = freq_req
-        safe, self.safe_before = self.safe_before, settings["safe_ratio"]
+        safe = self.safe_before[0]
+        self.safe_before = [self.safe_before[1], settings["safe_ratio"]]
         if not self.enabled:
             return
         if rising and tb.dvfs.model.follow and safe is not None:

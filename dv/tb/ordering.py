@@ -63,6 +63,7 @@ COMMIT_HOLD   = "commit-hold"
 COMMIT_MISSED = "commit-missed"
 LIFETIME      = "lifetime"
 VISIT         = "visit"
+STALE_VISIT   = "stale-visit"
 
 # Failure kind of each rule
 RULE_KINDS = {
@@ -78,6 +79,7 @@ RULE_KINDS = {
     COMMIT_MISSED: "table commit not made",
     LIFETIME:      "request lifetime outside its bounds",
     VISIT:         "request moved outside a visit",
+    STALE_VISIT:   "request raised on the replaced table bank",
 }
 
 # Commit hold of one cluster
@@ -249,6 +251,10 @@ class OrderingMonitor:
     leave a table commit undecided, both outcomes are kept until a read of
     CTRL or a later boundary settles it, and a rule fails only if it fails
     for every outcome.
+
+    The visit in the cycle after a table commit still reads the old bank.
+    It raises nothing, and a drain wait with a retry pending that ends there
+    restarts, so that the retry rises at the next visit.
     """
 
     def __init__(self):
@@ -264,6 +270,8 @@ class OrderingMonitor:
         self.acks_seen = (0, 0, 0)
         self.pending_write = None
         self.last_boundary = None
+        self.stale_edge = None
+        self.stale_certain = False
         self._reset_state()
 
     def _reset_state(self):
@@ -273,6 +281,8 @@ class OrderingMonitor:
         self.program_timeouts = RESET_TIMEOUTS
         self.timeouts_in_force = {RESET_TIMEOUTS}
         self.pending_write = None
+        self.stale_edge = None
+        self.stale_certain = False
 
     def fail(self, cycle, cluster, rule, text):
         self.violations.append(Violation(cycle, cluster, rule, text))
@@ -373,8 +383,22 @@ class OrderingMonitor:
         retry_rail = None
         drain = state.drain
         if visit and drain is not None and drain.edge < edge and not seen[drain.request.rail]:
-            state.drain = None
-            retry_rail = drain.request.rail
+            rail = drain.request.rail
+            rose = (after[rail] and not before[rail]) if rail in RAILS else cores_after & ~cores_before
+            if edge == self.stale_edge and not rose:
+                drain.edge = edge
+            else:
+                state.drain = None
+                retry_rail = rail
+
+        # The visit after a table commit decides on the old bank
+        stale = visit and edge == self.stale_edge and self.stale_certain
+        risen = [rail for rail in RAILS if after[rail] and not before[rail]]
+        if stale and (risen or cores_after & ~cores_before):
+            names = risen + (["core"] if cores_after & ~cores_before else [])
+            self.fail(edge + 1, cluster, STALE_VISIT,
+                      f"{' and '.join(names)} request raised at the visit in cycle {edge}, which "
+                      f"follows the table commit on the edge before it")
 
         for rail in RAILS:
             if after[rail] and not before[rail]:
@@ -646,6 +670,9 @@ class OrderingMonitor:
     def _boundary(self, edge, hold):
         """Boundary edge ending cycle `edge`, with the commit hold of that cycle."""
         self.last_boundary = edge
+        pending = [bank.table_pending for bank in self.banks]
+        self.stale_edge = edge + 1 if hold != HELD and any(pending) else None
+        self.stale_certain = hold == CLEAR and all(pending)
         table = tuple(self.program_table)
         holders = self._holders(edge) if hold == HELD else ()
         banks = []

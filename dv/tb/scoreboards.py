@@ -266,6 +266,7 @@ class DvfsScoreboard(Scoreboard):
         self.clear_next = 0
         self.apb_seen = 0
         self.previous_settings = None
+        self.table_commits = 0
         self.compare_model = True
         self.stuck_now = [0] * 8
         self.fault_now = 0
@@ -309,6 +310,7 @@ class DvfsScoreboard(Scoreboard):
             self.clear_next = 0
             self.apb_seen = len(tb.apb.transfers)
             self.previous_settings = dvfs_settings_from(tb.regs)
+            self.table_commits = tb.regs.table_commits
             self.stuck_now = [0] * 8
             self.fault_now = 0
             self.commit_hold = False
@@ -367,10 +369,13 @@ class DvfsScoreboard(Scoreboard):
             self.commit_hold = self.model.commit_hold()
         else:
             self.commit_hold = self.ordering.hold_in_flight()
+        table_loaded = tb.regs.table_commits != self.table_commits
+        self.table_commits = tb.regs.table_commits
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
                         critical, hot, ext_active, fault_clear=self.clear_next,
                         commit_pending=tb.regs.table_pending_in(cycle),
-                        epoch_last=tb.clock.epoch_cycle(cycle) == EPOCH_CYCLES - 1)
+                        epoch_last=tb.clock.epoch_cycle(cycle) == EPOCH_CYCLES - 1,
+                        table_loaded=table_loaded)
         self.ack_history.append((volt_done, freq_lock))
         self.ack_history.pop(0)
         self.previous_settings = settings

@@ -918,7 +918,8 @@ def expected_fall(tb, cluster, req_cycle, bounds):
     """Cycle in which a request that is never answered falls.
 
     `bounds` lists (first active cycle, PLL_TIMEOUT) in order. Every tick
-    visit checks the elapsed ticks E against the bound active in its cycle.
+    visit checks the elapsed ticks E against the bound active in the cycle
+    before it.
     """
     release = tb.clock.release_cycle
     visit = req_cycle - 1 - release
@@ -927,7 +928,7 @@ def expected_fall(tb, cluster, req_cycle, bounds):
         visit += VISIT_CYCLES
         if (visit // VISIT_CYCLES) % TICK_VISITS:
             continue
-        bound = [value for start, value in bounds if start <= visit + release][-1]
+        bound = [value for start, value in bounds if start <= visit + release - 1][-1]
         if elapsed * TICK_VISITS >= bound:
             return visit + release + 1
         elapsed += 1

@@ -10,7 +10,7 @@ from model.plant import Plant, PlantConfig
 from power_bench import PlantDriver, loop_settings, plant_settings, program
 from tb import LATE, NEVER, NORMAL, NUM_CLUSTERS, ChbTest, test
 from tb.ordering import (COMMIT_BITS, FREQ_NEED, NUM_OP_POINTS, PENDING_START, RAIL_DROPOUT,
-                         VOLT_NEED, OrderingProbe, replay)
+                         STALE_VISIT, VOLT_NEED, OrderingProbe, replay)
 
 SEED_COMMIT_MANUAL = 0x5EED_0505
 SEED_COMMIT_LIMIT  = 0x5EED_0506
@@ -348,6 +348,16 @@ RAISE_AFTER_COMMIT = [
 ]
 
 
+def stale_rows(visit):
+    """Cluster 0 raises its rail to 72 at the visit in cycle `visit`."""
+    return [
+        (visit + 1,  {"volt_req": 0x01, "volt_target": 72}),
+        (visit + 12, {"volt_done": 0x01}),
+        (visit + 17, {"volt_req": 0x00}),
+        (visit + 20, {"volt_done": 0x00}),
+    ]
+
+
 def lower_rows(vcode):
     """Cluster 2 raises its rail to 96, runs at ratio 30, returns to ratio 16 and lowers to `vcode`."""
     return [
@@ -393,3 +403,13 @@ async def monitor_reports_lower_below_need(dut):
     assert found(faulty) == [(112, 2, VOLT_NEED), (112, 2, RAIL_DROPOUT)], [
         str(item) for item in faulty.violations]
     assert not any(rule == FREQ_NEED for _, _, rule in found(faulty))
+
+
+@cocotb.test()
+async def monitor_reports_raise_at_stale_visit(dut):
+    """A request raised at the visit in cycle 325, which still reads the bank replaced on the
+    edge before it, is reported, and the same request one round later is not."""
+    clean = replay(RESET_ROWS + TABLE_COMMIT_ROWS + stale_rows(333))
+    assert clean.requests == 1 and not clean.violations, [str(item) for item in clean.violations]
+    faulty = replay(RESET_ROWS + TABLE_COMMIT_ROWS + stale_rows(325))
+    assert found(faulty) == [(326, 0, STALE_VISIT)], [str(item) for item in faulty.violations]

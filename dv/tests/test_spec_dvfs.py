@@ -164,7 +164,11 @@ def is_tick_visit(tb, cycle):
 
 
 def next_visit(tb, cluster, cycle):
-    """First visit of the cluster at or after `cycle`."""
+    """First visit of the cluster at or after `cycle`.
+
+    A visit reads its settings, caps and clears in the cycle before it, so
+    the first visit to act on an input of cycle c is next_visit(c + 1).
+    """
     while local(tb, cycle) % VISIT_CYCLES != cluster or local(tb, cycle) < FIRST_VISIT:
         cycle += 1
     return cycle
@@ -174,7 +178,8 @@ def expiry_visit(tb, first_cycle, bound):
     """Tick visit at which a wait that started on the edge ending `first_cycle - 1` expires.
 
     `bound(cycle)` gives the bound in visits in force in a cycle. Every tick
-    visit compares the elapsed ticks E with it and counts on otherwise.
+    visit compares the elapsed ticks E with the bound of the cycle before it
+    and counts on otherwise.
     """
     visit = first_cycle - 1
     elapsed = 0
@@ -182,7 +187,7 @@ def expiry_visit(tb, first_cycle, bound):
         visit += VISIT_CYCLES
         if not is_tick_visit(tb, visit):
             continue
-        if elapsed * TICK_VISITS >= bound(visit) or elapsed == TIMER_MAX:
+        if elapsed * TICK_VISITS >= bound(visit - 1) or elapsed == TIMER_MAX:
             return visit
         elapsed += 1
 
@@ -380,48 +385,62 @@ class TimeoutPulseCollisions(ChbTest):
 # ============================================================================
 @test()
 class FaultClearAtVisit(ChbTest):
-    """A clear pulse in the visit cycle acts at once, one in the cycle after waits a round."""
+    """A clear pulse acts at the first visit whose previous cycle is at or after it.
+
+    One pulse meets three faulted clusters: it lands in the cycle before the
+    visit of cluster 4, which clears at once, in the visit cycle of cluster
+    3, which clears one round later, and in the cycle after the visit of
+    cluster 2, which clears at its next visit.
+    """
 
     async def body(self, tb):
         errors = []
         start_checkers(tb)
         ratios = [16] * NUM_CLUSTERS
+        faulted_mask = 0x1C
         await program_dvfs(tb, ratios, volt_timeout=8)
         await wait_quiet(tb, errors)
-        for cluster in (2, 3):
+        for cluster in (2, 3, 4):
             tb.regulators.set_mode(cluster, NEVER)
             ratios[cluster] = 24
         await set_manual_ratios(tb, ratios)
         for _ in range(60):
             await tb.cycles(TICK_CYCLES // 2)
-            if (await tb.read("DVFS_FAULT")) & 0x0C == 0x0C:
+            if (await tb.read("DVFS_FAULT")) & faulted_mask == faulted_mask:
                 break
         faulted = await tb.read("DVFS_FAULT")
-        assert faulted == 0x0C, f"DVFS_FAULT 0x{faulted:02x}, clusters 2 and 3 did not fault"
+        assert faulted == faulted_mask, f"DVFS_FAULT 0x{faulted:02x}, clusters 2 to 4 did not fault"
         await wait_quiet(tb, errors)
-        for cluster in (2, 3):
+        for cluster in (2, 3, 4):
             tb.regulators.set_mode(cluster, NORMAL)
 
         # A write of 0 clears nothing
         await tb.write("DVFS_FAULT", 0)
         await tb.cycles(2 * VISIT_CYCLES)
-        if await tb.read("DVFS_FAULT") != 0x0C:
+        if await tb.read("DVFS_FAULT") != faulted_mask:
             errors.append("DVFS_FAULT changed after a write of 0")
 
-        # The pulse falls in the visit of cluster 3 and one cycle after that of cluster 2
+        # The pulse falls in the visit of cluster 3
         pulse = next_visit(tb, 3, tb.cycle + 12)
-        await tb.apb.write_accepted_in(pulse - 1, DVFS_FAULT_ADDR, 0x0C)
-        expected = [(pulse + 1, 0x04), (pulse + 7, 0x04), (pulse + 9, 0x00)]
-        for setup, value in expected:
+        await tb.apb.write_accepted_in(pulse - 1, DVFS_FAULT_ADDR, faulted_mask)
+        visits = {4: pulse + 1, 2: pulse + VISIT_CYCLES - 1, 3: pulse + VISIT_CYCLES}
+
+        def flags(cycle):
+            return sum(1 << cluster for cluster, visit in visits.items() if cycle <= visit)
+
+        for setup in (pulse, pulse + 2, pulse + VISIT_CYCLES, pulse + VISIT_CYCLES + 2):
             seen, _ = await tb.apb.read_accepted_in(setup + 1, DVFS_FAULT_ADDR)
-            if seen != value:
+            if seen != flags(setup):
                 errors.append(f"DVFS_FAULT 0x{seen:02x} in cycle {setup}, clear pulse in cycle "
-                              f"{pulse}, expected 0x{value:02x}")
-            model = tb.dvfs.status_at(setup)["DVFS_STATE"] >> 8 & 0xFF
-            if model != value:
-                errors.append(f"model fault flags 0x{model:02x} in cycle {setup}, spec 0x{value:02x}")
-        # The cleared visit already decides without the safe cap, the held clear one round later
-        for cluster, visit in ((3, pulse), (2, pulse + VISIT_CYCLES - 1)):
+                              f"{pulse}, expected 0x{flags(setup):02x}")
+        for cycle in range(pulse, pulse + VISIT_CYCLES + 3):
+            model = tb.dvfs.status_at(cycle)["DVFS_STATE"] >> 8 & 0xFF
+            if model != flags(cycle):
+                errors.append(f"model fault flags 0x{model:02x} in cycle {cycle}, spec "
+                              f"0x{flags(cycle):02x}")
+
+        # Each clearing visit already decides without the safe cap
+        for cluster, visit in sorted(visits.items()):
             shakes = requests_since(tb.regulators, cluster, pulse)
             if not shakes or shakes[0].req_cycle != visit + 1 or shakes[0].payload[0] != 60:
                 errors.append(f"cluster {cluster} regulator requests "
@@ -429,8 +448,8 @@ class FaultClearAtVisit(ChbTest):
                               f"the clearing visit in cycle {visit}")
         await wait_quiet(tb, errors)
         applied = await read_bytes(tb, "DVFS_RATIO")
-        if applied[2:4] != [24, 24]:
-            errors.append(f"clusters 2 and 3 at ratios {applied[2:4]} after the clear")
+        if applied[2:5] != [24, 24, 24]:
+            errors.append(f"clusters 2 to 4 at ratios {applied[2:5]} after the clear")
         errors.extend(await tb.compare_status(DVFS_STATUS))
         finish(self, tb, errors)
 
@@ -786,7 +805,8 @@ class TargetsAboveTableTop(ChbTest):
     """OP_RATIO[15] caps every target, and ratios above entry 14 need OP_VCODE[15].
 
     All eight clusters move in the same epochs. A table commit that lowers
-    OP_RATIO[15] brings every cluster above it down at its next visit.
+    OP_RATIO[15] brings every cluster above it down at the first visit that
+    reads the new bank, which for cluster 0 is one round after the boundary.
     """
 
     async def body(self, tb):
@@ -827,7 +847,7 @@ class TargetsAboveTableTop(ChbTest):
             if cluster == 5 and shakes:
                 errors.append(f"cluster 5 at 65 moved: {[h.payload for h in shakes]}")
             if cluster != 5 and ([h.payload for h in shakes] != [(66,)]
-                                 or shakes[0].req_cycle != next_visit(tb, cluster, active) + 1):
+                                 or shakes[0].req_cycle != next_visit(tb, cluster, active + 1) + 1):
                 errors.append(f"cluster {cluster} PLL requests {[(h.req_cycle, h.payload) for h in shakes]}, "
                               f"expected 66 from its first visit after cycle {active}")
             if requests_since(tb.regulators, cluster, since):
@@ -1495,7 +1515,7 @@ class UncertainRailSettles(ChbTest):
         await wait_quiet(tb, errors)
         shakes = requests_since(tb.regulators, cluster, since)
         if ([h.payload[0] for h in shakes] != [need(settings, 16)]
-                or shakes[0].req_cycle != next_visit(tb, cluster, pulse) + 1):
+                or shakes[0].req_cycle != next_visit(tb, cluster, pulse + 1) + 1):
             errors.append(f"regulator requests {[(h.req_cycle, h.payload) for h in shakes]} after the "
                           f"clear in cycle {pulse}, expected {need(settings, 16)} from the next visit")
         if requests_since(tb.plls, cluster, since):

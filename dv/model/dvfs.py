@@ -570,7 +570,8 @@ class OrderingChecker:
     (a code below the rail, or the retry of one) must keep supporting that
     ratio in the table in force in every cycle until it completes, and a
     frequency raise (a ratio above the applied one, or the retry of one) must
-    stay supported by the rail in that table until it completes.
+    stay supported by the rail in that table until it completes. No request
+    rises from the visit in the cycle after a table commit.
     """
 
     def __init__(self, failures):
@@ -600,9 +601,16 @@ class OrderingChecker:
         self.lock_prev = 0
 
     def cycle(self, cycle, settings, volt_req, volt_target, freq_req, freq_ratio, volt_done, freq_lock,
-              table_now=None):
-        """Check one cycle. `settings` is the active table of the previous cycle, `table_now` of this one."""
+              table_now=None, stale=None):
+        """Check one cycle. `settings` is the active table of the previous cycle, `table_now` of this
+        one. `stale` is the cluster visited in the previous cycle when a table commit took effect on
+        the edge before that visit."""
         table_now = table_now or settings
+        rising = (volt_req & ~self.volt_prev) | (freq_req & ~self.freq_prev)
+        if stale is not None and rising >> stale & 1:
+            self.fail("request raised on the replaced table bank",
+                      f"cycle {cycle}: cluster {stale} raised a request at the visit after a table "
+                      f"commit")
         for cluster in range(NUM_CLUSTERS):
             bit = 1 << cluster
             cores = list(cores_of(cluster))
@@ -682,9 +690,14 @@ class OrderingChecker:
         self.volt_prev = volt_req
         self.freq_prev = freq_req
 
-    def cores(self, cycle, settings, core_req, core_target, core_done, table_now=None):
+    def cores(self, cycle, settings, core_req, core_target, core_done, table_now=None, stale=None):
         """Core requests of one cycle, checked before `cycle` of the same cycle."""
         table_now = table_now or settings
+        mask = ((1 << CORES_PER_CLUSTER) - 1) << (CORES_PER_CLUSTER * (stale or 0))
+        if stale is not None and core_req & ~self.core_prev & mask:
+            self.fail("request raised on the replaced table bank",
+                      f"cycle {cycle}: cluster {stale} raised a core step at the visit after a table "
+                      f"commit")
         for core in range(NUM_CORES):
             bit = 1 << core
             cluster = core // CORES_PER_CLUSTER

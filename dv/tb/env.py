@@ -55,7 +55,7 @@ class CoreDvfsScoreboard(DvfsScoreboard):
         settings = self._settings()
         previous = self.previous_settings or settings
         self.ordering.cores(cycle, previous, core_req, core_target, tb.core_regulators.ack_word(),
-                            table_now=settings)
+                            table_now=settings, stale=self.stale_cluster)
 
         # A follower takes new core steps from the ports, as it takes the other requests
         rising = core_req & ~self.core_req_prev

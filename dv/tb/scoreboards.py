@@ -267,6 +267,7 @@ class DvfsScoreboard(Scoreboard):
         self.apb_seen = 0
         self.previous_settings = None
         self.table_commits = 0
+        self.stale_cluster = None
         self.compare_model = True
         self.stuck_now = [0] * 8
         self.fault_now = 0
@@ -311,6 +312,7 @@ class DvfsScoreboard(Scoreboard):
             self.apb_seen = len(tb.apb.transfers)
             self.previous_settings = dvfs_settings_from(tb.regs)
             self.table_commits = tb.regs.table_commits
+            self.stale_cluster = None
             self.stuck_now = [0] * 8
             self.fault_now = 0
             self.commit_hold = False
@@ -333,7 +335,8 @@ class DvfsScoreboard(Scoreboard):
 
         # Ordering on the ports
         self.ordering.cycle(cycle, self.previous_settings, volt_req, volt_target, freq_req,
-                            freq_ratio, volt_done, freq_lock, table_now=settings)
+                            freq_ratio, volt_done, freq_lock, table_now=settings,
+                            stale=self.stale_cluster)
         self.compared += 1
 
         # New requests of a follower come from the ports
@@ -371,6 +374,8 @@ class DvfsScoreboard(Scoreboard):
             self.commit_hold = self.ordering.hold_in_flight()
         table_loaded = tb.regs.table_commits != self.table_commits
         self.table_commits = tb.regs.table_commits
+        visit = cycle - tb.clock.release_cycle
+        self.stale_cluster = visit % DVFS_CLUSTERS if table_loaded and visit >= 2 else None
         self.model.step(cycle - tb.clock.release_cycle, settings, volt_sync, freq_sync,
                         critical, hot, ext_active, fault_clear=self.clear_next,
                         commit_pending=tb.regs.table_pending_in(cycle),

@@ -1103,12 +1103,13 @@ CLEAR_CLUSTER = 5
 
 @test()
 class FaultClearMeetsStuckExpiry(ChbTest):
-    """A clear before the visit of a drain expiry, and one in that visit.
+    """A clear acting one visit before a drain expiry, and one acting at that visit.
 
-    The clear acts first and the expiry sets fault and stuck again. Cleared
-    one visit earlier, the flag rises on the expiry edge and FAULT_RISE
-    follows. Cleared in the expiry visit itself, the flag stays high and does
-    not rise.
+    A visit takes the clear pulses up to the cycle before it. The clear acts
+    first and the expiry sets fault and stuck again. Cleared one visit
+    earlier, the flag rises on the expiry edge and FAULT_RISE follows.
+    Cleared by the expiry visit itself, the flag stays high and does not
+    rise.
     """
 
     async def body(self, tb):
@@ -1129,25 +1130,26 @@ class FaultClearMeetsStuckExpiry(ChbTest):
         shake = await wait_request(tb, tb.plls, cluster, since=since)
         expiry = expiry_visit(tb, await wait_fall(tb, shake), fixed(drain))
 
-        # Clear in the visit before the next expiry
+        # Clear at the visit before the next expiry, the pulse in the cycle before that visit
         expiry = expiry_visit(tb, expiry + VISIT_CYCLES + 1, fixed(drain))
-        pulse = expiry - VISIT_CYCLES
+        pulse = expiry - VISIT_CYCLES - 1
         await tb.apb.write_accepted_in(pulse - 1, DVFS_FAULT_ADDR, 1 << cluster)
         cleared, _ = await tb.apb.read_accepted_in(pulse + 3, DVFS_STATE_ADDR)
         again, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
         if cleared & (fault_bit | stuck_bit):
-            errors.append(f"DVFS_STATE 0x{cleared:08x} in cycle {pulse + 2}, cleared in cycle {pulse}")
+            errors.append(f"DVFS_STATE 0x{cleared:08x} in cycle {pulse + 2}, cleared at the visit "
+                          f"in cycle {pulse + 1}")
         if again & (fault_bit | stuck_bit | STATE_FAULT_RISE) != fault_bit | stuck_bit | STATE_FAULT_RISE:
             errors.append(f"DVFS_STATE 0x{again:08x} in cycle {expiry + 1}, after the stuck expiry "
                           f"in cycle {expiry} that follows a clear")
 
-        # Clear in the expiry visit
+        # Clear at the expiry visit, the pulse in the cycle before it
         expiry = expiry_visit(tb, expiry + VISIT_CYCLES + 1, fixed(drain))
-        await tb.apb.write_accepted_in(expiry - 1, DVFS_FAULT_ADDR, 1 << cluster)
+        await tb.apb.write_accepted_in(expiry - 2, DVFS_FAULT_ADDR, 1 << cluster)
         during, _ = await tb.apb.read_accepted_in(expiry + 2, DVFS_STATE_ADDR)
         if during & (fault_bit | stuck_bit) != fault_bit | stuck_bit:
-            errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}, a clear in the expiry "
-                          f"visit {expiry} is undone by the expiry")
+            errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}, a clear taken by the "
+                          f"expiry visit {expiry} is undone by the expiry")
         if during & STATE_FAULT_RISE:
             errors.append(f"DVFS_STATE 0x{during:08x} in cycle {expiry + 1}: FAULT_RISE with a fault "
                           f"flag that stayed high over the edge ending cycle {expiry}")

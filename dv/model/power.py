@@ -45,6 +45,43 @@ SCHEDULE  = {
 }
 LAST_REQUEST = SCHEDULE["die"][0]
 
+# ============================================================================
+# Input reads of a run
+# ============================================================================
+# A run takes each code in the cycle before its conversion request and each
+# temperature in the cycle that forms its SCALE request, once per run. Nothing
+# is copied at the boundary.
+RAIL_CONVERSION  = [4 + c for c in range(NUM_CLUSTERS)]
+CORE_CONVERSION  = [12 + k for k in range(NUM_CORES)]
+RAIL_READ        = [cycle - 1 for cycle in RAIL_CONVERSION]
+CORE_READ        = [cycle - 1 for cycle in CORE_CONVERSION]
+TEMPERATURE_READ = [cycle - 1 for cycle in SCHEDULE["t"]]
+FIRST_READ       = min(RAIL_READ + CORE_READ + TEMPERATURE_READ)
+LAST_READ        = max(RAIL_READ + CORE_READ + TEMPERATURE_READ)
+
+
+@dataclass
+class RunInputs:
+    """Codes and temperatures as one run reads them, None where not read yet."""
+    vcode: list       = field(default_factory=lambda: [None] * NUM_CLUSTERS)
+    core_vcode: list  = field(default_factory=lambda: [None] * NUM_CORES)
+    temperature: list = field(default_factory=lambda: [None] * NUM_CLUSTERS)
+
+    def take(self, epoch_cycle: int, vcode: list, core_vcode: list, temperature: list) -> bool:
+        """Keep the values that a run reads in `epoch_cycle`. Returns whether any changed."""
+        changed = False
+        for reads, values, kept in ((RAIL_READ, vcode, self.vcode),
+                                    (CORE_READ, core_vcode, self.core_vcode),
+                                    (TEMPERATURE_READ, temperature, self.temperature)):
+            for index, cycle in enumerate(reads):
+                if cycle == epoch_cycle and kept[index] != int(values[index]):
+                    kept[index] = int(values[index])
+                    changed = True
+        return changed
+
+    def complete(self) -> bool:
+        return None not in self.vcode + self.core_vcode + self.temperature
+
 
 def request_offsets() -> frozenset:
     """Cycles of every power request after the run start."""
@@ -167,8 +204,9 @@ def power(sums: np.ndarray, vcode: list, temperature: list, settings: PowerSetti
           window_settings: PowerSettings = None, core_vcode: list = None) -> PowerResult:
     """Ideal float64 powers and currents with their error bounds in ulp of the log.
 
-    `vcode` holds the rail codes and `core_vcode` the present core codes, both
-    as sampled at the run boundary. `settings` are those of the run epoch.
+    `vcode` holds the rail codes and `core_vcode` the present core codes, each
+    as the run reads it (RAIL_READ, CORE_READ). `settings` are those of the run
+    epoch.
     Every sum is converted with the activity exponent of `window_settings`,
     those of the epoch the window closed in.
     """

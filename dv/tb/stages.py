@@ -6,10 +6,11 @@ import numpy as np
 
 from model import power as power_model
 from model.limit import LimitModel, LimitState, limit_settings_from, rounded
-from model.power import CORES_PER_CLUSTER, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
+from model.power import FIRST_READ, LAST_READ, NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, RunInputs
 from model.regs import IRQ_LIMIT_EXCEEDED, IRQ_LIMIT_OVERRUN, IRQ_LNS_OVERFLOW, IRQ_LNS_UNDERFLOW
 
 from .agents import unpack
+from .responders import BOOT_VCODE
 
 EVENT_INC_W   = 3
 EPOCH_LAST    = 319
@@ -62,15 +63,81 @@ def average_band(settings, window):
     return WORD_BAND + drift
 
 
+class RunReads:
+    """Codes and temperatures of every epoch in the cycles in which a power run reads them.
+
+    Every epoch is recorded, whether or not a run starts in it. A rail code is
+    VL, taken from the DVFS model where it is in step. Otherwise VL follows
+    the pins: it takes the payload on the edge on which an answered request
+    falls, and the lower of the two on a timeout. A core code is P_n, the
+    payload on the pin of core n, which a step shows from the cycle its
+    request rises, before the regulator has answered.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.epochs = {}
+        self.rail = [BOOT_VCODE] * NUM_CLUSTERS
+        self.volt_req = 0
+        tb.clock.checkers.append(self._sample)
+
+    def run(self, epoch):
+        """RunInputs of the run of `epoch` once it has read them all, or None."""
+        inputs = self.epochs.get(epoch)
+        return inputs if inputs is not None and inputs.complete() else None
+
+    def present(self):
+        """Rail codes, core codes and temperatures at the power sequencer in this cycle."""
+        tb = self.tb
+        rails = list(self.rail)
+        dvfs = tb.dvfs
+        if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == tb.cycle:
+            state = dvfs.history[-1][1]
+            rails = unpack(state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32, 8, NUM_CLUSTERS)
+        cores = unpack(int(tb.dut.core_vtarget.value), 8, NUM_CORES)
+        temperature = list(tb.fast_path.history[-1][1]["temperature"])
+        return rails, cores, temperature
+
+    def _sample(self, cycle):
+        clock = self.tb.clock
+        if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
+            self.epochs = {}
+            self.rail = [BOOT_VCODE] * NUM_CLUSTERS
+            self.volt_req = 0
+            return
+        self._follow_rails()
+        epoch_cycle = clock.epoch_cycle(cycle)
+        if FIRST_READ <= epoch_cycle <= LAST_READ:
+            inputs = self.epochs.setdefault(clock.epoch(cycle), RunInputs())
+            inputs.take(epoch_cycle, *self.present())
+
+    def _follow_rails(self):
+        tb = self.tb
+        volt_req = int(tb.dut.volt_req.value)
+        fallen = self.volt_req & ~volt_req
+        self.volt_req = volt_req
+        if not fallen:
+            return
+        target = unpack(int(tb.dut.volt_target.value), 8, NUM_CLUSTERS)
+        for c in range(NUM_CLUSTERS):
+            if fallen >> c & 1:
+                shake = tb.regulators.raised[c]
+                answered = shake is not None and shake.ack_cycle is not None
+                self.rail[c] = target[c] if answered else min(self.rail[c], target[c])
+
+
 class EpochStages:
     """Power and limit runs of every epoch, for the sources they raise.
 
     Activity is counted from the increments driven on the ports, the power
     run is stepped request by request and the limit run item by item, so each
-    flag falls in the cycle its LNS response arrives. `step` returns the
-    sources of a cycle as (certain, open) bit masks of IRQ_STATUS, and
-    `limit_exceeded` the limit source of the external throttle output.
-    A limit run that a test starves with `starve` is aborted at its boundary.
+    flag falls in the cycle its LNS response arrives. A power run starts on
+    the codes and temperatures of its first cycle and is modelled again
+    whenever a read of cycles 3 to 42 differs from them, which moves only
+    flags still to come. `step` returns the sources of a cycle as (certain,
+    open) bit masks of IRQ_STATUS, and `limit_exceeded` the limit source of
+    the external throttle output. A limit run that a test starves with
+    `starve` is aborted at its boundary.
     """
 
     def __init__(self, tb):
@@ -79,6 +146,7 @@ class EpochStages:
         self.aborted_runs = 0
         self.posted = [0, 0]
         self.starved = {}
+        self.reads = RunReads(tb)
         self.reset()
 
     def reset(self):
@@ -89,6 +157,8 @@ class EpochStages:
         self.counts = np.zeros((NUM_CORES, NUM_EVENTS), dtype=np.int64)
         self.closed = None
         self.running = None
+        self.pending = None
+        self.run_events = {}
         self.state = LimitState()
         self.exceeded = [False, False]
         self.exceeded_now = [False, False]
@@ -101,10 +171,17 @@ class EpochStages:
         epoch, epoch_cycle = clock.epoch(cycle), clock.epoch_cycle(cycle)
         if epoch_cycle == 0 and epoch > 0:
             self._boundary(cycle)
+        if self.pending is not None and FIRST_READ <= epoch_cycle <= LAST_READ:
+            self._read(cycle, epoch, epoch_cycle)
         self._count(epoch_cycle)
         if epoch_cycle == EPOCH_LAST:
             self._close(cycle)
         certain, unknown = self.events.pop(cycle, (0, 0))
+        run_certain, run_unknown = self.run_events.pop(cycle, (0, 0))
+        self.posted[0] += bool(run_certain)
+        self.posted[1] += bool(run_unknown)
+        certain |= run_certain
+        unknown |= run_unknown
         return certain, unknown & ~certain
 
     def starve(self, epoch, epoch_cycle):
@@ -138,35 +215,9 @@ class EpochStages:
             self.total += self.counts
 
     def _close(self, cycle):
-        """Cycle 319: the window is closed and the boundary samples the codes."""
-        tb = self.tb
-        settings = power_model.power_settings_from(tb.regs)
-        sums = power_model.activity(self.window, settings)
-        temperature = list(tb.fast_path.history[-1][1]["temperature"])
-        self.closed = (sums, settings, *self._vcodes(cycle), temperature)
-
-    def _vcodes(self, cycle):
-        """Rail and core codes of cycle 319, which the boundary edge samples.
-
-        Each core current uses the core's own code and the leakage the highest
-        core code of the cluster. The core code is P_n, the payload of core n,
-        which a step shows from the cycle its request rises, before the
-        regulator has answered.
-        """
-        tb = self.tb
-        dvfs = tb.dvfs
-        rails = list(tb.regulators.vcode)
-
-        # Without a model in step, P_n is read from the payload pins
-        cores = unpack(int(tb.dut.core_vtarget.value), 8, NUM_CORES)
-        if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == cycle:
-            state = dvfs.history[-1][1]
-            word = state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32
-            rails = [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
-            if "DVFS_CORE_VCODE0" in state:
-                cores = [state[f"DVFS_CORE_VCODE{k // CORES_PER_CLUSTER}"]
-                         >> (8 * (k % CORES_PER_CLUSTER)) & 0xFF for k in range(NUM_CORES)]
-        return rails, cores
+        """Cycle 319: the window is closed."""
+        settings = power_model.power_settings_from(self.tb.regs)
+        self.closed = (power_model.activity(self.window, settings), settings)
 
     # ========================================================================
     # Runs started at a boundary
@@ -174,13 +225,14 @@ class EpochStages:
     def _boundary(self, cycle):
         tb = self.tb
         published, self.running = self.running, None
+        self.pending = None
+        self.run_events = {}
         if self.closed is not None:
-            sums, window_settings, vcode, core_vcode, temperature = self.closed
-            self.running = power_model.run(sums, vcode, temperature,
-                                           power_model.power_settings_from(tb.regs),
-                                           window_settings, band=WORD_BAND, core_vcode=core_vcode)
-            for offset, overflow, underflow, settled in self.running.flags:
-                self._flags(cycle + RUN_START + offset + LNS_LATENCY, overflow, underflow, settled)
+            sums, window_settings = self.closed
+            inputs = RunInputs(*self.reads.present())
+            settings = power_model.power_settings_from(tb.regs)
+            self.pending = (sums, window_settings, settings, cycle, inputs)
+            self._model_run(cycle)
             self.closed = None
 
         settings = limit_settings_from(tb.regs)
@@ -190,6 +242,29 @@ class EpochStages:
         if published is None or self.skipped == tb.clock.epoch(cycle):
             return
         self._limit_run(cycle, settings, published)
+
+    def _read(self, cycle, epoch, epoch_cycle):
+        read = self.reads.epochs.get(epoch)
+        inputs = self.pending[-1]
+        if read is not None and inputs.take(epoch_cycle, read.vcode, read.core_vcode,
+                                            read.temperature):
+            self._model_run(cycle)
+
+    def _model_run(self, cycle):
+        """Model the pending run and replace its flags from `cycle` on.
+
+        A request is formed after every read it depends on, so the flags
+        already raised are the same in every model of the run.
+        """
+        sums, window_settings, settings, start, inputs = self.pending
+        self.running = power_model.run(sums, inputs.vcode, inputs.temperature, settings,
+                                       window_settings, band=WORD_BAND,
+                                       core_vcode=inputs.core_vcode)
+        self.run_events = {}
+        for offset, overflow, underflow, settled in self.running.flags:
+            arrival = start + RUN_START + offset + LNS_LATENCY
+            if arrival >= cycle:
+                self._flags(arrival, overflow, underflow, settled, self.run_events)
 
     def _limit_run(self, cycle, settings, published):
         tb = self.tb
@@ -265,13 +340,17 @@ class EpochStages:
             return None
         return exceeded
 
-    def _flags(self, cycle, overflow, underflow, settled):
+    def _flags(self, cycle, overflow, underflow, settled, events=None):
         if settled:
-            self._post(cycle, overflow << IRQ_LNS_OVERFLOW | underflow << IRQ_LNS_UNDERFLOW, True)
+            bits = overflow << IRQ_LNS_OVERFLOW | underflow << IRQ_LNS_UNDERFLOW
+            self._post(cycle, bits, True, events)
         else:
-            self._post(cycle, LNS_FLAGS, False)
+            self._post(cycle, LNS_FLAGS, False, events)
 
-    def _post(self, cycle, bits, certain):
-        entry = self.events.setdefault(cycle, [0, 0])
+    def _post(self, cycle, bits, certain, events=None):
+        """Post a source. Power run flags go to a table of their own and are counted as they fire."""
+        if events is None:
+            events = self.events
+            self.posted[0 if certain else 1] += 1
+        entry = events.setdefault(cycle, [0, 0])
         entry[0 if certain else 1] |= bits
-        self.posted[0 if certain else 1] += 1

@@ -138,12 +138,16 @@ class PowerHistory:
     def __init__(self, tb):
         self.tb = tb
         self.settings = {}
-        self.vcode = {}
         tb.on_epoch(self._epoch)
 
     def _epoch(self, epoch, cycle):
         self.settings[epoch] = power_settings_from(self.tb.regs)
-        self.vcode[epoch] = list(self.tb.regulators.vcode)
+
+    @property
+    def vcode(self):
+        """Rail codes read by the power run of each epoch since reset."""
+        runs = self.tb.irq.stages.reads.epochs
+        return {epoch: list(inputs.vcode) for epoch, inputs in runs.items() if inputs.complete()}
 
 
 # ============================================================================

@@ -13,7 +13,9 @@ from model.limit import (LimitModel, LimitResult, LimitSettings, LimitState, log
                          positive)
 from model.lns import EXT_ULP, ULP, Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, Plant, PlantConfig
-from model.power import CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, PowerSettings
+from model.power import (CORE_READ, CORES_PER_CLUSTER, LAST_REQUEST, NUM_CLUSTERS, RAIL_READ,
+                         TEMPERATURE_READ, PowerSettings)
+from tb import EPOCH_CYCLES
 
 TARGET_POWER_FINISH      = 200
 TARGET_LIMIT_FINISH      = 319
@@ -94,6 +96,51 @@ class PlantDriver(EventDriver):
         for c in range(NUM_CLUSTERS):
             self.tb.sensors.set_code(c, result["thermal_codes"][c])
         return result["counts"]
+
+
+# ============================================================================
+# Run inputs around their read cycles
+# ============================================================================
+RAILS, CORES, TEMPERATURES = range(3)
+READ_CYCLES = (RAIL_READ, CORE_READ, TEMPERATURE_READ)
+INPUT_NAMES = ("rail", "core", "temperature")
+
+
+class InputTrace:
+    """Codes and temperatures at the power sequencer in every cycle, for scenario checks."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.values = {}
+        tb.clock.checkers.append(self._sample)
+
+    def _sample(self, cycle):
+        clock = self.tb.clock
+        if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
+            return
+        self.values[cycle] = self.tb.irq.stages.reads.present()
+
+    def at(self, epoch, epoch_cycle):
+        return self.values[self.tb.clock.cycle_of(epoch, epoch_cycle)]
+
+    def changes(self, epoch, kind, index):
+        """Epoch cycles of `epoch` in which an input differs from the cycle before."""
+        start = self.tb.clock.cycle_of(epoch, 0)
+        return [cycle - start for cycle in range(start, start + EPOCH_CYCLES)
+                if cycle - 1 in self.values and cycle in self.values
+                and self.values[cycle][kind][index] != self.values[cycle - 1][kind][index]]
+
+    def around_reads(self, epoch, kind, span):
+        """Inputs of one kind that change after the boundary up to their read cycle, and those
+        that change in the `span` cycles after it, as (index, change cycle) lists."""
+        before, after = [], []
+        for index, read in enumerate(READ_CYCLES[kind]):
+            for cycle in self.changes(epoch, kind, index):
+                if 0 < cycle <= read:
+                    before.append((index, cycle))
+                elif read < cycle <= read + span:
+                    after.append((index, cycle))
+        return before, after
 
 
 # ============================================================================
@@ -411,18 +458,8 @@ class LimitChecker:
         self.holds = 0
         self.cap_ties = 0
         self.split_runs = set()
-        self.vcode = {}
         self.flags = {}
-        tb.clock.listeners.append(self._boundary)
-        self._boundary(tb.cycle)
         tb.dvfs.start(compare_model=False)
-
-    def _boundary(self, cycle):
-        clock = self.tb.clock
-        if clock.release_cycle is None or clock.in_reset:
-            return
-        if clock.epoch_cycle(cycle) == 0:
-            self.vcode[clock.epoch(cycle)] = list(self.tb.regulators.vcode)
 
     def flag(self, epoch, **flags):
         """Hot, critical, fault, ext or manual as sampled by the run of `epoch`."""
@@ -443,12 +480,13 @@ class LimitChecker:
         await tb.until(tb.clock.cycle_of(epoch, self.POWER_READ_CYCLE))
         die, cluster = await self.read_powers()
 
-        # A run is predicted only with the codes its power run sampled, which the
+        # A run is predicted only with the rail codes its power run read, which the
         # rails may have left since (a lower right after the first commit)
         pending = None
         settings = self.settings.at(epoch)
         follows = self.previous is not None and self.previous.epoch == epoch - 1 and settings.enable
-        if follows and epoch - 1 not in self.vcode:
+        reads = tb.irq.stages.reads.run(epoch - 1)
+        if follows and reads is None:
             self.loaded = True
         elif follows:
             if self.loaded is None:
@@ -456,8 +494,7 @@ class LimitChecker:
             state = LimitState(average=list(self.previous.average),
                                log_f=list(self.previous.log_f), loaded=self.loaded)
             model = LimitModel(settings, state)
-            vcode = self.vcode[epoch - 1]
-            log_v = [voltage_word(vcode[c]) for c in range(NUM_CLUSTERS)]
+            log_v = [voltage_word(code) for code in reads.vcode]
             result = model.step(die, cluster, log_v, **self.flags.get(epoch, {}))
             pending = LimitRun(epoch, result, die, cluster, log_v, settings, self.previous,
                                self.flags.get(epoch, {}))

@@ -15,16 +15,17 @@ from model.lns import Lns
 from model.plant import CORES_PER_CLUSTER, Plant, PlantConfig
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
 from model.regs import IRQ_LIMIT_EXCEEDED
-from power_bench import (SETTLE_BAND, SHORT_OVER_BAND, TARGET_SETTLE_EPOCHS,
-                         TARGET_SHORT_OVER_EPOCHS, EventDriver, PlantDriver, commit,
-                         core_targets, core_words, longest_over, loop_settings, manual_words,
-                         op_table_words, plant_settings, program, rail_target, read_core_codes,
-                         read_limit, read_power, settle_epochs, settled_cores)
+from power_bench import (CORES, RAILS, SETTLE_BAND, SHORT_OVER_BAND, TARGET_SETTLE_EPOCHS,
+                         TARGET_SHORT_OVER_EPOCHS, TEMPERATURES, EventDriver, InputTrace,
+                         PlantDriver, commit, core_targets, core_words, longest_over,
+                         loop_settings, manual_words, op_table_words, plant_settings, program,
+                         rail_target, read_core_codes, read_limit, read_power, settle_epochs,
+                         settled_cores)
 from test_closed_loop import (ACTIVITY_HIGH, ACTIVITY_LOW, ACTIVITY_NOISE, EPOCHS_AFTER,
                               EPOCHS_BEFORE, LIMIT_LONG_W, LIMIT_SHORT_W, core_spread,
                               step_settings)
 from test_power import settled_temperatures
-from tb import LATE, MISS_FIRST, NEVER, NORMAL, ChbTest, test
+from tb import EPOCH_CYCLES, LATE, MISS_FIRST, NEVER, NORMAL, ChbTest, test
 from tb.stages import average_band
 
 CASES = json.loads((Path(__file__).parent / "cases" / "core_power.json").read_text())
@@ -126,7 +127,7 @@ async def start_cores(tb, plant, trims, dropout, ratios=None, extra=None):
 
 
 async def sampled_window(tb, rails, cores):
-    """Wait for a published run whose boundary sampled the settled codes, and return its window."""
+    """Wait for a published run that read the settled codes, and return its window."""
     settled = tb.epoch()
     while tb.epoch() < settled + 3:
         await tb.until_epoch_cycle(4)
@@ -297,14 +298,13 @@ class CoreHighestCodeTest(ChbTest):
 
 
 # ============================================================================
-# Core codes sampled at the run boundary
+# Core codes read by the run
 # ============================================================================
 @test()
 class CoreSampledCodesTest(ChbTest):
-    """Core codes that change early in a run epoch wait for the next run, also the highest."""
+    """Core codes that change after the boundary and before their read cycles, also the highest."""
 
     WATCHDOG_CYCLES = 40 * 320
-    CONVERSIONS = (12, 43)
 
     async def body(self, tb):
         case = CASES["sampled"]
@@ -321,63 +321,63 @@ class CoreSampledCodesTest(ChbTest):
                            **core_words(old_trims, dropout)})
         await commit(tb)
         old_rails, old_cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, old_trims, dropout)
+        trace = InputTrace(tb)
 
         # New trims active from the boundary that starts the run epoch
-        samples = {}
-        tb.on_epoch(lambda epoch, cycle: samples.setdefault(
-            epoch, (list(tb.regulators.vcode), list(tb.core_regulators.vcode))))
         await tb.until_epoch_cycle(case["commit_cycle"])
         await program(tb, core_words(new_trims, dropout))
         await tb.commit()
         run_epoch = tb.epoch() + 1
         table = dvfs_settings_from(tb.regs, "program")
         per_cluster = np.reshape(new_trims, (NUM_CLUSTERS, CORES_PER_CLUSTER))
-        new_rails = [rail_target(table, ratio, per_cluster[c], dropout) for c in range(NUM_CLUSTERS)]
         new_cores = [code for c in range(NUM_CLUSTERS)
                      for code in core_targets(table, ratio, per_cluster[c])]
 
-        # Runs of the epoch after the commit and of the next one
+        # Runs of the epoch after the commit and of the next one, on the codes they read
         errors = []
         sums = power_model.activity(counts, settings)
-        temperatures = [case["temperature"]] * NUM_CLUSTERS
-        for epoch, rails, cores in ((run_epoch, old_rails, old_cores),
-                                    (run_epoch + 1, new_rails, new_cores)):
+        for epoch in (run_epoch, run_epoch + 1):
             await tb.until(tb.clock.cycle_of(epoch + 1, 4))
             readout = await read_power(tb)
-            assert samples.get(epoch) == (rails, cores), (
-                f"codes at the start of epoch {epoch} {samples.get(epoch)}, expected "
-                f"{(rails, cores)}")
-            model = power_model.power(sums, rails, temperatures, settings, core_vcode=cores)
-            other = power_model.power(sums, new_rails if rails == old_rails else old_rails,
-                                      temperatures, settings,
-                                      core_vcode=new_cores if cores == old_cores else old_cores)
+            reads = tb.irq.stages.reads.run(epoch)
+            model = power_model.power(sums, reads.vcode, reads.temperature, settings,
+                                      core_vcode=reads.core_vcode)
+            self.logger.info(f"run of epoch {epoch}: rails {reads.vcode}, cores "
+                             f"{reads.core_vcode[:8]}")
             for c in range(NUM_CLUSTERS):
                 error = power_model.ulp_error(readout.cluster[c], model.cluster[c])
-                apart = power_model.ulp_error(Lns.from_value(other.cluster[c]).pack(),
-                                              model.cluster[c])
-                if apart <= 2 * model.cluster_bound[c]:
-                    errors.append(f"run of epoch {epoch} cluster {c}: the codes before and after "
-                                  f"are only {apart:.1f} ulp apart")
                 if error > model.cluster_bound[c]:
                     errors.append(f"run of epoch {epoch} CLUSTER_POWER{c} "
                                   f"{Lns.unpack(readout.cluster[c]).value():.5g}, model "
-                                  f"{model.cluster[c]:.5g} from rails {rails[c]} and cores "
-                                  f"{cores[4 * c:4 * c + 4]}, {error:.1f} ulp")
+                                  f"{model.cluster[c]:.5g} from rail {reads.vcode[c]} and cores "
+                                  f"{reads.core_vcode[4 * c:4 * c + 4]}, {error:.1f} ulp")
+            error = power_model.ulp_error(readout.die, model.die)
+            if error > model.die_bound:
+                errors.append(f"run of epoch {epoch} DIE_POWER {error:.1f} ulp from the model")
+            if epoch != run_epoch:
+                continue
 
-        # Scenario: core codes moved while the run epoch converted them
-        start = tb.clock.cycle_of(run_epoch, 0)
-        moved = [shake.ack_cycle - start for shake in tb.core_regulators.log
-                 if shake.ack_cycle is not None and shake.ack_cycle >= start]
-        first, last = self.CONVERSIONS
-        assert any(first <= cycle <= last for cycle in moved), (
-            f"no core code changed in cycles {self.CONVERSIONS} of the run epoch, done in "
-            f"cycles {sorted(moved)[:8]}")
+            # Scenario: every core moved after the boundary and before its read, so the codes
+            # of cycle 319 give other powers
+            before, _ = trace.around_reads(epoch, CORES, 0)
+            assert sorted(index for index, _ in before) == list(range(NUM_CORES)), (
+                f"core code changes up to the read cycles {before}")
+            assert list(reads.core_vcode) == new_cores and list(reads.vcode) == old_rails, (
+                f"run read rails {reads.vcode} and cores {reads.core_vcode}")
+            boundary = trace.at(epoch - 1, EPOCH_CYCLES - 1)
+            sampled = power_model.power(sums, boundary[RAILS], boundary[TEMPERATURES], settings,
+                                        core_vcode=boundary[CORES])
+            for c in range(NUM_CLUSTERS):
+                apart = power_model.ulp_error(Lns.from_value(sampled.cluster[c]).pack(),
+                                              model.cluster[c])
+                if apart <= 2 * model.cluster_bound[c]:
+                    errors.append(f"run of epoch {epoch} cluster {c}: the codes of cycle 319 and "
+                                  f"those read are only {apart:.1f} ulp apart")
+            self.logger.info(f"core code changes in the run epoch {sorted(set(c for _, c in before))}")
         assert highest_of(old_cores) != highest_of(new_cores), "the highest core codes did not move"
-        self.logger.info(f"cores {old_cores[:4]} to {new_cores[:4]}, rails {old_rails[0]} to "
-                         f"{new_rails[0]}, core dones in run epoch cycles {sorted(moved)[:8]}")
         for line in errors[:30]:
             self.logger.error(line)
-        assert not errors, f"{len(errors)} powers did not use the codes sampled at the boundary"
+        assert not errors, f"{len(errors)} powers did not use the codes read by their run"
 
 
 def highest_of(cores) -> list:
@@ -891,7 +891,7 @@ class CoreLimitExceededTest(ChbTest):
                          f"{at_rail:.4f} W with the cores at the rail ({gap:.0f} units of 2^-10), "
                          f"limits {between.limit[0]:.4f} W then {under.limit[0]:.4f} W")
 
-        # Both limits halfway, from a run whose powers were sampled on the settled codes
+        # Both limits halfway, from a run that read the settled codes
         await tb.write("IRQ_ENABLE", IRQ_EXCEEDED)
         await tb.write("IRQ_STATUS", IRQ_EXCEEDED)
         await tb.epochs(1)

@@ -13,7 +13,6 @@ import numpy as np
 
 from model import lns
 from model import power as power_model
-from model.dvfs import BOOT_CORE_VCODE
 from model.limit import LimitModel, LimitState, limit_settings_from
 from model.lns import Lns
 from model.plant import ACTIVE_CYCLES, BLOCK_CYCLES, INC_MAX, Plant, PlantConfig
@@ -112,16 +111,11 @@ def split_words(low, high):
     return [word >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
 
 
-def core_codes(status):
-    return [status[f"DVFS_CORE_VCODE{core // CORES_PER_CLUSTER}"] >> (8 * (core % CORES_PER_CLUSTER))
-            & 0xFF for core in range(NUM_CORES)]
-
-
 # ============================================================================
 # Epoch record
 # ============================================================================
 class EpochRecord:
-    """Model state at each boundary, the settings of each epoch and emergency rises.
+    """Power run inputs, the settings and limit flags of each epoch, and emergency rises.
 
     Runs as the last checker of a cycle, after every scoreboard has stepped,
     so the model histories already hold the present cycle.
@@ -162,25 +156,19 @@ class EpochRecord:
                 self.rises.append((cycle, cluster))
         self.previous_emergency = emergency
 
+        # Codes and temperatures as the power run of this epoch read them
+        epoch = clock.epoch(cycle)
+        if clock.epoch_cycle(cycle) == power_model.LAST_READ:
+            reads = tb.irq.stages.reads.run(epoch)
+            if reads is not None:
+                self.vcode[epoch] = list(reads.vcode)
+                self.core_vcode[epoch] = list(reads.core_vcode)
+                self.temperature[epoch] = list(reads.temperature)
         if clock.epoch_cycle(cycle) != 0:
             return
-        epoch = clock.epoch(cycle)
         self.power[epoch] = power_model.power_settings_from(tb.regs)
         self.limit[epoch] = limit_settings_from(tb.regs)
         manual = bool(tb.regs.active_field("DVFS_CTRL", "MANUAL_ENABLE"))
-
-        # Codes sampled on the boundary edge are those of cycle 319. The DVFS status of that
-        # cycle holds P_n, the core payloads, including a step that a follower took from the
-        # ports in that very cycle.
-        if epoch == 0:
-            self.vcode[epoch] = [64] * NUM_CLUSTERS
-            self.core_vcode[epoch] = [BOOT_CORE_VCODE] * NUM_CORES
-            self.temperature[epoch] = [0] * NUM_CLUSTERS
-        else:
-            dvfs = tb.dvfs.status_at(cycle - 1)
-            self.vcode[epoch] = split_words(dvfs["DVFS_VCODE_LO"], dvfs["DVFS_VCODE_HI"])
-            self.core_vcode[epoch] = core_codes(dvfs)
-            self.temperature[epoch] = list(tb.fast_path.status_at(cycle - 1)["temperature"])
 
         # Limit run inputs sampled in cycle 0
         fast = tb.fast_path.status_at(cycle)

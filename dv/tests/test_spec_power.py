@@ -13,9 +13,9 @@ from model import power as power_model
 from model.limit import LimitModel, LimitSettings, LimitState, log_f_bounds, positive
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from power_bench import (LIMIT_POST_CYCLE, EventDriver, commit, manual_words, program,
-                         read_limit)
-from tb import NEVER, ChbTest, test
+from power_bench import (INPUT_NAMES, LIMIT_POST_CYCLE, EventDriver, InputTrace, commit,
+                         manual_words, program, read_limit)
+from tb import LATE, NEVER, NORMAL, ChbTest, test
 from tb.stages import LNS_LATENCY, item_cycles
 
 CASES = json.loads((Path(__file__).parent / "cases" / "spec_power.json").read_text())
@@ -35,6 +35,8 @@ IRQ_LNS_FLAGS     = IRQ_LNS_OVERFLOW | IRQ_LNS_UNDERFLOW
 
 # A source in cycle t is in IRQ_STATUS from t + 1 and drives irq in t + 2
 IRQ_DELAY         = 2
+
+EPOCH_LAST        = 319
 
 # Read cycles of a limit run
 POWER_READ_CYCLE  = 8
@@ -149,14 +151,14 @@ class ExactLimit:
         self.runs = 0
         self.posted = None
         self.check_ratios = True
-        self.vcodes = {}
-        tb.on_epoch(self._sample_vcodes)
 
         # The DVFS model cannot follow targets posted by the limit stage
         tb.dvfs.start(compare_model=False)
 
-    def _sample_vcodes(self, epoch, cycle):
-        self.vcodes[epoch] = list(self.tb.regulators.vcode)
+    def vcodes(self, epoch):
+        """Rail codes read by the power run of `epoch`, or None."""
+        reads = self.tb.irq.stages.reads.run(epoch)
+        return None if reads is None else list(reads.vcode)
 
     def check(self, label, got, want):
         if got != want:
@@ -168,7 +170,7 @@ class ExactLimit:
         die, cluster = await read_powers(tb)
 
         # Voltage logs of the previous power run
-        vcodes = self.vcodes.get(epoch - 1, tb.regulators.vcode)
+        vcodes = self.vcodes(epoch - 1) or tb.regulators.vcode
         volts = [voltage_word(vcodes[c]) for c in range(NUM_CLUSTERS)]
 
         # Ratios of the previous run
@@ -501,16 +503,16 @@ class PowerVoltageRangeTest(ChbTest):
 
 @test()
 class PowerSampledCodesTest(ChbTest):
-    """Temperature and voltage codes that change after a boundary wait for the next run."""
+    """Rail codes, core codes and temperatures that change around the cycles a run reads them."""
 
     WATCHDOG_CYCLES = 30 * 320
+
+    # Inputs that change within this many cycles after their read cycle count as just missed
+    SPAN = 8
 
     async def body(self, tb):
         case = CASES["sampled"]
         old_temperatures, new_temperatures = case["temperatures"], case["new_temperatures"]
-
-        # The rail answers in a few cycles, so the new code is applied early in the epoch
-        tb.regulators.step_cycles = 0
         await tb.write("THERMAL_CTRL", THERMAL_SHIFT_0)
         for c in range(NUM_CLUSTERS):
             tb.sensors.set_code(c, old_temperatures[c])
@@ -525,42 +527,65 @@ class PowerSampledCodesTest(ChbTest):
         await program(tb, manual_words(case["ratio"]))
         await commit(tb)
         await tb.epochs(2)
-        old_vcodes = list(tb.regulators.vcode)
+        trace = InputTrace(tb)
 
-        # Voltage raise and hotter sensors
+        # The rail raise starts in the epoch before the run. Each regulator answers it late,
+        # so that the visit in cycle c or c + 8 of the run epoch takes the answer. The
+        # core step follows the rail by one drain wait.
         await tb.until_epoch_cycle(100)
-        change = tb.epoch() + 1
+        run = tb.epoch() + 2
+        for c in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(c, LATE, case["rail_delays"][c])
         await program(tb, manual_words(case["new_ratio"]))
         await tb.commit()
 
+        # Hotter sensors between the temperature reads of the clusters
         def heat():
             for c in range(NUM_CLUSTERS):
                 tb.sensors.set_code(c, new_temperatures[c])
 
-        tb.sensors.at(tb.clock.cycle_of(change, case["temperature_cycle"]), heat)
-        await tb.until(tb.clock.cycle_of(change, case["vcode_read_cycle"]))
-        filtered = [(await tb.read(f"THERMAL_TEMP{c}")) & 0x3FF for c in range(NUM_CLUSTERS)]
-        applied = await tb.read("DVFS_VCODE_LO") | (await tb.read("DVFS_VCODE_HI") << 32)
-        applied = [applied >> (8 * c) & 0xFF for c in range(NUM_CLUSTERS)]
-        self.logger.info(f"epoch {change}: temperatures {filtered} and voltage codes {applied} "
-                         f"by cycle {tb.epoch_cycle()}")
-        assert filtered == new_temperatures and applied == [case["new_vcode"]] * NUM_CLUSTERS, (
-            "the codes did not change early in the epoch, so the case checks nothing")
+        tb.sensors.at(tb.clock.cycle_of(run, case["temperature_cycle"]), heat)
+        await tb.until(tb.clock.cycle_of(run, POWER_READ_CYCLE + 40))
+        for c in range(NUM_CLUSTERS):
+            tb.regulators.set_mode(c, NORMAL)
 
         errors = []
-        for epoch, temperatures, vcodes in ((change + 1, old_temperatures, old_vcodes),
-                                             (change + 2, new_temperatures, applied)):
-            await tb.until(tb.clock.cycle_of(epoch, POWER_READ_CYCLE))
-            _, cluster = await read_powers(tb)
-            expected, _, _, _ = leakage_run(case, temperatures, vcodes)
+        for epoch in (run - 1, run, run + 1):
+            await tb.until(tb.clock.cycle_of(epoch + 1, POWER_READ_CYCLE))
+            die, cluster = await read_powers(tb)
+            reads = tb.irq.stages.reads.run(epoch)
+            expected, expected_die, _, _ = leakage_run(case, reads.temperature, reads.vcode,
+                                                       reads.core_vcode)
+            self.logger.info(f"run of epoch {epoch}: rails {reads.vcode}, highest cores "
+                             f"{power_model.highest_codes(reads.core_vcode)}, temperatures "
+                             f"{reads.temperature}")
             for c in range(NUM_CLUSTERS):
                 if cluster[c] != expected[c]:
-                    errors.append(f"run of epoch {epoch - 1}: CLUSTER_POWER{c} "
-                                  f"{describe(cluster[c])}, model {describe(expected[c])} from "
-                                  f"temperature {temperatures[c]} and voltage code {vcodes[c]}")
+                    errors.append(f"run of epoch {epoch}: CLUSTER_POWER{c} {describe(cluster[c])}, "
+                                  f"model {describe(expected[c])} from rail {reads.vcode[c]}, "
+                                  f"cores {reads.core_vcode[4 * c:4 * c + 4]} and temperature "
+                                  f"{reads.temperature[c]}")
+            tolerance = 0 if len(set(expected)) == 1 else 2
+            if die.zero != expected_die.zero or abs(die.log - expected_die.log) > tolerance:
+                errors.append(f"run of epoch {epoch}: DIE_POWER {describe(die)}, model "
+                              f"{describe(expected_die)}")
+
+            # Scenario: the run epoch reads inputs on both sides of a change
+            if epoch != run:
+                continue
+            for kind, name in enumerate(INPUT_NAMES):
+                before, after = trace.around_reads(run, kind, self.SPAN)
+                self.logger.info(f"{name} changes up to their read cycle {before}, within "
+                                 f"{self.SPAN} cycles after it {after}")
+                assert before and after, (
+                    f"no {name} changed both before and just after its read cycle in epoch {run}")
+            boundary = trace.at(run - 1, EPOCH_LAST)
+            sampled, _, _, _ = leakage_run(case, boundary[2], boundary[0], boundary[1])
+            assert sampled != expected, "codes of cycle 319 give the same words as those read"
+
         for line in errors:
             self.logger.error(line)
-        assert not errors, f"{len(errors)} cluster powers used codes other than those sampled"
+        assert not errors, f"{len(errors)} powers used codes or temperatures other than those read"
 
 
 # ============================================================================
@@ -994,7 +1019,7 @@ class LimitVoltageLogTest(ChbTest):
         for run in range(case["runs"]):
             staged = lower if run == case["lower_after"] else None
             _, readout = await checker.run(epoch, settings, before_status=staged, **manual)
-            limited.append((epoch, checker.vcodes.get(epoch - 1), readout.current_limited))
+            limited.append((epoch, checker.vcodes(epoch - 1), readout.current_limited))
             epoch += 1
         self.logger.info("run, rails of its powers and current_limited: " + str(limited))
         checker.report(case["runs"])
@@ -1002,7 +1027,7 @@ class LimitVoltageLogTest(ChbTest):
         # Run across the rail lowering
         high, low = [case["high_vcode"]] * NUM_CLUSTERS, [case["low_vcode"]] * NUM_CLUSTERS
         crossing = [epoch for epoch, _, _ in limited
-                    if checker.vcodes.get(epoch - 1) == high and checker.vcodes.get(epoch) == low]
+                    if checker.vcodes(epoch - 1) == high and checker.vcodes(epoch) == low]
         assert crossing, "no run read the powers of the high rails after they lowered"
 
 

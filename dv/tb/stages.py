@@ -86,6 +86,11 @@ class RunReads:
         inputs = self.epochs.get(epoch)
         return inputs if inputs is not None and inputs.complete() else None
 
+    def rail_codes(self):
+        """Rail codes read by the power run of each epoch since reset."""
+        return {epoch: list(inputs.vcode) for epoch, inputs in self.epochs.items()
+                if inputs.complete()}
+
     def present(self):
         """Rail codes, core codes and temperatures at the power sequencer in this cycle."""
         tb = self.tb

@@ -146,8 +146,7 @@ class PowerHistory:
     @property
     def vcode(self):
         """Rail codes read by the power run of each epoch since reset."""
-        runs = self.tb.irq.stages.reads.epochs
-        return {epoch: list(inputs.vcode) for epoch, inputs in runs.items() if inputs.complete()}
+        return self.tb.irq.stages.reads.rail_codes()
 
 
 # ============================================================================

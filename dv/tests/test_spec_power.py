@@ -155,10 +155,10 @@ class ExactLimit:
         # The DVFS model cannot follow targets posted by the limit stage
         tb.dvfs.start(compare_model=False)
 
-    def vcodes(self, epoch):
-        """Rail codes read by the power run of `epoch`, or None."""
-        reads = self.tb.irq.stages.reads.run(epoch)
-        return None if reads is None else list(reads.vcode)
+    @property
+    def vcodes(self):
+        """Rail codes read by the power run of each epoch since reset."""
+        return self.tb.irq.stages.reads.rail_codes()
 
     def check(self, label, got, want):
         if got != want:
@@ -170,7 +170,7 @@ class ExactLimit:
         die, cluster = await read_powers(tb)
 
         # Voltage logs of the previous power run
-        vcodes = self.vcodes(epoch - 1) or tb.regulators.vcode
+        vcodes = self.vcodes.get(epoch - 1, tb.regulators.vcode)
         volts = [voltage_word(vcodes[c]) for c in range(NUM_CLUSTERS)]
 
         # Ratios of the previous run
@@ -1019,7 +1019,7 @@ class LimitVoltageLogTest(ChbTest):
         for run in range(case["runs"]):
             staged = lower if run == case["lower_after"] else None
             _, readout = await checker.run(epoch, settings, before_status=staged, **manual)
-            limited.append((epoch, checker.vcodes(epoch - 1), readout.current_limited))
+            limited.append((epoch, checker.vcodes.get(epoch - 1), readout.current_limited))
             epoch += 1
         self.logger.info("run, rails of its powers and current_limited: " + str(limited))
         checker.report(case["runs"])
@@ -1027,7 +1027,7 @@ class LimitVoltageLogTest(ChbTest):
         # Run across the rail lowering
         high, low = [case["high_vcode"]] * NUM_CLUSTERS, [case["low_vcode"]] * NUM_CLUSTERS
         crossing = [epoch for epoch, _, _ in limited
-                    if checker.vcodes(epoch - 1) == high and checker.vcodes(epoch) == low]
+                    if checker.vcodes.get(epoch - 1) == high and checker.vcodes.get(epoch) == low]
         assert crossing, "no run read the powers of the high rails after they lowered"
 
 

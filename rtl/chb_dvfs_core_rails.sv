@@ -1,5 +1,5 @@
 // ============================================================================
-// chb_dvfs_core_rails.sv : core rail targets and steps of one cluster
+// chb_dvfs_core_rails.sv : core rail targets and bounds of one cluster
 // ============================================================================
 
 module chb_dvfs_core_rails
@@ -12,10 +12,8 @@ module chb_dvfs_core_rails
   input logic [                     DROPOUT_W-1:0]              dropout_i,
   input logic [                       VCODE_W-1:0]              need_i,
   input logic [                       VCODE_W-1:0]              vcode_i,
-  input logic [CFG.num_cores/CFG.num_clusters-1:0]              done_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_i,
-  input logic [CFG.num_cores/CFG.num_clusters-1:0]              request_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_i,
   input logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_i,
   input logic                                                   rail_retry_i,
@@ -23,24 +21,18 @@ module chb_dvfs_core_rails
 
   // Rule inputs
   output logic [                       VCODE_W-1:0] rail_target_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0] unsettled_o,
+  output logic                                      rail_above_o,
+  output logic                                      rail_below_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0] settled_o,
   output logic                                      fits_o,
   output logic                                      supported_o,
   output logic                                      raising_o,
   output logic                                      rail_covers_o,
   output logic [                       VCODE_W-1:0] spread_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0] remaining_o,
 
-  // Updates, at most one of step, serve and retry
-  input  logic                                                   step_i,
-  input  logic                                                   serve_i,
-  input  logic                                                   expire_i,
-  input  logic                                                   retry_i,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] payload_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] old_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              request_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              uncertain_o,
-  output logic [CFG.num_cores/CFG.num_clusters-1:0]              falling_o
+  // Payloads of a core step, and the cores it would lower
+  output logic [CFG.num_cores/CFG.num_clusters-1:0][VCODE_W-1:0] step_o,
+  output logic [CFG.num_cores/CFG.num_clusters-1:0]              falls_o
 );
 
   localparam int unsigned CORES = CFG.num_cores / CFG.num_clusters;
@@ -104,9 +96,15 @@ module chb_dvfs_core_rails
   logic signed [ TRIM_W-1:0] trim_top;
   logic        [VCODE_W-1:0] high_top;
   logic signed [  SUM_W-1:0] sum_top;
-  logic        [VCODE_W-1:0] target_top;
-  logic        [VCODE_W-1:0] top_most;
-  logic        [  VCODE_W:0] rail_sum;
+  logic signed [  SUM_W-1:0] need_wide;
+  logic signed [  SUM_W-1:0] lift;
+  logic signed [  SUM_W-1:0] raised;
+  logic signed [  SUM_W-1:0] reach;
+  logic signed [  SUM_W-1:0] high_over;
+  logic signed [  SUM_W-1:0] high_lifted;
+  logic signed [  SUM_W-1:0] need_top;
+  logic signed [  SUM_W-1:0] rail_value;
+  logic                      high_wins;
 
   // The highest core target is the need plus the highest trim, which keeps
   // the adders of the single cores out of the rail target path.
@@ -121,60 +119,50 @@ module chb_dvfs_core_rails
     end
   end
 
-  always_comb begin
-    sum_top = signed'({2'b00, need_i}) + SUM_W'(trim_top);
-    if (sum_top < 0) begin
-      target_top = '0;
-    end else if (sum_top > signed'(SUM_W'(CODE_MAX))) begin
-      target_top = CODE_MAX;
-    end else begin
-      target_top = sum_top[VCODE_W-1:0];
-    end
-    top_most = (target_top > high_top) ? target_top : high_top;
+  assign need_wide = signed'({2'b00, need_i});
+  assign sum_top   = signed'({2'b00, need_i}) + SUM_W'(trim_top);
 
-    rail_sum = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
-    if (rail_sum[VCODE_W]) begin
-      rail_target_o = CODE_MAX;
-    end else if (rail_sum[VCODE_W-1:0] > need_i) begin
-      rail_target_o = rail_sum[VCODE_W-1:0];
-    end else begin
-      rail_target_o = need_i;
-    end
+  // The rail target is the largest of the need, the need plus the top trim
+  // and D, and hi plus D, limited to 255. Every term but the need is formed
+  // beside the table lookup, so one adder and compares of the need against
+  // those terms follow the lookup. A top core target limited to 0 changes
+  // nothing, because hi plus D is never below D.
+  always_comb begin
+    lift          = SUM_W'(trim_top) + signed'(SUM_W'(dropout_i));
+    high_lifted   = signed'({2'b00, high_top}) + signed'(SUM_W'(dropout_i));
+    high_over     = signed'({2'b00, high_top}) - SUM_W'(trim_top);
+    reach         = signed'({2'b00, vcode_i}) - lift;
+    raised        = need_wide + lift;
+
+    need_top      = lift[SUM_W-1] ? need_wide : raised;
+    high_wins     = lift[SUM_W-1] ? (high_lifted > need_wide) : (high_over > need_wide);
+    rail_value    = high_wins ? high_lifted : need_top;
+    rail_target_o = (rail_value > signed'(SUM_W'(CODE_MAX))) ? CODE_MAX : rail_value[VCODE_W-1:0];
   end
+
+  // The rail code against its target, from the same terms. The target is at
+  // most 255, so a code of 255 is never below it.
+  assign rail_below_o = (vcode_i != CODE_MAX)
+                        && ((need_wide > signed'({2'b00, vcode_i})) || (need_wide > reach)
+                            || (high_lifted > signed'({2'b00, vcode_i})));
+  assign rail_above_o = (need_wide < signed'({2'b00, vcode_i})) && (need_wide < reach)
+                        && (high_lifted < signed'({2'b00, vcode_i}));
 
   // A top core that fits under the rail less the dropout also keeps every
   // core target inside the code range, so the saturated targets compare exactly
-  assign unsettled_o = ~settled;
+  assign settled_o = settled;
   assign fits_o = &(settled | fits);
   assign supported_o = &within_low && (sum_top <= headroom);
   assign raising_o = !(&within_low);
   assign rail_covers_o = (!headroom[SUM_W-1] && (high_top <= headroom[VCODE_W-1:0]))
                          || (rail_code_i == CODE_MAX);
-  assign remaining_o = request_i & ~done_i;
-
-  // ==========================================================================
-  // Core state after the visit
-  // ==========================================================================
-  // O moves only to P. A step leaves O at lo, which differs from O only for
-  // a core still falling from an earlier lower.
-  logic [CORES-1:0] stepping;
-  logic [CORES-1:0] served;
-  logic [CORES-1:0] expiring;
-
-  assign stepping = {CORES{step_i}} & ~settled;
-  assign served   = {CORES{serve_i}} & request_i & done_i;
-  assign expiring = {CORES{serve_i && expire_i}} & remaining_o;
 
   always_comb begin
     for (int n = 0; n < CORES; n++) begin
-      payload_o[n] = stepping[n] ? step[n] : payload_i[n];
-      old_o[n]     = ((stepping[n] && falling_i[n]) || served[n]) ? payload_i[n] : old_i[n];
+      step_o[n]  = step[n];
+      falls_o[n] = !uncertain_i[n] && below_high[n];
     end
   end
-
-  assign request_o   = retry_i ? uncertain_i : (request_i | stepping) & ~served & ~expiring;
-  assign uncertain_o = (uncertain_i & ~served) | expiring;
-  assign falling_o   = (stepping & ~uncertain_i & below_high) | (~stepping & falling_i & ~served);
 
   // ==========================================================================
   // Assertions
@@ -183,6 +171,30 @@ module chb_dvfs_core_rails
   initial begin
     assert (CORES >= 1 && CORES * CFG.num_clusters == CFG.num_cores)
     else $error("chb_dvfs_core_rails: cores must divide evenly into clusters");
+  end
+
+  // The rail target as the rule states it, and the early compares against it
+  logic [VCODE_W-1:0] target_top;
+  logic [VCODE_W-1:0] top_most;
+  logic [  VCODE_W:0] rail_sum;
+  logic [VCODE_W-1:0] rail_rule;
+
+  always_comb begin
+    if (sum_top < 0) begin
+      target_top = '0;
+    end else if (sum_top > signed'(SUM_W'(CODE_MAX))) begin
+      target_top = CODE_MAX;
+    end else begin
+      target_top = sum_top[VCODE_W-1:0];
+    end
+    top_most  = (target_top > high_top) ? target_top : high_top;
+    rail_sum  = {1'b0, top_most} + (VCODE_W + 1)'(dropout_i);
+    rail_rule = rail_sum[VCODE_W] ? CODE_MAX : rail_sum[VCODE_W-1:0];
+    rail_rule = (rail_rule > need_i) ? rail_rule : need_i;
+
+    assert (rail_target_o == rail_rule);
+    assert (rail_below_o == (vcode_i < rail_rule));
+    assert (rail_above_o == (vcode_i > rail_rule));
   end
 `endif
 

@@ -66,20 +66,27 @@ def average_band(settings, window):
 class RunReads:
     """Codes and temperatures of every epoch in the cycles in which a power run reads them.
 
-    Every epoch is recorded, whether or not a run starts in it. A rail code is
-    VL, taken from the DVFS model where it is in step. Otherwise VL follows
-    the pins: it takes the payload on the edge on which an answered request
-    falls, and the lower of the two on a timeout. A core code is P_n, the
-    payload on the pin of core n, which a step shows from the cycle its
-    request rises, before the regulator has answered.
+    Every epoch is recorded, whether or not a run starts in it. The codes are
+    followed on the pins, so a DVFS model out of step cannot move them. A core
+    code is P_n, the payload on the pin of core n, which a step shows from the
+    cycle its request rises. A rail code is VL, which takes the payload on the
+    edge on which an answered request falls and the lower of the two on a
+    timeout. A request counts as answered when its done was captured in time
+    for the visit that lowers it, two cycles before that visit.
     """
+
+    ACK_DELAY = 3
 
     def __init__(self, tb):
         self.tb = tb
         self.epochs = {}
+        self._reset()
+        tb.clock.checkers.append(self._sample)
+
+    def _reset(self):
         self.rail = [BOOT_VCODE] * NUM_CLUSTERS
         self.volt_req = 0
-        tb.clock.checkers.append(self._sample)
+        self.acks = [0] * self.ACK_DELAY
 
     def run(self, epoch):
         """RunInputs of the run of `epoch` once it has read them all, or None."""
@@ -94,21 +101,15 @@ class RunReads:
     def present(self):
         """Rail codes, core codes and temperatures at the power sequencer in this cycle."""
         tb = self.tb
-        rails = list(self.rail)
-        dvfs = tb.dvfs
-        if dvfs.enabled and dvfs.compare_model and dvfs.history and dvfs.history[-1][0] == tb.cycle:
-            state = dvfs.history[-1][1]
-            rails = unpack(state["DVFS_VCODE_LO"] | state["DVFS_VCODE_HI"] << 32, 8, NUM_CLUSTERS)
         cores = unpack(int(tb.dut.core_vtarget.value), 8, NUM_CORES)
         temperature = list(tb.fast_path.history[-1][1]["temperature"])
-        return rails, cores, temperature
+        return list(self.rail), cores, temperature
 
     def _sample(self, cycle):
         clock = self.tb.clock
         if clock.in_reset or clock.release_cycle is None or cycle < clock.release_cycle:
             self.epochs = {}
-            self.rail = [BOOT_VCODE] * NUM_CLUSTERS
-            self.volt_req = 0
+            self._reset()
             return
         self._follow_rails()
         epoch_cycle = clock.epoch_cycle(cycle)
@@ -121,14 +122,15 @@ class RunReads:
         volt_req = int(tb.dut.volt_req.value)
         fallen = self.volt_req & ~volt_req
         self.volt_req = volt_req
+        answered = self.acks.pop(0)
+        self.acks.append(tb.regulators.ack_word())
         if not fallen:
             return
         target = unpack(int(tb.dut.volt_target.value), 8, NUM_CLUSTERS)
         for c in range(NUM_CLUSTERS):
             if fallen >> c & 1:
-                shake = tb.regulators.raised[c]
-                answered = shake is not None and shake.ack_cycle is not None
-                self.rail[c] = target[c] if answered else min(self.rail[c], target[c])
+                done = answered >> c & 1
+                self.rail[c] = target[c] if done else min(self.rail[c], target[c])
 
 
 class EpochStages:

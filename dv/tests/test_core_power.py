@@ -323,6 +323,9 @@ class CoreSampledCodesTest(ChbTest):
         old_rails, old_cores = await settled_cores(tb, [ratio] * NUM_CLUSTERS, old_trims, dropout)
         trace = InputTrace(tb)
 
+        # The codes are followed on the pins, so the ports are checked for order only
+        tb.dvfs.start(compare_model=False)
+
         # New trims active from the boundary that starts the run epoch
         await tb.until_epoch_cycle(case["commit_cycle"])
         await program(tb, core_words(new_trims, dropout))

@@ -529,6 +529,9 @@ class PowerSampledCodesTest(ChbTest):
         await tb.epochs(2)
         trace = InputTrace(tb)
 
+        # The codes are followed on the pins, so the ports are checked for order only
+        tb.dvfs.start(compare_model=False)
+
         # The rail raise starts in the epoch before the run. Each regulator answers it late,
         # so that the visit in cycle c or c + 8 of the run epoch takes the answer. The
         # core step follows the rail by one drain wait.

@@ -13,8 +13,8 @@ from model import power as power_model
 from model.limit import LimitModel, LimitSettings, LimitState, log_f_bounds, positive
 from model.lns import Lns
 from model.power import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS, PowerSettings
-from power_bench import (INPUT_NAMES, LIMIT_POST_CYCLE, EventDriver, InputTrace, commit,
-                         manual_words, program, read_limit)
+from power_bench import (CORES, INPUT_NAMES, LIMIT_POST_CYCLE, RAILS, TEMPERATURES, EventDriver,
+                         InputTrace, commit, manual_words, program, read_limit)
 from tb import LATE, NEVER, NORMAL, ChbTest, test
 from tb.stages import LNS_LATENCY, item_cycles
 
@@ -583,7 +583,8 @@ class PowerSampledCodesTest(ChbTest):
                 assert before and after, (
                     f"no {name} changed both before and just after its read cycle in epoch {run}")
             boundary = trace.at(run - 1, EPOCH_LAST)
-            sampled, _, _, _ = leakage_run(case, boundary[2], boundary[0], boundary[1])
+            sampled, _, _, _ = leakage_run(case, boundary[TEMPERATURES], boundary[RAILS],
+                                           boundary[CORES])
             assert sampled != expected, "codes of cycle 319 give the same words as those read"
 
         for line in errors:

@@ -885,3 +885,60 @@ covers it.
      - low
      - The case gives ``GAIN_COEF`` 64 and ``GAIN_SHIFT`` 7, as its test uses.
      - ``test_window_settings.ClampedLightLoadTest`` (``make top-spec``)
+
+Review of the DVFS look-ahead and the power run's reads
+=======================================================
+
+The DVFS visit was split so that cycle t - 1 forms the effective target, the table lookup and the
+compares of the cluster visited in cycle t, and the power run was changed to read the rail codes,
+core codes and temperatures in the cycles that use them instead of copying them at the boundary.
+Both changes were specified first and read independently of their writing, before their RTL was
+written, with only the requirements and the specification. The following table gives each finding
+with the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-57
+     - A PLL lower of cluster 0 ends in cycle 768 with ``DRAIN_TIME`` 32 and a table commit on edge
+       1279. The draft held a drain wait that saw its acknowledge low at the visit after the
+       commit, so the wait ended in cycle 1288, past its bound of 512 cycles, and a lock that rose
+       again kept the old E and faulted the cluster as stuck at the next tick.
+     - medium
+     - The visit after a table commit ends a drain wait as any visit does. With a retry pending the
+       wait restarts with E cleared and the retry is decided at the next visit.
+     - ``test_dvfs_visit.StaleVisitEndsDrain``, ``StaleVisitRestartsRetryDrain`` and
+       ``StaleVisitRestartedDrainHeld`` (``make top-spec``)
+   * - RV-58
+     - A ``DVFS_FAULT`` clear whose pulse lands in the cycle before the visit after a table commit.
+       The draft's list of what that visit still handles left the clear out, so it could be read
+       as applied, deferred or lost.
+     - low
+     - Fault clears apply at that visit as at any other.
+     - ``test_dvfs_visit.StaleVisitAppliesFaultClear`` and ``test_spec_dvfs.FaultClearAtVisit``
+       (``make top-spec``)
+   * - RV-59
+     - A commit of a lower timeout on edge 1279 while cluster 0 waits with E x 2^K between the new
+       and the old bound. The timeout section said the new bound applies from the next tick visit,
+       while the visit in cycle 1280 reads the settings of cycle 1279.
+     - low
+     - A changed timeout applies from the first tick visit whose cycle t - 1 follows the commit.
+     - ``test_dvfs_visit.StaleTickVisitOldTimeout`` (``make top-spec``)
+   * - RV-60
+     - With one cluster the same cluster is visited in every cycle, so values formed in cycle
+       t - 1 miss what the visit of cycle t - 1 writes.
+     - low
+     - ``CFG.num_clusters`` is at least 2, which the sequencer asserts.
+     - Elaboration assertion of ``chb_dvfs_seq``
+   * - RV-61
+     - The flop inventories of the DVFS sequencer and the power sequencer did not list the
+       look-ahead registers and still listed the boundary bank of 400 flops.
+     - low
+     - Both inventories were brought to the new state and checked against the hierarchical run.
+     - ``make synth-units``

@@ -814,8 +814,9 @@ specification. The following table gives each finding with the test or run that 
      - The power sequencer had no input or boundary sample for the core codes, so a verifier could
        not tell which code a core current used or when it was taken.
      - low
-     - The core codes come in on ``core_vcode_i`` and are sampled on the boundary edge with the
-       rail codes. The present code of a core is its payload.
+     - The core codes come in on ``core_vcode_i``. They were first sampled on the boundary edge
+       with the rail codes, and each is now read once per run in a stated cycle (RV-61). The
+       present code of a core is its payload.
      - ``test_power_seq.test_highest_code_per_cluster``, ``test_core_power.CoreSampledCodesTest``
    * - RV-51
      - Rule numbers, the scope of the commit hold and the flop inventories did not match the new

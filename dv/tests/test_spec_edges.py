@@ -1085,8 +1085,13 @@ class EdgesMeetInOneRun(ChbTest):
         rng = random.Random(SEED_EDGES_MEET)
         counts = {}
 
+        # A cluster on the heavy count is driven towards LOG_F_MIN, below ratio 1, and climbs
+        # back on the lighter counts. Random draws can put one cluster on the heavy count for
+        # most of the run and leave its PLL idle, so the heavy count goes to each in turn.
         def counts_for(epoch):
-            counts[epoch] = [rng.choice(case["counts"]) for _ in range(NUM_CLUSTERS)]
+            heavy = epoch % NUM_CLUSTERS
+            counts[epoch] = [case["heavy_count"] if c == heavy else rng.choice(case["counts"])
+                             for c in range(NUM_CLUSTERS)]
             return cluster_counts(counts[epoch])
 
         EventDriver(tb, counts_for)

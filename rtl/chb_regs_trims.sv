@@ -157,40 +157,41 @@ module chb_regs_trims
   // ==========================================================================
   // A row read while its half is still pending has a stale slot in the file.
   // When that slot is active in the next cycle, the trims come from the held
-  // write data instead.
-  word_t last_word;
-  half_t last_half;
-  logic  last_pending;
-  logic  active_slot;
-  logic  bypass;
-  row_t  row;
+  // write data instead. The choice is made in the read cycle from the flags and
+  // slot as they will be after the edge, so the engine's path starts at a flop
+  // and not at the store slot, whose flop also drives the write mask.
+  logic  [NUM_WORDS-1:0] select_next;
+  logic  [NUM_WORDS-1:0] valid_next;
+  logic                  store_slot_next;
+  logic                  bypass_next;
+  half_t                 last_half;
+  logic                  take_store;
+  logic                  take_high;
+  logic                  take_low;
+
+  assign select_next = select ^ flip;
+  assign valid_next = valid | flip;
+  assign store_slot_next = write_i ? !(select[write_word_i] ^ flip[write_word_i]) : store_slot;
+  assign bypass_next     = pending[read_half] && (store_word == read_word)
+                         && (select_next[read_word] == store_slot_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_word    <= '0;
-      last_half    <= '0;
-      last_pending <= 1'b0;
+      last_half  <= '0;
+      take_store <= 1'b0;
+      take_high  <= 1'b0;
+      take_low   <= 1'b0;
     end else begin
-      last_word    <= read_word;
-      last_half    <= read_half;
-      last_pending <= pending[read_half] && (store_word == read_word);
+      last_half  <= read_half;
+      take_store <= valid_next[read_word] && bypass_next;
+      take_high  <= valid_next[read_word] && !bypass_next && select_next[read_word];
+      take_low   <= valid_next[read_word] && !bypass_next && !select_next[read_word];
     end
   end
 
-  assign active_slot = select[last_word];
-  assign bypass      = last_pending && (active_slot == store_slot);
-
-  always_comb begin
-    if (!valid[last_word]) begin
-      row = '0;
-    end else if (bypass) begin
-      row = store_data_i[ROW_W*last_half+:ROW_W];
-    end else begin
-      row = ram_rdata[ROW_W*active_slot+:ROW_W];
-    end
-  end
-
-  assign trim_o = row;
+  assign trim_o = ({ROW_W{take_store}} & store_data_i[ROW_W*last_half+:ROW_W])
+                | ({ROW_W{take_high}} & ram_rdata[ROW_W+:ROW_W])
+                | ({ROW_W{take_low}} & ram_rdata[0+:ROW_W]);
 
   // ==========================================================================
   // Assertions
@@ -221,7 +222,7 @@ module chb_regs_trims
   ));
 
   c_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n) bypass && valid[last_word]);
+  cover property (@(posedge clk) disable iff (!rst_n) take_store);
 
   c_store_waits_for_read :
   cover property (@(posedge clk) disable iff (!rst_n) pending[0] && !free[0] && free[1]);
